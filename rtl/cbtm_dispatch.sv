@@ -4,13 +4,14 @@ module cbtm_dispatch
 (
     input  logic                          clk,
     input  logic                          rst_n,
-           cbtm_entry_if.sink             picked,
+           cbtm_sched_entry_if.sink       picked,
            cbtm_pop_if.client             pop,
            cbtm_axis_if.source            disp,
     output logic                          dep_valid,
     output logic                   [15:0] dep_queue,
     output logic                   [47:0] dep_time,
            cbtm_feedback_if.source        fb,
+           cbtm_count_if.dispatch         cnt,
            cbtm_group_if.dispatch         grp,
            cbtm_wire_if.dispatch          wire_link,
            cbtm_cfg_if.user               cfg,
@@ -56,24 +57,24 @@ module cbtm_dispatch
 
   assign take_ok = cfg.sys_ready && wire_link.pick_allowed && !tm.stop && !grp.hold
       && (in_flight < CAPACITY_COUNT) && (credit_used < CREDIT_LIMIT)
-      && !tm.class_paused[picked.data.cls];
+      && !tm.class_paused[picked.data.entry.cls];
   assign pop.req_valid = picked.valid && take_ok;
-  assign pop.req_queue = picked.data.queue;
+  assign pop.req_queue = picked.data.entry.queue;
   assign picked.ready = take_ok && pop.req_ready;
   assign fire = picked.valid && picked.ready;
 
   assign grp.check_valid = fire;
-  assign grp.check_group = picked.data.group;
-  assign grp.check_wire = picked.data.wire_len;
+  assign grp.check_group = picked.data.entry.group;
+  assign grp.check_wire = picked.data.entry.wire_len;
   assign wire_link.reserve_valid = fire;
-  assign wire_link.reserve_wire = picked.data.wire_len;
+  assign wire_link.reserve_wire = picked.data.entry.wire_len;
 
   // Entries travel beside the group lookup, which answers a fixed three
   // cycles after the pick.
   entry_t lookup_entry[CHECK_LATENCY];
 
   always_ff @(posedge clk) begin
-    lookup_entry[0] <= picked.data;
+    lookup_entry[0] <= picked.data.entry;
     for (int i = 1; i < CHECK_LATENCY; i++) begin
       lookup_entry[i] <= lookup_entry[i-1];
     end
@@ -374,6 +375,10 @@ module cbtm_dispatch
   assign dep_valid = handshake;
   assign dep_queue = 16'(out_entry.queue);
   assign dep_time = departure;
+
+  assign cnt.dep_valid = handshake;
+  assign cnt.dep_queue = out_entry.queue;
+  assign cnt.dep_wire = out_entry.wire_len;
 
   assign wire_link.launch_valid = handshake;
   assign wire_link.launch_time = departure;

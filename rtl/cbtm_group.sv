@@ -6,7 +6,7 @@ module cbtm_group
     input logic                rst_n,
           cbtm_entry_if.sink   direct,
           cbtm_entry_if.sink   released,
-          cbtm_entry_if.source to_sched,
+          cbtm_sched_entry_if.source to_sched,
           cbtm_group_if.group  grp,
           cbtm_cfg_if.group    cfg,
           cbtm_time_if.user    tm
@@ -51,6 +51,7 @@ module cbtm_group
   // Entries pass straight through. The two inputs take turns when both wait.
   logic   merge_valid;
   entry_t merge_data;
+  time_t  merge_tie;
   logic   merge_take;
   logic   prefer_released;
   logic   take_released;
@@ -75,11 +76,12 @@ module cbtm_group
   always_ff @(posedge clk) begin
     if (merge_take) begin
       merge_data <= take_released ? released.data : direct.data;
+      merge_tie  <= tm.now;
     end
   end
 
   assign to_sched.valid = merge_valid;
-  assign to_sched.data  = merge_data;
+  assign to_sched.data  = '{entry: merge_data, tie: merge_tie, desc: '0};
 
   // STATE WRITE PORT
   // Init, commit, departure and scrub writes share one port. A commit runs

@@ -12,6 +12,11 @@ package cbtm_pkg;
   localparam int NUM_GROUPS = 64;
   localparam int NUM_CLASSES = 4;
   localparam int NUM_DESCRIPTORS = 4096;
+`elsif CBTM_FOUR_CLASSES
+  localparam int NUM_QUEUES = 8192;
+  localparam int NUM_GROUPS = 512;
+  localparam int NUM_CLASSES = 4;
+  localparam int NUM_DESCRIPTORS = 65536;
 `else
   localparam int NUM_QUEUES = 8192;
   localparam int NUM_GROUPS = 512;
@@ -41,6 +46,12 @@ package cbtm_pkg;
   localparam int LEAD_W = 32;
 
   localparam int TICKS_PER_CYCLE = 5000;
+
+  // Arrival time seen by the recurrences, ahead of the enqueue handshake by
+  // the unobstructed latency from that handshake to the presentation of the
+  // command, so that the pipeline does not count against timeliness.
+  localparam int ARRIVAL_OFFSET_CYCLES = 19;
+  localparam int ARRIVAL_OFFSET = ARRIVAL_OFFSET_CYCLES * TICKS_PER_CYCLE;
   localparam int TICKS_PER_BYTE = 64;
   localparam int LEN_MIN = 64;
   localparam int LEN_MAX = 9216;
@@ -148,6 +159,19 @@ package cbtm_pkg;
     product_t prod_sustain;  // wire * I_s
     product_t prod_peak;  // wire * I_p
   } entry_t;
+
+  // A popped descriptor, carried by an entry that dispatch returned to its heap
+  typedef struct packed {
+    logic     valid;
+    pop_rsp_t rsp;
+  } held_desc_t;
+
+  // An entry in the scheduler and on the paths around it
+  typedef struct packed {
+    entry_t     entry;
+    time_t      tie;  // FIFO order among equal due dates, set at group admission
+    held_desc_t desc;
+  } sched_entry_t;
 
   typedef struct packed {
     queue_t   queue;

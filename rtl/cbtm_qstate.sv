@@ -10,6 +10,7 @@ module cbtm_qstate
           cbtm_calc_if.table_side calc_activate,
           cbtm_entry_if.source    to_wheel,
           cbtm_entry_if.source    to_group,
+          cbtm_count_if.qstate    cnt,
           cbtm_cfg_if.qstate      cfg,
           cbtm_time_if.user       tm
 );
@@ -639,5 +640,11 @@ module cbtm_qstate
       cfg.late_event <= calc.res_valid && (calc.res.kind == CALC_FEEDBACK) && calc.res.late;
     end
   end
+
+  always_ff @(posedge clk) begin
+    cnt.late_queue <= calc.res.queue;
+  end
+
+  assign cnt.late_valid = cfg.late_event;
 
 endmodule

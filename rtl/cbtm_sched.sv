@@ -4,8 +4,8 @@ module cbtm_sched
 (
     input logic                clk,
     input logic                rst_n,
-          cbtm_entry_if.sink   ins,
-          cbtm_entry_if.source picked,
+          cbtm_sched_entry_if.sink   ins,
+          cbtm_sched_entry_if.source picked,
           cbtm_time_if.user    tm
 );
 
@@ -42,21 +42,21 @@ module cbtm_sched
   assign ins.ready = insert_ready;
   assign accept    = ins.valid && insert_ready;
 
-  // The tie stamp is the insertion time, unique because at most one entry is
-  // accepted per cycle. A returned entry keeps the stamp it was given then.
+  // The tie stamp comes with the entry from the group limiter, which gives
+  // each admitted entry its admission time. A returned entry keeps its stamp.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     time_t  insert_due;
     time_t  insert_tie;
     queue_t insert_queue;
 
-    assign arriving[c]    = ins.valid && (ins.data.cls == class_t'(c));
+    assign arriving[c]    = ins.valid && (ins.data.entry.cls == class_t'(c));
     assign heap_insert[c] = (arriving[c] && insert_ready) || returning[c];
 
     // An arrival owns the insert port, so the mux select never waits for
     // the return decision.
-    assign insert_due     = arriving[c] ? ins.data.due : slot_due;
-    assign insert_tie     = arriving[c] ? tm.now : slot_tie;
-    assign insert_queue   = arriving[c] ? ins.data.queue : slot_queue;
+    assign insert_due     = arriving[c] ? ins.data.entry.due : slot_due;
+    assign insert_tie     = arriving[c] ? ins.data.tie : slot_tie;
+    assign insert_queue   = arriving[c] ? ins.data.entry.queue : slot_queue;
 
     cbtm_sched_heap u_heap (
         .clk         (clk),
@@ -158,11 +158,11 @@ module cbtm_sched
   // be inserted again until it is taken.
   cbtm_ram_1r1w #(
       .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(entry_t))
+      .WIDTH($bits(sched_entry_t))
   ) u_payload (
       .clk    (clk),
       .wr_en  (accept),
-      .wr_addr(ins.data.queue),
+      .wr_addr(ins.data.entry.queue),
       .wr_data(ins.data),
       .rd_en  (load),
       .rd_addr(root_queue[chosen]),

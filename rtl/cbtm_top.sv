@@ -70,10 +70,11 @@ module cbtm_top #(
   cbtm_entry_if to_wheel ();
   cbtm_entry_if to_group ();
   cbtm_entry_if released ();
-  cbtm_entry_if to_sched ();
-  cbtm_entry_if picked ();
+  cbtm_sched_entry_if to_sched ();
+  cbtm_sched_entry_if picked ();
   cbtm_group_if grp ();
   cbtm_wire_if wire_link ();
+  cbtm_count_if cnt ();
 
   // FLAT PORTS
   assign enq.tvalid = s_axis_enq_tvalid;
@@ -152,6 +153,7 @@ module cbtm_top #(
       .calc_activate(calc_activate),
       .to_wheel(to_wheel),
       .to_group(to_group),
+      .cnt     (cnt),
       .cfg     (cfg),
       .tm      (tm)
   );
@@ -218,6 +220,7 @@ module cbtm_top #(
       .dep_queue(dep_queue),
       .dep_time (dep_time),
       .fb       (fb),
+      .cnt      (cnt),
       .grp      (grp),
       .wire_link(wire_link),
       .cfg      (cfg),

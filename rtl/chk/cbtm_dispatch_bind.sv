@@ -22,7 +22,7 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .pop_compare   (command_take),
     .picked_valid  (picked.valid),
     .picked_ready  (picked.ready),
-    .picked_data   (picked.data)
+    .picked_data   (picked.data.entry)
 );
 
 bind cbtm_dispatch cbtm_handshake_checker #(

@@ -15,7 +15,7 @@ bind cbtm_group cbtm_group_checker u_group_checker (
 );
 
 bind cbtm_group cbtm_handshake_checker #(
-    .WIDTH($bits(cbtm_pkg::entry_t))
+    .WIDTH($bits(cbtm_pkg::sched_entry_t))
 ) u_to_sched_checker (
     .clk  (clk),
     .rst_n(rst_n),

@@ -10,7 +10,7 @@ bind cbtm_top cbtm_location_checker u_location_checker (
     .form_group_queue(to_group.data.queue),
     .pick_valid      (picked.valid),
     .pick_ready      (picked.ready),
-    .pick_queue      (picked.data.queue),
+    .pick_queue      (picked.data.entry.queue),
     .feedback_valid  (fb.valid),
     .feedback_queue  (fb.data.queue)
 );
