@@ -12,11 +12,6 @@ package cbtm_pkg;
   localparam int NUM_GROUPS = 64;
   localparam int NUM_CLASSES = 4;
   localparam int NUM_DESCRIPTORS = 4096;
-`elsif CBTM_FOUR_CLASSES
-  localparam int NUM_QUEUES = 8192;
-  localparam int NUM_GROUPS = 512;
-  localparam int NUM_CLASSES = 4;
-  localparam int NUM_DESCRIPTORS = 65536;
 `else
   localparam int NUM_QUEUES = 8192;
   localparam int NUM_GROUPS = 512;
