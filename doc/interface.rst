@@ -202,8 +202,18 @@ Time and the wire account
 Time is counted in ticks of 1/64 byte-time, modulo 2^48. At 200 Gb/s a cycle
 is 78.125 byte-times, so ``now`` advances by exactly 5,000 ticks per cycle.
 ``now`` equals ``NOW_AT_RESET`` in the first cycle in which ``rst_n`` is
-sampled high and grows by 5,000 in each later cycle. The arrival time *A* of
-a descriptor is ``now`` in the cycle of its enqueue handshake.
+sampled high and grows by 5,000 in each later cycle.
+
+The arrival time *A* of a descriptor is ``now`` in the cycle of its enqueue
+handshake plus 95,000 ticks (19 cycles), modulo 2^48. The offset equals the
+unobstructed latency from the enqueue handshake to the presentation of the
+command, so *A* is the time at which the packet reaches the regulator, which
+is where the shaper of "Design and analysis of the GCRA traffic shaper for VBR
+services in ATM networks" (section 3) sees its arrivals. The recurrences, the
+due date and the late rule below use this *A*. Without the offset, a packet
+that arrives just behind a maximum-size frame of a higher class would count
+its own pipeline latency against the one maximum-size packet time that the
+late rule allows.
 
 The wire length of a packet is *w* = frame bytes + 20 + ``OVERHEAD``, and it
 occupies 64 *w* ticks of wire. ``wire_free`` is the end of the last
