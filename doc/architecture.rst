@@ -512,6 +512,125 @@ group limiter → scheduler → dispatch. It cannot deadlock for these reasons:
 - A group commit waits only for dispatch to go idle, which needs nothing but
   the handshake of the presented command.
 
+Group parking (planned)
+-----------------------
+
+This section is the plan for group parking. It has been reviewed once (see
+``doc/design_review.rst``) and is not built yet. Group conformance holds by
+the stamp floor alone, so every rule below only decides which entries sit in
+the heaps. None of them can make a departure nonconforming.
+
+Storage
+~~~~~~~
+
+=========================  ======================  =====  ===========================================================
+Structure                  Depth × width           Kind   What it holds
+=========================  ======================  =====  ===========================================================
+parked heads               4,096 × 13              RAM    head queue of each (group, class) list
+parked tails, two copies   4,096 × 13              RAM    tail queue, one copy read by appends, one by returns
+parked links               8,192 × 13              RAM    next queue in a parked list
+parked payload             8,192 × ``sched_entry_t``  RAM    the parked entry with its due date, tie stamp and any carried descriptor
+class charges              512 × 8 × 32            RAM    per group, the sustained charge of entries of each class in the heaps
+list non-empty             4,096 bits              flops  one per (group, class)
+timer armed                512 bits                flops  one per group
+return requests            512 bits                flops  groups to look at, served by find-first-set
+pending group commit       512 × ``group_cfg_t``   RAM    with 512 pending flags in flops
+group timers               ``cbtm_wheel``          RAMs   a second wheel instance with ``NUM_GROUPS`` nodes
+=========================  ======================  =====  ===========================================================
+
+Every list holds queue numbers, and a queue has at most one entry, so no list
+or RAM can overflow. The head and tail RAMs have separate read ports for the
+two pipelines below, so an append and a head removal fit in one cycle.
+
+Projected group eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Admission and return compare a projected eligible time with ``now`` + *R*:
+
+    *E_p* = max(*E_g*, ``now``) + Σ *Q_{g,c}* over the unpaused classes *c*
+
+*E_g* is the group's real eligible time after its last departure. *Q_{g,c}* is
+the sum of ⌈\ *w* · *I_s,g*\ ⌉ over the entries of group *g* and class *c*
+that the limiter has sent to a heap and that have not been picked yet. An
+entry carries its own charge in ``sched_entry_t``, which is added when the
+entry is sent and subtracted when dispatch reports its pick. Charges of a
+paused class are left out of the sum, so heads waiting in a paused heap never
+hold back the group's other classes. *E_p* ignores the burst tolerance, so it
+errs on the late side, which can only park an entry that could have gone.
+The exact check is made at the load into dispatch's output stage.
+
+Admission
+~~~~~~~~~
+
+Entries from the route FIFO, the queue wheel and dispatch's pause returns
+pass one merge, which gives each new entry its tie stamp (``now``). A returned
+entry keeps its stamp.
+
+=====  ==============================================================================
+Cycle  Admission
+=====  ==============================================================================
+0      merge, read group contract and state, class charges and the append-side tail
+1      forward writes of this and the last cycle, multiply ⌈\ *w* · *I_s,g*\ ⌉
+2      decide: a disabled group, or an enabled group with an empty (*g*, *c*) list and *E_p* ≤ ``now`` + *R*, sends the entry to the scheduler and adds its charge; otherwise the entry is appended to the (*g*, *c*) list and, when no timer is armed, a timer at *E_p* − *R* is inserted into the group-timer wheel
+=====  ==============================================================================
+
+An append writes the payload RAM, the old tail's link (or the head when the
+list was empty) and both tail copies. Two appends to one list in successive
+cycles meet at the tail read, so cycle 1 forwards the tail written in cycle 2.
+
+Return
+~~~~~~
+
+A group is put on the return request set by its timer, by each departure
+update of the group, by each pick of one of its entries and, for every group
+with a non-empty list of a class, when that class resumes. A per-class
+bitmap of groups with non-empty lists drives the wake on resume. The return
+pipeline takes one request per cycle:
+
+=====  ==============================================================================
+Cycle  Return
+=====  ==============================================================================
+0      find-first-set over the request set, read group state, class charges, non-empty bits
+1      choose the highest unpaused class with a non-empty list, read its head
+2      if *E_p* ≤ ``now`` + *R*: read payload and link of the head, else arm the timer at *E_p* − *R* and drop the request
+3      send the head to the scheduler with its charge added, write the new head (or clear non-empty), and put the group back on the request set
+=====  ==============================================================================
+
+A returned head keeps its due date and tie stamp, so it takes its place in the
+heap as if it had never been parked. A return and an append on the same list
+in the same cycle are ordered with the append first. The return of the last
+entry of a list meets an append to the same list through the tail comparison
+of cycle 2, which forwards the append.
+
+Load check and bounce
+~~~~~~~~~~~~~~~~~~~~~
+
+Dispatch already knows the exact group state at the load into its output
+stage, because every earlier command of the group has departed by then. At
+that load, a command of an enabled group whose *E_g* lies beyond ``now`` + Λ
+is not presented. Its entry goes back to the group limiter on ``returned``
+with its popped descriptor (``held_desc_t``) and is pushed onto the head of its
+(*g*, *c*) list, ahead of every entry parked after it was admitted. Its wire
+reservation is removed. No command is therefore presented with a stamp beyond
+the lookahead because of its group.
+
+Commits and disable
+~~~~~~~~~~~~~~~~~~~
+
+A group commit is recorded at once in the pending RAM, and ``GROUP_STATUS``
+shows it as pending. It is applied at the next departure update of the group,
+or within a few cycles when no command of the group is in dispatch, so the
+AXI4-Lite port never waits for TREADY. A commit that disables a group puts it
+on the request set with a drain mark, and the return pipeline then sends its
+parked entries to their heaps in list order without the *E_p* test.
+
+Reset
+~~~~~
+
+Reset clears the flops (non-empty, timer armed, request set, pending flags),
+so no RAM content is read before it is written. The class charge RAM is
+cleared by the group init sweep.
+
 Not built yet
 -------------
 

@@ -410,21 +410,24 @@ The rules in this section are specified but not built yet. Today every entry
 passes the group limiter straight to its class heap, and group conformance
 holds by the stamp floor alone (see ``doc/known_issues.rst``).
 
-- An entry whose group is not eligible within *R*, or whose group already has
-  parked entries of its class, is appended to the parked list of its group
-  and class with its due date. The group then gets a timer at *E_g*.
-- Group timers run on a wheel of their own (512 entries), drained in parallel
-  with the queue wheel, so group-limited traffic costs one queue-wheel drain
-  per packet.
-- When a group becomes eligible within *R*, parked heads return to their class
-  heaps. At most one returned head per group and class is in a heap at a time,
-  and heads of paused classes are not returned, so a pause or a starved low
-  class never holds back another class of the group.
-- A pick is checked against its group with every earlier pick of that group
-  charged provisionally (at its projected departure, with its wire length).
-  A pick that cannot pass within *R* of its projected stamp goes back to its
-  parked list with its due date and its descriptor is not popped. The charge
-  is corrected at the handshake.
+- An entry of an enabled group waits in the parked list of its group and class
+  while its group cannot send it within *R*, or while older entries of that
+  group and class are parked. Parked entries keep their due date and their
+  tie order, and leave each list in the order they entered it.
+- Group timers run on a wheel of their own, so group-limited traffic costs one
+  queue-wheel drain per packet.
+- Parked entries of a paused class stay parked. A pause of one class, or a
+  low class starved by higher ones, never holds back another class of the
+  group.
+- A command of an enabled group whose *E_g* lies more than Λ beyond ``now``
+  when the command reaches dispatch's output stage is not presented. Its
+  entry goes back to the head of its parked list with its due date and its
+  tie order, and keeps the descriptor popped at its pick, which no longer
+  counts toward the depth limits. So no command is presented with a stamp
+  beyond the lookahead because of its group.
+- A group commit is recorded at once and applied between two departure
+  updates of the group, and a commit that disables a group sends its parked
+  entries to their heaps in list order.
 - A queue whose next packet comes due within the turnaround keeps it in one
   of a small set of run registers that compete with the heap roots by class,
   due date and tie order, so a fast small-packet queue that shares its class
