@@ -9,7 +9,8 @@ module cbtm_desc_store
           cbtm_act_if.source  act,
           cbtm_pop_if.server  pop,
           cbtm_cfg_if.desc    cfg,
-          cbtm_time_if.user   tm
+          cbtm_time_if.user   tm,
+          cbtm_count_if.desc  cnt
 );
 
   localparam int OUT_DEPTH = 4;
@@ -21,6 +22,7 @@ module cbtm_desc_store
   localparam logic [FIELD_W-1:0] QUEUE_END = FIELD_W'(NUM_QUEUES);
   localparam logic [FIELD_W-1:0] LEN_LOW = FIELD_W'(LEN_MIN);
   localparam logic [FIELD_W-1:0] LEN_HIGH = FIELD_W'(LEN_MAX);
+  localparam time_t ARRIVAL_LEAD = TIME_W'(ARRIVAL_OFFSET);
 
   // Enqueue side, read and written by enqueues and commits
   typedef struct packed {
@@ -85,10 +87,13 @@ module cbtm_desc_store
   logic   [OUT_COUNT_W-1:0] rej_count;
   logic                     act_in_ready;
   logic   [OUT_COUNT_W-1:0] act_count;
+  logic                     drop_in_ready;
+  logic   [OUT_COUNT_W-1:0] drop_count;
 
   // Room for the result of stage 1 and for the enqueue accepted now
   assign out_room = rej_in_ready && (rej_count != OUT_LAST_SLOT)
-                 && act_in_ready && (act_count != OUT_LAST_SLOT);
+                 && act_in_ready && (act_count != OUT_LAST_SLOT)
+                 && drop_in_ready && (drop_count != OUT_LAST_SLOT);
 
   // A commit takes the enqueue slot, so it is ordered against enqueues by the
   // same forwarding.
@@ -136,7 +141,7 @@ module cbtm_desc_store
       e1_len_ok <= (enq_field_len >= LEN_LOW) && (enq_field_len <= LEN_HIGH);
       e1_len <= enq_field_len[LEN_W-1:0];
       e1_handle <= enq.tdata[ENQ_HANDLE_LSB+:HANDLE_W];
-      e1_arrival <= tm.now;
+      e1_arrival <= tm.now + ARRIVAL_LEAD;
       e1_shared_cap <= shared_cap;
       e1_commit_enable <= cfg.desc_commit.enable;
       e1_commit_limit <= cfg.desc_commit.limit;
@@ -505,6 +510,24 @@ module cbtm_desc_store
   );
 
   assign rej.tuser = '0;
+
+  // DROP EVENTS
+  // Drops have a FIFO of their own, so a stalled reject stream does not
+  // delay the drop counters.
+  cbtm_fifo #(
+      .WIDTH(QUEUE_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_drop_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (e1_reject && e1_range_ok),
+      .in_ready (drop_in_ready),
+      .in_data  (e1_queue),
+      .out_valid(cnt.drop_valid),
+      .out_ready(cnt.drop_ready),
+      .out_data (cnt.drop_queue),
+      .count    (drop_count)
+  );
 
   // STATUS
   logic reject_event;

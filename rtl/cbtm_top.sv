@@ -141,7 +141,8 @@ module cbtm_top #(
       .act  (act),
       .pop  (pop),
       .cfg  (cfg),
-      .tm   (tm)
+      .tm   (tm),
+      .cnt  (cnt)
   );
 
   cbtm_qstate u_qstate (

@@ -10,6 +10,9 @@ module cbtm_desc_store_tb;
   localparam int NUM_REASONS = 6;
   localparam int OUTPUT_TIMEOUT = 500;
 
+  // Arrival lead of the specification: 19 cycles of 5,000 ticks
+  localparam longint ARRIVAL_LEAD = 95_000;
+
   typedef struct packed {
     handle_t handle;
     len_t    len;
@@ -54,6 +57,7 @@ module cbtm_desc_store_tb;
   cbtm_pop_if pop ();
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
+  cbtm_count_if cnt ();
 
   cbtm_desc_store u_dut (
       .clk  (clk),
@@ -63,7 +67,8 @@ module cbtm_desc_store_tb;
       .act  (act),
       .pop  (pop),
       .cfg  (cfg),
-      .tm   (tm)
+      .tm   (tm),
+      .cnt  (cnt)
   );
 
   assign enq.tuser = 1'b0;
@@ -97,6 +102,7 @@ module cbtm_desc_store_tb;
   rsp_exp_t exp_rsp[$];
   logic [63:0] exp_rej[$];
   act_t exp_act[$];
+  queue_t exp_drop[$];
 
   // STIMULUS CONTROL
   enq_step_t enq_plan[$];
@@ -111,6 +117,7 @@ module cbtm_desc_store_tb;
   int limit_max = 8;
   int rej_ready_pct = 100;
   int act_ready_pct = 100;
+  int drop_ready_pct = 100;
   handle_t handle_next;
 
   // COUNTERS
@@ -130,6 +137,10 @@ module cbtm_desc_store_tb;
   longint enq_then_enq = 0;
   longint rej_stalls = 0;
   longint act_stalls = 0;
+  longint drop_stalls = 0;
+  longint drops = 0;
+  longint last_handshake_cycle = 0;
+  longint arrivals_wrapped = 0;
   longint last_enq_cycle = -10;
   longint last_pop_cycle = -10;
   int last_enq_queue = -1;
@@ -138,6 +149,7 @@ module cbtm_desc_store_tb;
   int peak_in_use = 0;
   int rej_wait = 0;  // cycles an expected reject has been outstanding
   int act_wait = 0;
+  int drop_wait = 0;
 
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
@@ -185,8 +197,15 @@ module cbtm_desc_store_tb;
     exp_rsp.delete();
     exp_rej.delete();
     exp_act.delete();
+    exp_drop.delete();
     model_in_use = 0;
     accepted_last_edge = 0;
+  endfunction
+
+  function automatic time_t expected_arrival(time_t now);
+    time_t arrival = now + time_t'(ARRIVAL_LEAD);
+    if (arrival < now) arrivals_wrapped++;
+    return arrival;
   endfunction
 
   function automatic reject_reason_e model_reason(int queue_field, int len_field);
@@ -249,6 +268,7 @@ module cbtm_desc_store_tb;
       handle_t        handle = enq.tdata[ENQ_HANDLE_LSB+:HANDLE_W];
       reject_reason_e reason = model_reason(queue_field, len_field);
       enq_handshakes++;
+      last_handshake_cycle = cycle;
       reason_count[reason]++;
       if (reason != REJ_NONE) begin
         logic [63:0] word = '0;
@@ -256,6 +276,7 @@ module cbtm_desc_store_tb;
         word[REJ_REASON_LSB+:8] = reason;
         word[REJ_HANDLE_LSB+:HANDLE_W] = handle;
         exp_rej.push_back(word);
+        if (reason != REJ_QUEUE_RANGE) exp_drop.push_back(queue_t'(queue_field));
         rejects++;
         event_balance++;
       end else begin
@@ -267,7 +288,7 @@ module cbtm_desc_store_tb;
         accepts++;
         if (was_empty) begin
           exp_act.push_back('{queue: queue_t'(queue_field), len: len_t'(len_field),
-                            arrival: tm.now});
+                            arrival: expected_arrival(tm.now)});
           nonempty_add(queue_field);
         end
         if (pop_queue == queue_field) begin
@@ -326,16 +347,30 @@ module cbtm_desc_store_tb;
       end
     end
 
+    if (cnt.drop_valid && cnt.drop_ready) begin
+      drops++;
+      if (exp_drop.size() == 0) begin
+        fail($sformatf("unexpected drop of queue %0d", cnt.drop_queue));
+      end else begin
+        queue_t exp = exp_drop.pop_front();
+        if (cnt.drop_queue !== exp) fail($sformatf("drop of queue %0d, expected %0d",
+                                                   cnt.drop_queue, exp));
+      end
+    end
+
     // An expected output that never comes is reported, not waited for
     rej_wait = (exp_rej.size() == 0 || (rej.tvalid && rej.tready)) ? 0 : rej_wait + 1;
     act_wait = (exp_act.size() == 0 || (act.valid && act.ready)) ? 0 : act_wait + 1;
     if (rej_wait == OUTPUT_TIMEOUT) fail($sformatf("reject %h missing", exp_rej[0]));
     if (act_wait == OUTPUT_TIMEOUT) fail({"activation missing: ", act_text(exp_act[0])});
+    drop_wait = (exp_drop.size() == 0 || (cnt.drop_valid && cnt.drop_ready)) ? 0 : drop_wait + 1;
+    if (drop_wait == OUTPUT_TIMEOUT) fail($sformatf("drop of queue %0d missing", exp_drop[0]));
 
     if (cfg.reject_event) event_balance--;
     if (enq.tvalid && !enq.tready && cfg.sys_ready) begin
       if (rej.tvalid && !rej.tready) rej_stalls++;
       if (act.valid && !act.ready) act_stalls++;
+      if (cnt.drop_valid && !cnt.drop_ready) drop_stalls++;
     end
   endfunction
 
@@ -385,6 +420,7 @@ module cbtm_desc_store_tb;
 
     rej.tready <= ($urandom_range(99) < rej_ready_pct);
     act.ready  <= ($urandom_range(99) < act_ready_pct);
+    cnt.drop_ready <= ($urandom_range(99) < drop_ready_pct);
 
     if (enq_done) begin
       enq.tvalid <= 1'b0;
@@ -446,6 +482,7 @@ module cbtm_desc_store_tb;
       event_balance = 0;
       rej_wait = 0;
       act_wait = 0;
+      drop_wait = 0;
       enq_plan.delete();
       pop_plan.delete();
       commit_plan.delete();
@@ -454,6 +491,7 @@ module cbtm_desc_store_tb;
       cfg.desc_commit_valid <= 1'b0;
       rej.tready <= 1'b0;
       act.ready <= 1'b0;
+      cnt.drop_ready <= 1'b0;
     end else begin
       monitor_edge();
       drive_edge();
@@ -468,7 +506,8 @@ module cbtm_desc_store_tb;
   function automatic logic busy();
     return (enq_plan.size() != 0) || (pop_plan.size() != 0) || (commit_plan.size() != 0)
         || enq.tvalid || pop.req_valid || cfg.desc_commit_valid
-        || (exp_rsp.size() != 0) || (exp_rej.size() != 0) || (exp_act.size() != 0);
+        || (exp_rsp.size() != 0) || (exp_rej.size() != 0) || (exp_act.size() != 0)
+        || (exp_drop.size() != 0);
   endfunction
 
   task automatic settle();
@@ -477,9 +516,9 @@ module cbtm_desc_store_tb;
       tick();
       waited++;
       if (waited > 100_000) begin
-        $fatal(1, "not settled: plans %0d/%0d/%0d, expected rsp %0d rej %0d act %0d",
+        $fatal(1, "not settled: plans %0d/%0d/%0d, expected rsp %0d rej %0d act %0d drop %0d",
                enq_plan.size(), pop_plan.size(), commit_plan.size(), exp_rsp.size(),
-               exp_rej.size(), exp_act.size());
+               exp_rej.size(), exp_act.size(), exp_drop.size());
       end
     end while (busy());
     tick(4);
@@ -495,6 +534,7 @@ module cbtm_desc_store_tb;
   task automatic sinks_ready();
     rej_ready_pct = 100;
     act_ready_pct = 100;
+    drop_ready_pct = 100;
   endtask
 
   task automatic plan_enq(int queue_field, int len_field, int delay = 0);
@@ -657,6 +697,90 @@ module cbtm_desc_store_tb;
     settle();
     drain();
     if (rej_stalls == 0 || act_stalls == 0) fail("output stalls not seen");
+  endtask
+
+  task automatic test_drops();
+    longint start;
+    longint accepts_before;
+    longint handshakes_before;
+    longint drops_before = drops;
+    sinks_ready();
+    set_shared_limit(NO_LIMIT);
+    configure(48, 48, 1'b1, NO_LIMIT);
+    configure(49, 49, 1'b0, 4);
+    configure(50, 50, 1'b1, 1);
+    // Every reason with a queue, and one without
+    plan_enq(49, 100);  // disabled
+    plan_enq(48, LEN_MAX + 1);  // length
+    plan_enq(50, 100);
+    plan_enq(50, 100);  // queue limit
+    plan_enq(NUM_QUEUES, 100);  // range, no drop
+    plan_enq(16'hffff, 100);
+    settle();
+    set_shared_limit(count_t'(model_in_use));
+    plan_enq(48, 100);  // shared limit
+    settle();
+    set_shared_limit(NO_LIMIT);
+    expect_count("drops of the reason table", drops - drops_before, 4);
+
+    // Drop stream held: rejects wait, and the enqueue stream is held once
+    // the drop FIFO fills
+    drop_ready_pct = 0;
+    for (int i = 0; i < 12; i++) plan_enq(49, 100 + i);
+    tick(30);
+    if (enq_plan.size() == 0) fail("enqueue not held by a stalled drop stream");
+    drop_ready_pct = 100;
+    settle();
+
+    // A good descriptor does not wait for a drop that is not yet taken
+    drop_ready_pct = 0;
+    plan_enq(49, 100);
+    for (int i = 0; i < 20; i++) plan_enq(48, 200 + i);
+    handshakes_before = enq_handshakes;
+    accepts_before = accepts;
+    while (enq_handshakes == handshakes_before) tick();
+    start = last_handshake_cycle;
+    while (enq_handshakes - handshakes_before < 21 && cycle - start < 100) tick();
+    expect_count("cycles from the first to the last of one reject and 20 good enqueues",
+                 last_handshake_cycle - start, 20);
+    expect_count("good enqueues accepted with drop_ready low", accepts - accepts_before, 20);
+    drop_ready_pct = 100;
+    settle();
+
+    // A stalled reject stream does not hold the drops back
+    rej_ready_pct = 0;
+    plan_enq(49, 300);
+    plan_enq(49, 301);
+    start = drops;
+    tick(10);
+    expect_count("drops taken while the reject stream is stalled", drops - start, 2);
+    rej_ready_pct = 100;
+    settle();
+
+    // Random mix with the drop stream stalled at random
+    queue_lo = 47;
+    queue_hi = 50;
+    bad_pct = 20;
+    enq_random_pct = 100;
+    drop_ready_pct = 30;
+    tick(2000);
+    random_off();
+    sinks_ready();
+    settle();
+    if (drop_stalls == 0) fail("drop stream stalls not seen");
+    drain();
+  endtask
+
+  // The arrival lead wraps modulo 2^48
+  task automatic test_arrival_wrap();
+    longint wrapped_before = arrivals_wrapped;
+    configure(52, 60, 1'b1, NO_LIMIT);
+    @(negedge clk);
+    tm.now = '1 - time_t'(ARRIVAL_LEAD) - time_t'(4 * TICKS_PER_CYCLE);
+    for (int q = 52; q <= 60; q++) plan_enq(q, 100);
+    settle();
+    if (arrivals_wrapped - wrapped_before < 2) fail("arrival lead did not wrap");
+    drain();
   endtask
 
   task automatic test_same_queue();
@@ -848,6 +972,7 @@ module cbtm_desc_store_tb;
       commit_random_pct = $urandom_range(20, 1);
       rej_ready_pct = $urandom_range(1) ? 100 : $urandom_range(100, 10);
       act_ready_pct = $urandom_range(1) ? 100 : $urandom_range(100, 10);
+      drop_ready_pct = $urandom_range(1) ? 100 : $urandom_range(100, 10);
       if ($urandom_range(3) == 0) begin
         set_shared_limit(count_t'(model_in_use + $urandom_range(20)));
       end else begin
@@ -893,7 +1018,9 @@ module cbtm_desc_store_tb;
     $display(
         "same queue: same cycle %0d (one descriptor %0d), enqueue-pop %0d, pop-enqueue %0d, pop-pop %0d, enqueue-enqueue %0d",
         same_cycle, same_cycle_empty, enq_then_pop, pop_then_enq, pop_then_pop, enq_then_enq);
-    $display("output stalls: reject %0d cycles, activation %0d cycles", rej_stalls, act_stalls);
+    $display("output stalls: reject %0d cycles, activation %0d cycles, drop %0d cycles", rej_stalls,
+             act_stalls, drop_stalls);
+    $display("drops %0d, arrivals wrapped %0d", drops, arrivals_wrapped);
   endtask
 
   initial begin
@@ -916,6 +1043,8 @@ module cbtm_desc_store_tb;
     test_reject_reasons();
     test_limits_and_commits();
     test_stalls();
+    test_drops();
+    test_arrival_wrap();
     test_same_queue();
     test_rates();
     test_exhaustion();

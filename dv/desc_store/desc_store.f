@@ -4,6 +4,7 @@ rtl/if/cbtm_cfg_if.sv
 rtl/if/cbtm_time_if.sv
 rtl/if/cbtm_act_if.sv
 rtl/if/cbtm_pop_if.sv
+rtl/if/cbtm_count_if.sv
 rtl/cbtm_ram_1r1w.sv
 rtl/cbtm_fifo.sv
 rtl/cbtm_desc_free.sv

@@ -15,6 +15,8 @@ bind cbtm_desc_store cbtm_desc_store_checker u_desc_store_checker (
     .act_push_ready(act_in_ready),
     .rej_push      (e1_reject),
     .rej_push_ready(rej_in_ready),
+    .drop_push      (e1_reject && e1_range_ok),
+    .drop_push_ready(drop_in_ready),
     .accept        (e1_accept),
     .accept_queue  (e1_queue),
     .alloc_desc    (e1_desc),
@@ -54,4 +56,14 @@ bind cbtm_desc_store cbtm_handshake_checker #(
     .valid(pop.req_valid),
     .ready(pop.req_ready),
     .data (pop.req_queue)
+);
+
+bind cbtm_desc_store cbtm_handshake_checker #(
+    .WIDTH(cbtm_pkg::QUEUE_W)
+) u_drop_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(cnt.drop_valid),
+    .ready(cnt.drop_ready),
+    .data (cnt.drop_queue)
 );

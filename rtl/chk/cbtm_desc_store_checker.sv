@@ -19,6 +19,8 @@ module cbtm_desc_store_checker
     input logic act_push_ready,
     input logic rej_push,
     input logic rej_push_ready,
+    input logic drop_push,
+    input logic drop_push_ready,
     input logic accept,
     input queue_t accept_queue,
     input desc_t alloc_desc,
@@ -125,6 +127,9 @@ module cbtm_desc_store_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) rej_push |-> rej_push_ready)
   else $error("reject lost: output FIFO full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drop_push |-> drop_push_ready)
+  else $error("drop event lost: drop FIFO full");
 
   // FREE LIST
   assert property (@(posedge clk) disable iff (!rst_n)

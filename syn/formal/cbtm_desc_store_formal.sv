@@ -11,6 +11,7 @@ module cbtm_desc_store_formal
     input logic         mark,           // the enqueue of this cycle carries the next token
     input logic         rej_ready,
     input logic         act_ready,
+    input logic         drop_ready,
     input logic         pop_valid,
     input queue_t       pop_queue,
     input logic         commit_valid,
@@ -44,6 +45,7 @@ module cbtm_desc_store_formal
   cbtm_pop_if pop ();
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
+  cbtm_count_if cnt ();
 
   handle_t       enq_handle;
   logic   [15:0] enq_queue;
@@ -57,6 +59,7 @@ module cbtm_desc_store_formal
   assign enq.tuser = '0;
   assign rej.tready = rej_ready;
   assign act.ready = act_ready;
+  assign cnt.drop_ready = drop_ready;
   assign pop.req_valid = pop_valid;
   assign pop.req_queue = pop_queue;
   // Only the shared limit of the global settings reaches the store's control
@@ -81,7 +84,8 @@ module cbtm_desc_store_formal
       .act  (act),
       .pop  (pop),
       .cfg  (cfg),
-      .tm   (tm)
+      .tm   (tm),
+      .cnt  (cnt)
   );
 
   // INTERNAL PROBES
@@ -287,6 +291,21 @@ module cbtm_desc_store_formal
     queue_pipe[1] <= queue_pipe[0];
   end
 
+  // DROP BALANCE
+  // Rejects of a queue in range owed to the counters and not yet taken
+  count_t drops_owed;
+  logic   rej_in_range;
+
+  assign rej_in_range = u_dut.e1_reject && u_dut.e1_range_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drops_owed <= '0;
+    end else begin
+      drops_owed <= drops_owed + COUNT_W'(rej_in_range) - COUNT_W'(cnt.drop_valid && drop_ready);
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (started && rst_n) begin
@@ -312,6 +331,10 @@ module cbtm_desc_store_formal
       ap_order : assert (!second_pop || (first_state == GONE) || first_pop);
       ap_first_inside : assert ((first_state != INSIDE)
                                 || (first_ahead < depth[tracked_queue]));
+
+      // drop events
+      ap_drop_room : assert (!rej_in_range || u_dut.drop_in_ready);
+      ap_drop_balance : assert (drops_owed == COUNT_W'(u_dut.drop_count));
     end
   end
 
