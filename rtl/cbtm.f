@@ -20,6 +20,8 @@ rtl/cbtm_regs.sv
 rtl/cbtm_regs_mult.sv
 rtl/cbtm_regs_contract.sv
 rtl/cbtm_regs_shadow.sv
+rtl/cbtm_regs_counter_bank.sv
+rtl/cbtm_regs_counters.sv
 rtl/cbtm_desc_free.sv
 rtl/cbtm_desc_store.sv
 rtl/cbtm_qstate.sv

@@ -6,6 +6,7 @@ module cbtm_regs
     input  logic              rst_n,
            cbtm_axil_if.slave axil,
            cbtm_cfg_if.regs   cfg,
+           cbtm_count_if.counters cnt,
     output logic              irq
 );
 
@@ -47,6 +48,10 @@ module cbtm_regs
     REG_GROUP_SELECT,
     REG_GROUP_FIELD,
     REG_GROUP_COMMIT,
+    REG_COUNTER_SELECT,
+    REG_COUNTER_READ,
+    REG_COUNTER_HIGH,
+    REG_COUNTER_CLEAR,
     REG_UNMAPPED
   } reg_e;
 
@@ -55,7 +60,8 @@ module cbtm_regs
     ENG_SHADOW,
     ENG_CONTRACT,
     ENG_HANDOFF,
-    ENG_STATUS
+    ENG_STATUS,
+    ENG_COUNTER
   } engine_e;
 
   // ADDRESS DECODE
@@ -83,6 +89,10 @@ module cbtm_regs
       16'h0200: return REG_GROUP_SELECT;
       16'h0204, 16'h0208, 16'h020C, 16'h0210, 16'h0214, 16'h0218: return REG_GROUP_FIELD;
       16'h0220: return REG_GROUP_COMMIT;
+      16'h0300: return REG_COUNTER_SELECT;
+      16'h0304, 16'h030C, 16'h0310: return REG_COUNTER_READ;
+      16'h0308: return REG_COUNTER_HIGH;
+      16'h0314: return REG_COUNTER_CLEAR;
       default: return REG_UNMAPPED;
     endcase
   endfunction
@@ -107,6 +117,7 @@ module cbtm_regs
 
   // AXI CHANNEL HOLDING
   logic         sweep_done;
+  logic         counter_sweep_done;
   logic         accept;
   logic         aw_held;
   addr_t        aw_addr;
@@ -121,7 +132,7 @@ module cbtm_regs
   logic  [31:0] rdata;
   logic  [ 1:0] rresp;
 
-  assign accept = cfg.sys_ready && sweep_done;
+  assign accept = cfg.sys_ready && sweep_done && counter_sweep_done;
   assign axil.awready = accept && !aw_held;
   assign axil.wready = accept && !w_held;
   assign axil.arready = accept && !ar_held;
@@ -204,6 +215,8 @@ module cbtm_regs
   logic       [     IRQ_W-1:0] irq_enable;
   queue_t                      queue_select;
   group_t                      group_select;
+  queue_t                      counter_select;
+  logic       [          31:0] bytes_high;
 
   assign cfg.global_cfg = '{
           overhead: overhead,
@@ -221,7 +234,8 @@ module cbtm_regs
       w_data
   )) || ((request_reg == REG_SHARED_LIMIT) && (int'(w_data[LIMIT_FIELD_W-1:0]) > NUM_DESCRIPTORS))
       || ((request_reg == REG_QUEUE_SELECT) && (int'(w_data[SELECT_W-1:0]) >= NUM_QUEUES)) ||
-      ((request_reg == REG_GROUP_SELECT) && (int'(w_data[SELECT_W-1:0]) >= NUM_GROUPS));
+      ((request_reg == REG_GROUP_SELECT) && (int'(w_data[SELECT_W-1:0]) >= NUM_GROUPS)) ||
+      ((request_reg == REG_COUNTER_SELECT) && (int'(w_data[SELECT_W-1:0]) >= NUM_QUEUES));
   assign register_write = start_write && !strobe_bad && !value_bad;
 
   always_ff @(posedge clk) begin
@@ -234,6 +248,7 @@ module cbtm_regs
       irq_enable   <= '0;
       queue_select <= '0;
       group_select <= '0;
+      counter_select <= '0;
     end else if (register_write) begin
       if (request_reg == REG_OVERHEAD) begin
         overhead <= w_data[OVERHEAD_W-1:0];
@@ -259,6 +274,9 @@ module cbtm_regs
       if (request_reg == REG_GROUP_SELECT) begin
         group_select <= group_t'(w_data[SELECT_W-1:0]);
       end
+      if (request_reg == REG_COUNTER_SELECT) begin
+        counter_select <= queue_t'(w_data[SELECT_W-1:0]);
+      end
     end
   end
 
@@ -282,11 +300,15 @@ module cbtm_regs
       REG_IRQ_ENABLE: register_value = 32'(irq_enable);
       REG_QUEUE_SELECT: register_value = 32'(queue_select);
       REG_GROUP_SELECT: register_value = 32'(group_select);
+      REG_COUNTER_SELECT: register_value = 32'(counter_select);
+      REG_COUNTER_HIGH: register_value = bytes_high;
       REG_QUEUE_FIELD,
       REG_QUEUE_COMMIT,
       REG_QUEUE_STATUS,
       REG_GROUP_FIELD,
       REG_GROUP_COMMIT,
+      REG_COUNTER_READ,
+      REG_COUNTER_CLEAR,
       REG_UNMAPPED:
       register_value = '0;
       default: register_value = '0;
@@ -367,6 +389,27 @@ module cbtm_regs
       .derived(commit_derived)
   );
 
+  // COUNTERS
+  logic        counter_start;
+  logic        counter_done;
+  logic [31:0] counter_data;
+
+  assign counter_start = (start_write && !strobe_bad && (request_reg == REG_COUNTER_CLEAR)) ||
+      (start_read && (request_reg == REG_COUNTER_READ));
+
+  cbtm_regs_counters u_counters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cnt          (cnt),
+      .sweep_done   (counter_sweep_done),
+      .access_start (counter_start),
+      .access_offset(request_addr[4:2]),
+      .access_queue (counter_select),
+      .access_done  (counter_done),
+      .access_data  (counter_data),
+      .bytes_high   (bytes_high)
+  );
+
   // Next valid of each commit hand-off once this cycle's handshakes are taken
   logic desc_commit_next;
   logic queue_commit_next;
@@ -410,6 +453,8 @@ module cbtm_regs
               bresp  <= RESP_SLVERR;
             end else if (shadow_op) begin
               state <= ENG_SHADOW;
+            end else if (request_reg == REG_COUNTER_CLEAR) begin
+              state <= ENG_COUNTER;
             end else begin
               bvalid <= 1'b1;
               bresp  <= value_bad ? RESP_SLVERR : RESP_OKAY;
@@ -421,6 +466,8 @@ module cbtm_regs
             end else if (request_reg == REG_QUEUE_STATUS) begin
               state      <= ENG_STATUS;
               status_req <= 1'b1;
+            end else if (request_reg == REG_COUNTER_READ) begin
+              state <= ENG_COUNTER;
             end else begin
               rvalid <= 1'b1;
               rresp  <= request_reg == REG_UNMAPPED ? RESP_SLVERR : RESP_OKAY;
@@ -480,6 +527,20 @@ module cbtm_regs
             rvalid <= 1'b1;
             rresp  <= RESP_OKAY;
             rdata  <= {16'd0, cfg.queue_status_gen, 7'd0, cfg.queue_status_pending};
+          end
+        end
+
+        ENG_COUNTER: begin
+          if (counter_done) begin
+            state <= ENG_IDLE;
+            if (op_write) begin
+              bvalid <= 1'b1;
+              bresp  <= RESP_OKAY;
+            end else begin
+              rvalid <= 1'b1;
+              rresp  <= RESP_OKAY;
+              rdata  <= counter_data;
+            end
           end
         end
 

@@ -130,6 +130,7 @@ module cbtm_top #(
       .rst_n(rst_n),
       .axil(axil),
       .cfg (cfg),
+      .cnt (cnt),
       .irq (irq)
   );
 

@@ -12,6 +12,7 @@ module cbtm_regs_tb;
     tb.clk   = 1'b0;
     tb.rst_n = 1'b0;
     tb.cycle = 0;
+    tb.preload_valid = 1'b0;
   end
 
   always #1 tb.clk = ~tb.clk;
@@ -27,19 +28,34 @@ module cbtm_regs_tb;
   // DEVICE UNDER TEST
   cbtm_axil_if #(.ADDR_W(16)) axil ();
   cbtm_cfg_if cfg ();
+  cbtm_count_if cnt ();
 
   cbtm_regs u_dut (
       .clk  (tb.clk),
       .rst_n(tb.rst_n),
       .axil (axil),
       .cfg  (cfg),
+      .cnt  (cnt),
       .irq  (tb.irq)
   );
+
+  // COUNTER PRELOAD
+  // Sets a counter word behind the pipeline, so that wrap and the high word
+  // can be reached without 2^32 events.
+  always @(posedge tb.clk) begin
+    if (tb.preload_valid) begin
+      case (tb.preload_kind)
+        0: u_dut.u_counters.u_bytes.u_ram.mem[tb.preload_queue] = tb.preload_value;
+        1: u_dut.u_counters.u_drops.u_ram.mem[tb.preload_queue] = tb.preload_value[31:0];
+        default: u_dut.u_counters.u_late.u_ram.mem[tb.preload_queue] = tb.preload_value[31:0];
+      endcase
+    end
+  end
 
   // TEST
   initial begin
     cbtm_regs_test test;
-    test = new(axil, cfg, tb);
+    test = new(axil, cfg, cnt, tb);
     test.run();
   end
 

@@ -38,6 +38,36 @@ package cbtm_regs_test_pkg;
   localparam logic [15:0] A_GROUP_BURST = 16'h0214;
   localparam logic [15:0] A_GROUP_CONTROL = 16'h0218;
   localparam logic [15:0] A_GROUP_COMMIT = 16'h0220;
+  localparam logic [15:0] A_COUNTER_SELECT = 16'h0300;
+  localparam logic [15:0] A_COUNTER_BYTES_LO = 16'h0304;
+  localparam logic [15:0] A_COUNTER_BYTES_HI = 16'h0308;
+  localparam logic [15:0] A_COUNTER_DROPS = 16'h030C;
+  localparam logic [15:0] A_COUNTER_LATE = 16'h0310;
+  localparam logic [15:0] A_COUNTER_CLEAR = 16'h0314;
+
+  // Counter kinds of the testbench's own count
+  localparam int KIND_BYTES = 0;
+  localparam int KIND_DROPS = 1;
+  localparam int KIND_LATE = 2;
+
+  // Wire bytes of a frame: 64 to 9,216 bytes plus 20 plus up to 255 of overhead
+  localparam int WIRE_MIN = 84;
+  localparam int WIRE_MAX = 9491;
+
+  typedef struct {
+    longint cycle;
+    logic [63:0] total;
+  } count_point_t;
+
+  typedef struct {
+    bit dep;
+    int dep_queue;
+    int dep_wire;
+    bit late;
+    int late_queue;
+    bit drop;
+    int drop_queue;
+  } event_step_t;
 
   // Contract limits, typed in from the register map
   localparam longint unsigned ONE = 64'd65536;  // 1.0 in 24.16
@@ -49,10 +79,13 @@ package cbtm_regs_test_pkg;
   class cbtm_regs_test;
     virtual cbtm_axil_if axil;
     virtual cbtm_cfg_if cfg;
+    virtual cbtm_count_if cnt;
     virtual cbtm_regs_tb_if tb;
     int errors = 0;
 
-    function new(virtual cbtm_axil_if axil, virtual cbtm_cfg_if cfg, virtual cbtm_regs_tb_if tb);
+    function new(virtual cbtm_axil_if axil, virtual cbtm_cfg_if cfg, virtual cbtm_count_if cnt,
+                 virtual cbtm_regs_tb_if tb);
+      this.cnt = cnt;
       this.axil = axil;
       this.cfg = cfg;
       this.tb = tb;
@@ -172,11 +205,18 @@ package cbtm_regs_test_pkg;
     int master_delay_max = 0;
     int response_stall_percent = 0;
 
+    longint aw_cycle;
+    longint w_cycle;
+    longint b_cycle;
+    longint ar_cycle;
+    longint r_cycle;
+
     task drive_aw(logic [15:0] addr);
       axil.awvalid = 1'b1;
       axil.awaddr  = addr;
       axil.awprot  = 3'($urandom);
       while (!axil.awready) @(negedge tb.clk);
+      aw_cycle = tb.cycle;
       @(negedge tb.clk);
       axil.awvalid = 1'b0;
       axil.awaddr  = 16'($urandom);
@@ -187,6 +227,7 @@ package cbtm_regs_test_pkg;
       axil.wdata  = data;
       axil.wstrb  = strb;
       while (!axil.wready) @(negedge tb.clk);
+      w_cycle = tb.cycle;
       @(negedge tb.clk);
       axil.wvalid = 1'b0;
       axil.wdata  = $urandom;
@@ -198,6 +239,7 @@ package cbtm_regs_test_pkg;
       axil.araddr  = addr;
       axil.arprot  = 3'($urandom);
       while (!axil.arready) @(negedge tb.clk);
+      ar_cycle = tb.cycle;
       @(negedge tb.clk);
       axil.arvalid = 1'b0;
       axil.araddr  = 16'($urandom);
@@ -207,6 +249,7 @@ package cbtm_regs_test_pkg;
       forever begin
         axil.bready = $urandom_range(0, 99) >= response_stall_percent;
         if (axil.bvalid && axil.bready) begin
+          b_cycle = tb.cycle;
           resp = axil.bresp;
           break;
         end
@@ -220,6 +263,7 @@ package cbtm_regs_test_pkg;
       forever begin
         axil.rready = $urandom_range(0, 99) >= response_stall_percent;
         if (axil.rvalid && axil.rready) begin
+          r_cycle = tb.cycle;
           resp = axil.rresp;
           data = axil.rdata;
           break;
@@ -268,6 +312,8 @@ package cbtm_regs_test_pkg;
     logic [2:0] m_irq_enable;
     logic [15:0] m_queue_select;
     logic [15:0] m_group_select;
+    logic [15:0] m_counter_select;
+    logic [31:0] m_bytes_high;
     logic [16:0] m_desc_in_use;
 
     logic [39:0] mq_sustain[];
@@ -291,6 +337,14 @@ package cbtm_regs_test_pkg;
     endfunction
 
     function void model_reset();
+      m_counter_select = 0;
+      m_bytes_high = 0;
+      low_read_valid = 1'b0;
+      history.delete();
+      clear_after.delete();
+      clear_before.delete();
+      event_plan.delete();
+      drop_backlog.delete();
       m_overhead = 0;
       m_release_lead = 32 * 5000;
       m_lookahead = 48 * 5000;
@@ -356,6 +410,10 @@ package cbtm_regs_test_pkg;
         A_GROUP_BURST: data = 32'(mg_burst[g]);
         A_GROUP_CONTROL: data = 32'(mg_enable[g]);
         A_GROUP_COMMIT: data = 0;
+        A_COUNTER_SELECT: data = 32'(m_counter_select);
+        A_COUNTER_BYTES_HI: data = m_bytes_high;
+        A_COUNTER_BYTES_LO, A_COUNTER_DROPS, A_COUNTER_LATE: data = 0;  // checked by window
+        A_COUNTER_CLEAR: data = 0;
         default: begin
           resp = SLVERR;
           data = 0;
@@ -462,6 +520,12 @@ package cbtm_regs_test_pkg;
         A_GROUP_PEAK_HI: mg_peak[g][39:32] = data[7:0];
         A_GROUP_BURST: mg_burst[g] = data[24:0];
         A_GROUP_CONTROL: mg_enable[g] = data[0];
+        A_COUNTER_SELECT: begin
+          if (int'(data[15:0]) >= NUM_QUEUES) begin
+            return SLVERR;
+          end
+          m_counter_select = data[15:0];
+        end
         A_GROUP_COMMIT: begin
           if (!contract_ok(mg_sustain[g], mg_peak[g], mg_burst[g])) begin
             m_irq_status[2] = 1'b1;
@@ -578,6 +642,9 @@ package cbtm_regs_test_pkg;
           refusals_checked++;
         end
       end
+      if (strb == 4'hF && addr == A_COUNTER_CLEAR) begin
+        record_clear(int'(m_counter_select));
+      end
       if (desc_log.size() != 0 || queue_log.size() != 0 || group_log.size() != 0) begin
         fail($sformatf("write 0x%04h = 0x%08h handed out a commit", addr, data));
         desc_log.delete();
@@ -587,6 +654,14 @@ package cbtm_regs_test_pkg;
     endtask
 
     task read_check(logic [15:0] addr);
+      if (addr inside {A_COUNTER_BYTES_LO, A_COUNTER_BYTES_HI, A_COUNTER_DROPS, A_COUNTER_LATE}) begin
+        counter_read_check(addr);
+      end else begin
+        plain_read_check(addr);
+      end
+    endtask
+
+    task plain_read_check(logic [15:0] addr);
       logic [1:0] resp;
       logic [31:0] data;
       logic [1:0] want_resp;
@@ -647,7 +722,13 @@ package cbtm_regs_test_pkg;
           A_GROUP_PEAK_HI,
           A_GROUP_BURST,
           A_GROUP_CONTROL,
-          A_GROUP_COMMIT
+          A_GROUP_COMMIT,
+          A_COUNTER_SELECT,
+          A_COUNTER_BYTES_LO,
+          A_COUNTER_BYTES_HI,
+          A_COUNTER_DROPS,
+          A_COUNTER_LATE,
+          A_COUNTER_CLEAR
       };
       foreach (addrs[i]) read_check(addrs[i]);
     endtask
@@ -800,7 +881,13 @@ package cbtm_regs_test_pkg;
           A_GROUP_PEAK_LO,
           A_GROUP_PEAK_HI,
           A_GROUP_BURST,
-          A_GROUP_CONTROL
+          A_GROUP_CONTROL,
+          A_COUNTER_SELECT,
+          A_COUNTER_BYTES_LO,
+          A_COUNTER_BYTES_HI,
+          A_COUNTER_DROPS,
+          A_COUNTER_LATE,
+          A_COUNTER_CLEAR
       };
       if ($urandom_range(0, 19) == 0) begin
         return 16'($urandom);
@@ -814,6 +901,9 @@ package cbtm_regs_test_pkg;
       end
       if (addr == A_GROUP_SELECT && $urandom_range(0, 3) != 0) begin
         return $urandom_range(0, NUM_GROUPS - 1);
+      end
+      if (addr == A_COUNTER_SELECT && $urandom_range(0, 3) != 0) begin
+        return random_event_queue();
       end
       if (addr == A_SHARED_LIMIT && $urandom_range(0, 3) != 0) begin
         return $urandom_range(0, NUM_DESCRIPTORS);
@@ -995,8 +1085,10 @@ package cbtm_regs_test_pkg;
           16'h01FC,
           16'h021C,
           16'h0224,
-          16'h0300,
-          16'h0304,
+          16'h02FC,
+          16'h0318,
+          16'h031C,
+          16'h0302,
           16'h1000,
           16'h8104,
           16'hFFFC,
@@ -1015,6 +1107,8 @@ package cbtm_regs_test_pkg;
           A_QUEUE_COMMIT,
           A_GROUP_BURST,
           A_GROUP_COMMIT,
+          A_COUNTER_SELECT,
+          A_COUNTER_CLEAR,
           A_ID
       };
       logic [3:0] strobes[] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'h8, 4'hC, 4'hE};
@@ -1287,11 +1381,502 @@ package cbtm_regs_test_pkg;
     endtask
 
 
+
+    // COUNTER EVENTS
+    // Events are driven at the falling edge and taken at the next rising
+    // edge. Each is stamped with the cycle number before that edge, as are the
+    // AXI4-Lite handshakes, so both can be compared.
+    // 100 means every cycle but one in 14, the limit that the wire time sets
+    // on departures and so on late events
+    int dep_percent = 0;
+    int late_percent = 0;
+    int drop_percent = 0;
+    int hot_queues[$];
+    int hot_percent = 90;
+    event_step_t event_plan[$];
+    int drop_backlog[$];
+    bit drop_offered = 1'b0;
+    bit drop_taken = 1'b0;
+    longint events_driven[3];
+    longint drop_stalls = 0;
+
+    count_point_t history[int][$];  // by kind * 2^16 + queue, running totals
+    longint clear_after[int];  // clear windows by the same key
+    longint clear_before[int];
+
+    function int count_key(int kind, int q);
+      return kind * 65536 + q;
+    endfunction
+
+    function logic [63:0] total_at(int kind, int q, longint cycle);
+      int key = count_key(kind, q);
+      if (!history.exists(key)) begin
+        return '0;
+      end
+      for (int i = history[key].size() - 1; i >= 0; i--) begin
+        if (history[key][i].cycle <= cycle) begin
+          return history[key][i].total;
+        end
+      end
+      return '0;
+    endfunction
+
+    function void count_event(int kind, int q, int amount);
+      int key = count_key(kind, q);
+      logic [63:0] total = total_at(kind, q, tb.cycle);
+      history[key].push_back('{cycle: tb.cycle, total: total + 64'(amount)});
+      events_driven[kind]++;
+    endfunction
+
+    function void record_clear(int q);
+      for (int kind = 0; kind < 3; kind++) begin
+        clear_after[count_key(kind, q)] = max_cycle(aw_cycle, w_cycle);
+        clear_before[count_key(kind, q)] = b_cycle;
+      end
+    endfunction
+
+    function longint max_cycle(longint a, longint b);
+      return a > b ? a : b;
+    endfunction
+
+    function int random_event_queue();
+      if (hot_queues.size() != 0 && $urandom_range(0, 99) < hot_percent) begin
+        return hot_queues[$urandom_range(0, hot_queues.size() - 1)];
+      end
+      return $urandom_range(0, NUM_QUEUES - 1);
+    endfunction
+
+    function int random_wire();
+      case ($urandom_range(0, 4))
+        0: return WIRE_MIN;
+        1: return WIRE_MAX;
+        default: return $urandom_range(WIRE_MIN, WIRE_MAX);
+      endcase
+    endfunction
+
+    // Departure and late events start once the block has taken its first
+    // access after reset, which is after its init sweep.
+    function bit events_allowed();
+      return tb.rst_n && cfg.sys_ready && first_accept_cycle >= 0;
+    endfunction
+
+    task event_driver();
+      forever begin
+        @(negedge tb.clk);
+        cnt.dep_valid  = 1'b0;
+        cnt.late_valid = 1'b0;
+        cnt.dep_queue  = queue_t'($urandom);
+        cnt.dep_wire   = len_t'($urandom);
+        cnt.late_queue = queue_t'($urandom);
+        if (!tb.rst_n) begin
+          drop_offered   = 1'b0;
+          drop_taken     = 1'b0;
+          cnt.drop_valid = 1'b0;
+          drop_backlog.delete();
+          event_plan.delete();
+          continue;
+        end
+
+        // The drop offered at the last edge was taken if ready was high then
+        if (drop_taken) begin
+          void'(drop_backlog.pop_front());
+        end
+
+        if (events_allowed()) begin
+          if (event_plan.size() != 0) begin
+            event_step_t step = event_plan.pop_front();
+            if (step.dep) begin
+              cnt.dep_valid = 1'b1;
+              cnt.dep_queue = queue_t'(step.dep_queue);
+              cnt.dep_wire  = len_t'(step.dep_wire);
+            end
+            if (step.late) begin
+              cnt.late_valid = 1'b1;
+              cnt.late_queue = queue_t'(step.late_queue);
+            end
+            if (step.drop) begin
+              drop_backlog.push_back(step.drop_queue);
+            end
+          end else begin
+            if (dep_percent >= 100 ? (tb.cycle % 14 != 0) : ($urandom_range(0, 99) < dep_percent))
+            begin
+              cnt.dep_valid = 1'b1;
+              cnt.dep_queue = queue_t'(random_event_queue());
+              cnt.dep_wire  = len_t'(random_wire());
+            end
+            if (late_percent >= 100 ? (tb.cycle % 14 != 7) : ($urandom_range(0, 99) < late_percent))
+            begin
+              cnt.late_valid = 1'b1;
+              cnt.late_queue = queue_t'(random_event_queue());
+            end
+          end
+        end
+        if (event_plan.size() == 0 && drop_backlog.size() < 2 &&
+            $urandom_range(0, 99) < drop_percent) begin
+          drop_backlog.push_back(random_event_queue());
+        end
+        if (cnt.dep_valid) begin
+          count_event(KIND_BYTES, int'(cnt.dep_queue), int'(cnt.dep_wire));
+        end
+        if (cnt.late_valid) begin
+          count_event(KIND_LATE, int'(cnt.late_queue), 1);
+        end
+
+        // A drop is offered until taken, and may be offered during the sweep
+        drop_offered   = drop_backlog.size() != 0;
+        cnt.drop_valid = drop_offered;
+        cnt.drop_queue = drop_offered ? queue_t'(drop_backlog[0]) : queue_t'($urandom);
+        drop_taken = drop_offered && cnt.drop_ready;
+        if (drop_taken) begin
+          count_event(KIND_DROPS, drop_backlog[0], 1);
+        end else if (drop_offered) begin
+          drop_stalls++;
+        end
+      end
+    endtask
+
+    task events_off();
+      dep_percent  = 0;
+      late_percent = 0;
+      drop_percent = 0;
+      while (event_plan.size() != 0 || drop_backlog.size() != 0) @(negedge tb.clk);
+      repeat (6) @(negedge tb.clk);
+    endtask
+
+    task plan_step(int dep_queue = -1, int dep_wire = WIRE_MIN, int late_queue = -1,
+                   int drop_queue = -1);
+      event_plan.push_back('{dep: dep_queue >= 0, dep_queue: dep_queue, dep_wire: dep_wire,
+                             late: late_queue >= 0, late_queue: late_queue,
+                             drop: drop_queue >= 0, drop_queue: drop_queue});
+    endtask
+
+    // Sets a counter word directly, with no event of that queue in flight
+    task preload(int kind, int q, logic [63:0] value);
+      int key = count_key(kind, q);
+      tb.preload_valid = 1'b1;
+      tb.preload_kind  = kind;
+      tb.preload_queue = q;
+      tb.preload_value = value;
+      @(negedge tb.clk);
+      tb.preload_valid = 1'b0;
+      history[key].delete();
+      history[key].push_back('{cycle: tb.cycle - 1, total: value});
+      clear_after.delete(key);
+      clear_before.delete(key);
+    endtask
+
+    // COUNTER READS
+    // The count read must include every event stamped at or before the
+    // address handshake and none stamped after the data handshake. After a
+    // clear, the cut lies between the later write handshake and the response.
+    int window_checks = 0;
+    int exact_checks = 0;
+    int high_carries = 0;
+    logic low_read_valid;
+    logic [63:0] low_read_lower;
+    logic [63:0] low_read_upper;
+    logic [31:0] low_read_value;
+
+    function void count_window(int kind, int q, longint first, longint last,
+                               output logic [63:0] lower, output logic [63:0] upper);
+      int key = count_key(kind, q);
+      logic [63:0] cut_lower = '0;
+      logic [63:0] cut_upper = '0;
+      if (clear_after.exists(key)) begin
+        cut_lower = total_at(kind, q, clear_after[key]);
+        cut_upper = total_at(kind, q, clear_before[key]);
+      end
+      lower = total_at(kind, q, first) - cut_upper;
+      upper = total_at(kind, q, last) - cut_lower;
+    endfunction
+
+    function bit in_window(logic [63:0] value, logic [63:0] lower, logic [63:0] upper, int width);
+      logic [63:0] mask = width == 64 ? '1 : (64'd1 << width) - 1;
+      return ((value - lower) & mask) <= ((upper - lower) & mask);
+    endfunction
+
+    task counter_read_check(logic [15:0] addr);
+      logic [1:0] resp;
+      logic [31:0] data;
+      logic [63:0] lower;
+      logic [63:0] upper;
+      int q = int'(m_counter_select);
+      int kind;
+      axil_read(addr, resp, data);
+      if (resp !== OKAY) begin
+        fail($sformatf("counter read 0x%04h answered %b", addr, resp));
+        return;
+      end
+      if (addr == A_COUNTER_BYTES_HI) begin
+        if (data !== m_bytes_high) begin
+          fail($sformatf("COUNTER_BYTES_HI 0x%08h, expected 0x%08h", data, m_bytes_high));
+        end
+        if (low_read_valid && !in_window({data, low_read_value}, low_read_lower, low_read_upper, 64))
+        begin
+          fail($sformatf(
+               "bytes of queue %0d read as 0x%08h_%08h, outside 0x%016h to 0x%016h",
+               q, data, low_read_value, low_read_lower, low_read_upper));
+        end
+        window_checks++;
+        return;
+      end
+      kind = addr == A_COUNTER_BYTES_LO ? KIND_BYTES : addr == A_COUNTER_DROPS ? KIND_DROPS :
+          KIND_LATE;
+      count_window(kind, q, ar_cycle, r_cycle, lower, upper);
+      if (!in_window(64'(data), lower, upper, 32)) begin
+        fail($sformatf(
+             "counter 0x%04h of queue %0d read %0d, outside %0d to %0d (low 32 bits)",
+             addr, q, data, lower[31:0], upper[31:0]));
+      end
+      window_checks++;
+      if (lower == upper) begin
+        exact_checks++;
+      end
+      if (kind == KIND_BYTES) begin
+        // The high word cannot be predicted from a range, so the one that goes
+        // with the low word read is worked out from the window.
+        low_read_valid = 1'b1;
+        low_read_lower = lower;
+        low_read_upper = upper;
+        low_read_value = data;
+        m_bytes_high = 32'((lower + ((64'(data) - lower) & 64'hFFFF_FFFF)) >> 32);
+      end
+    endtask
+
+    // Reads all three counters of one queue
+    task read_counters(int q);
+      write_check(A_COUNTER_SELECT, q);
+      read_check(A_COUNTER_BYTES_LO);
+      read_check(A_COUNTER_BYTES_HI);
+      read_check(A_COUNTER_DROPS);
+      read_check(A_COUNTER_LATE);
+    endtask
+
+    // COUNTER TESTS
+    task test_counter_registers();
+      int queues[] = '{0, 1, NUM_QUEUES - 1, NUM_QUEUES / 2};
+      write_check(A_COUNTER_SELECT, NUM_QUEUES - 1);
+      read_check(A_COUNTER_SELECT);
+      write_check(A_COUNTER_SELECT, NUM_QUEUES);
+      write_check(A_COUNTER_SELECT, 32'h0000_FFFF);
+      write_check(A_COUNTER_SELECT, 32'h8000_0000 | NUM_QUEUES);
+      read_check(A_COUNTER_SELECT);
+      write_check(A_COUNTER_SELECT, 32'hABCD_0003);
+      read_check(A_COUNTER_SELECT);
+      read_check(A_COUNTER_CLEAR);
+      foreach (queues[i]) begin
+        read_counters(queues[i]);
+      end
+      foreach (queues[i]) begin
+        write_check(A_COUNTER_SELECT, queues[i]);
+        write_check(A_COUNTER_BYTES_LO, $urandom);
+        write_check(A_COUNTER_BYTES_HI, $urandom);
+        write_check(A_COUNTER_DROPS, $urandom);
+        write_check(A_COUNTER_LATE, $urandom);
+        write_check(A_COUNTER_CLEAR, $urandom);
+        read_counters(queues[i]);
+      end
+    endtask
+
+    // One counter of each kind on each queue, with nothing running during reads
+    task test_counter_exact();
+      int q = 3;
+      int other = NUM_QUEUES - 2;
+      for (int i = 0; i < 40; i++) begin
+        int wire_bytes = random_wire();
+        plan_step(i % 3 == 0 ? other : q, wire_bytes, i % 4 == 0 ? q : -1, i % 5 == 0 ? q : -1);
+        repeat ($urandom_range(0, 3)) plan_step();
+      end
+      events_off();
+      read_counters(q);
+      read_counters(other);
+
+      // Back-to-back hits on one queue, and hits two and three cycles apart
+      repeat (12) plan_step(q, WIRE_MAX, q, q);
+      repeat (6) begin
+        plan_step(q, WIRE_MIN, q, q);
+        plan_step(other, WIRE_MAX, other, other);
+      end
+      repeat (6) begin
+        plan_step(q, 100, q, q);
+        plan_step(other, 200, other, other);
+        plan_step(5, 300, 5, 5);
+      end
+      events_off();
+      read_counters(q);
+      read_counters(other);
+      read_counters(5);
+
+      // One departure, one late event and one drop in the same cycle, on one
+      // queue and on three queues
+      plan_step(7, 1000, 7, 7);
+      plan_step(7, 1000, 8, 9);
+      plan_step(9, 1000, 7, 8);
+      events_off();
+      read_counters(7);
+      read_counters(8);
+      read_counters(9);
+    endtask
+
+    // Counters wrap modulo 2^64 and 2^32
+    task test_counter_wrap();
+      int q = 11;
+      events_off();
+      preload(KIND_BYTES, q, 64'hFFFF_FFFF_FFFF_C000);
+      preload(KIND_DROPS, q, 64'(32'hFFFF_FFFE));
+      preload(KIND_LATE, q, 64'(32'hFFFF_FFFF));
+      read_counters(q);
+      repeat (4) plan_step(q, WIRE_MAX, q, q);
+      events_off();
+      read_counters(q);
+      preload(KIND_BYTES, q, 64'h0000_0001_FFFF_FFF0);
+      plan_step(q, WIRE_MIN);
+      events_off();
+      read_counters(q);
+    endtask
+
+    // The high word goes with the low word read, while the count crosses 2^32
+    task test_counter_high_word();
+      int q = 12;
+      int carries_before = high_carries;
+      hot_queues = '{q};
+      hot_percent = 100;
+      for (int i = 0; i < 40; i++) begin
+        events_off();
+        preload(KIND_BYTES, q, 64'h0000_0004_0000_0000 - 64'($urandom_range(20_000, 120_000)));
+        write_check(A_COUNTER_SELECT, q);
+        dep_percent = 100;
+        repeat ($urandom_range(0, 4)) @(negedge tb.clk);
+        read_check(A_COUNTER_BYTES_LO);
+        repeat ($urandom_range(0, 10)) @(negedge tb.clk);
+        read_check(A_COUNTER_BYTES_HI);
+        if (32'(total_at(KIND_BYTES, q, r_cycle) >> 32) != m_bytes_high) begin
+          high_carries++;
+        end
+      end
+      events_off();
+      read_counters(q);
+      if (high_carries == carries_before) begin
+        fail("the byte count never crossed into the high word between the two reads");
+      end
+    endtask
+
+    task test_counter_clear();
+      int q = 13;
+      int neighbour = 14;
+      events_off();
+      repeat (8) plan_step(q, WIRE_MAX, q, q);
+      repeat (8) plan_step(neighbour, WIRE_MAX, neighbour, neighbour);
+      events_off();
+      write_check(A_COUNTER_SELECT, q);
+      write_check(A_COUNTER_CLEAR, 0);
+      read_counters(q);
+      read_counters(neighbour);
+      repeat (3) plan_step(q, 500, q, q);
+      events_off();
+      read_counters(q);
+
+      // Clears and reads while the queue is hit every cycle
+      hot_queues = '{q, neighbour};
+      hot_percent = 100;
+      dep_percent = 100;
+      late_percent = 100;
+      drop_percent = 100;
+      for (int i = 0; i < 30; i++) begin
+        write_check(A_COUNTER_SELECT, $urandom_range(0, 1) ? q : neighbour);
+        write_check(A_COUNTER_CLEAR, 0);
+        read_check(A_COUNTER_BYTES_LO);
+        read_check(A_COUNTER_DROPS);
+        read_check(A_COUNTER_LATE);
+      end
+      events_off();
+      read_counters(q);
+      read_counters(neighbour);
+    endtask
+
+    // An AXI4-Lite read offered in every cycle while events come in every cycle
+    task test_counter_busy();
+      logic [15:0] reads[] = '{
+          A_COUNTER_BYTES_LO, A_COUNTER_BYTES_HI, A_COUNTER_DROPS, A_COUNTER_LATE
+      };
+      hot_queues = '{0, 1, 2, NUM_QUEUES - 1};
+      hot_percent = 95;
+      dep_percent = 100;
+      late_percent = 100;
+      drop_percent = 100;
+      for (int i = 0; i < 200; i++) begin
+        if (i % 8 == 0) begin
+          write_check(A_COUNTER_SELECT, hot_queues[$urandom_range(0, hot_queues.size() - 1)]);
+        end
+        read_check(reads[$urandom_range(0, reads.size() - 1)]);
+      end
+      events_off();
+      foreach (hot_queues[i]) read_counters(hot_queues[i]);
+    endtask
+
+    // Reset while events and an access are in flight, with a counter read
+    // offered in the first cycle after reset
+    task test_counter_reset();
+      logic [1:0] resp;
+      logic [31:0] data;
+      hot_queues = '{20, 21};
+      hot_percent = 100;
+      dep_percent = 100;
+      late_percent = 100;
+      drop_percent = 100;
+      write_check(A_COUNTER_SELECT, 20);
+      repeat (50) @(negedge tb.clk);
+      fork
+        begin
+          fork
+            begin
+              logic [1:0] lost_resp;
+              logic [31:0] lost_data;
+              axil_read(A_COUNTER_LATE, lost_resp, lost_data);
+            end
+            repeat (2) @(negedge tb.clk);
+          join_any
+          disable fork;
+        end
+      join
+      dep_percent  = 0;
+      late_percent = 0;
+      apply_reset(20);
+      axil.arvalid = 1'b0;
+      axil.rready  = 1'b0;
+      drop_percent = 100;
+      // The model is back at zero, so a drop taken before the sweep ends is an error
+      read_check(A_COUNTER_DROPS);
+      read_check(A_COUNTER_BYTES_LO);
+      read_check(A_COUNTER_BYTES_HI);
+      drop_percent = 0;
+      events_off();
+      read_counters(20);
+      read_counters(21);
+      read_counters(0);
+    endtask
+
+    task test_counters();
+      test_counter_registers();
+      test_counter_exact();
+      test_counter_wrap();
+      test_counter_high_word();
+      test_counter_clear();
+      test_counter_busy();
+      test_counter_reset();
+      hot_queues = '{0, 1, 2, 3, NUM_QUEUES - 1};
+      hot_percent = 80;
+      $display("regs: counter events %0d bytes, %0d drops, %0d late, %0d drop stall cycles",
+               events_driven[KIND_BYTES], events_driven[KIND_DROPS], events_driven[KIND_LATE],
+               drop_stalls);
+    endtask
+
     // MAIN
     task run();
       fork
         responders();
         ready_monitor();
+        event_driver();
       join_none
       axil.awvalid = 1'b0;
       axil.awaddr = '0;
@@ -1331,10 +1916,24 @@ package cbtm_regs_test_pkg;
       test_shadow();
       test_commits();
       test_irq();
+      test_counters();
+      dep_percent  = 30;
+      late_percent = 10;
+      drop_percent = 30;
       test_random(1500);
+      events_off();
       test_reset_in_traffic();
       test_random(300);
+      events_off();
+      hot_queues.delete();
+      for (int q = 0; q < 4; q++) read_counters(q);
 
+      if (window_checks < 500 || exact_checks < 100) begin
+        fail($sformatf("too few counter reads checked: %0d, %0d exact", window_checks,
+                       exact_checks));
+      end
+      $display("regs: %0d counter reads checked, %0d exact, %0d high-word carries", window_checks,
+               exact_checks, high_carries);
       if (commits_checked < 20 || group_commits_checked < 10 || refusals_checked < 15) begin
         fail($sformatf(
              "too few commits checked: %0d queue, %0d group, %0d refused",

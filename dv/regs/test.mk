@@ -1,6 +1,7 @@
 # Register block unit test, run on the default and the reduced build.
-REGS_SOURCES := rtl/cbtm_pkg.sv rtl/if/cbtm_axil_if.sv rtl/if/cbtm_cfg_if.sv \
-	rtl/cbtm_ram_1r1w.sv rtl/cbtm_regs_mult.sv rtl/cbtm_regs_contract.sv rtl/cbtm_regs_shadow.sv rtl/cbtm_regs.sv \
+REGS_SOURCES := rtl/cbtm_pkg.sv rtl/if/cbtm_axil_if.sv rtl/if/cbtm_cfg_if.sv rtl/if/cbtm_count_if.sv \
+	rtl/cbtm_ram_1r1w.sv rtl/cbtm_regs_mult.sv rtl/cbtm_regs_contract.sv rtl/cbtm_regs_shadow.sv \
+	rtl/cbtm_regs_counter_bank.sv rtl/cbtm_regs_counters.sv rtl/cbtm_regs.sv \
 	rtl/chk/cbtm_handshake_checker.sv rtl/chk/cbtm_regs_checker.sv rtl/chk/cbtm_regs_bind.sv \
 	dv/regs/cbtm_regs_tb_if.sv dv/regs/cbtm_regs_test_pkg.sv dv/regs/cbtm_regs_tb.sv
 REGS_SEED ?= 1

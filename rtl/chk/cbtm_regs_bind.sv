@@ -35,5 +35,19 @@ bind cbtm_regs cbtm_regs_checker u_regs_checker (
     .reject_event      (cfg.reject_event),
     .irq_status        (irq_status),
     .irq_enable        (irq_enable),
-    .irq               (irq)
+    .irq               (irq),
+    .counter_sweeping  (u_counters.sweeping),
+    .dep_valid         (cnt.dep_valid),
+    .late_valid        (cnt.late_valid),
+    .drop_ready        (cnt.drop_ready),
+    .counter_start     (u_counters.access_start),
+    .counter_waiting   (u_counters.access_waiting),
+    .counter_read_open (u_counters.read_open),
+    .counter_results   (u_counters.result_valid),
+    .counter_done      (u_counters.access_done),
+    .bank_in_flight    ({
+        u_counters.u_bytes.s1_valid || u_counters.u_bytes.s2_valid,
+        u_counters.u_drops.s1_valid || u_counters.u_drops.s2_valid,
+        u_counters.u_late.s1_valid || u_counters.u_late.s2_valid
+    })
 );

@@ -39,7 +39,17 @@ module cbtm_regs_checker
     input logic                       reject_event,
     input logic          [       2:0] irq_status,
     input logic          [       2:0] irq_enable,
-    input logic                       irq
+    input logic                       irq,
+    input logic                       counter_sweeping,
+    input logic                       dep_valid,
+    input logic                       late_valid,
+    input logic                       drop_ready,
+    input logic                       counter_start,
+    input logic          [       2:0] counter_waiting,
+    input logic                       counter_read_open,
+    input logic          [       2:0] counter_results,
+    input logic                       counter_done,
+    input logic          [       2:0] bank_in_flight
 );
 
   // CHANNEL RULES
@@ -235,5 +245,26 @@ module cbtm_regs_checker
       |(irq_status & irq_enable)
   ))
   else $error("irq does not follow the enabled status bits");
+
+  // COUNTERS
+  // Departure and late events cannot be held, so none may come before the
+  // counter RAMs are cleared.
+  assert property (@(posedge clk) disable iff (!rst_n) counter_sweeping |-> !dep_valid && !late_valid)
+  else $error("counter event during the counter init sweep");
+  assert property (@(posedge clk) disable iff (!rst_n) counter_sweeping |-> !drop_ready)
+  else $error("drop taken during the counter init sweep");
+  assert property (@(posedge clk) disable iff (!rst_n) counter_sweeping |-> bank_in_flight == '0)
+  else $error("counter pipeline busy during the init sweep");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_start |-> (counter_waiting == '0) && !counter_read_open)
+  else $error("counter access started while another one is open");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(counter_results))
+  else $error("two counter banks answered at once");
+  assert property (@(posedge clk) disable iff (!rst_n) (counter_results != '0) |-> counter_read_open)
+  else $error("counter result without a read");
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid || rvalid |-> !counter_read_open)
+  else $error("response while a counter read is open");
+  assert property (@(posedge clk) disable iff (!rst_n) counter_done |=> !counter_done)
+  else $error("counter access done twice");
 
 endmodule
