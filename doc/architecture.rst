@@ -125,6 +125,62 @@ figure. An accepted queue commit is handed to the descriptor store
 limiter, and the write response returns once every hand-off is taken. Sticky
 interrupt bits are set from the late, reject and refused-commit events.
 
+The per-queue counters (``cbtm_regs_counters``) are three RAMs, one per
+counter: bytes (8,192 × 64), drops and late departures (8,192 × 32 each).
+Each RAM has its own read-modify-write pipeline (``cbtm_regs_counter_bank``),
+so one departure, one late event and one drop can be counted in the same
+cycle. Departure and late events are registered on entry, because
+``dep_valid`` follows ``m_axis_disp_tready``. Drops arrive over valid/ready
+from the descriptor store and go straight into stage 0.
+
+=====  ===================================================================================
+Stage  Counter bank
+=====  ===================================================================================
+0      the event, or a waiting register access when there is no event, reads the RAM
+1      RAM word returns, replaced by the write of this edge if it hit the same queue, registered
+2      replaced by the write of the op ahead if it hit the same queue, add the amount, write (a read returns the word)
+=====  ===================================================================================
+
+A read misses the writes of the two ops ahead of it. The write made at the
+edge that returns the word is taken in stage 1, and the op just ahead is
+taken in stage 2 from the last-write register. Hits on one queue in
+consecutive cycles are forwarded and never held, and the add starts from
+flops.
+
+A register access is a read of one counter or a clear of all three. It takes
+a bank only in a cycle in which that bank has no event. On the drops bank the
+access wins instead: ``drop_ready`` is low for the one cycle in which it is
+taken, and the drop waits in the descriptor store. A clear writes zero through
+the pipeline, and its write response is sent once all three banks have taken
+it. ``COUNTER_BYTES_LO`` returns the low word of the read and keeps the high
+word in a flop for ``COUNTER_BYTES_HI``. The counter sweep clears the three
+RAMs in ``NUM_QUEUES`` cycles beside the shadow sweep, and the AXI4-Lite
+channels stay closed until both end.
+
+No event is buffered, so nothing can overflow, and a register access may have
+to wait for a free cycle. Such a cycle always comes:
+
+- Every departure takes at least 64 · 84 = 5,376 ticks of wire, 376 more than
+  a cycle, and the lookahead gate keeps the wire end within Λ of ``now`` at
+  each pick. Departures in consecutive cycles therefore last at most about
+  (Λ + 5,752) / 376 cycles, plus the eight picks that can be in flight. At
+  the reset Λ of 240,000 ticks this is about 660 cycles.
+- There is at most one late event per departure, and late events leave the
+  queue state table in departure order, so a run of late events is bounded by
+  the same figure plus the feedback FIFO (16).
+
+A departure is counted one cycle after its handshake. A drop is counted at
+most six cycles after its enqueue handshake: two through enqueue stage 1 and
+the drop FIFO, at most three behind earlier drops, and one lost to a register
+access. A late event is counted one cycle after the queue state table
+reports it, which is 11 cycles after the handshake when nothing waits. A
+register access takes its first bank no earlier than two cycles after the
+address handshake (or the later write handshake), so every departure up to
+the handshake cycle is included. The specification's margin of 64 cycles
+covers bytes and drops with room to spare. For late departures it holds only
+while the queue state table reports a late departure within 65 cycles of its
+handshake, which is not bounded by any proof today.
+
 Descriptor store
 ~~~~~~~~~~~~~~~~
 
@@ -136,8 +192,8 @@ other side, so every RAM has one reader.
 =========  ==========================================================================
 Stage      Enqueue
 =========  ==========================================================================
-0          handshake (or a descriptor commit, which takes the slot), read enqueue side and dequeue-count mirror, capture ``now`` as *A*
-1          forward last cycle's writes, depth = enqueue count − pop count, checks in spec order, allocate, write data RAM and old tail's link, update enqueue side and mirror, push activation (queue was empty) or reject
+0          handshake (or a descriptor commit, which takes the slot), read enqueue side and dequeue-count mirror, capture ``now`` + ``ARRIVAL_OFFSET`` as *A*
+1          forward last cycle's writes, depth = enqueue count − pop count, checks in spec order, allocate, write data RAM and old tail's link, update enqueue side and mirror, push activation (queue was empty) or reject, and a drop for a reject of a queue in range
 =========  ==========================================================================
 
 =========  ==========================================================================
@@ -152,6 +208,19 @@ Descriptor counts run modulo 2\ :sup:`17`, so depth is a subtraction and the
 empty test needs no separate flag. The free list hands out never-used
 descriptors from a counter first, then recycled ones from a RAM FIFO behind a
 two-entry prefetch buffer, so the RAM needs no init.
+
+``ARRIVAL_OFFSET`` is 95,000 ticks (19 cycles), the unobstructed latency from
+the enqueue handshake to the presentation of the command, and the sum wraps
+modulo 2\ :sup:`48`.
+
+Rejects, activations and drops leave through three FIFOs of four entries. An
+enqueue is accepted only while each of them has two free slots, one for the
+descriptor in stage 1 and one for the new one. The drop FIFO has its own
+handshake with the counters, so a stalled reject stream does not hold drops
+back, and a held drop does not hold a reject. A good descriptor waits only
+when the drop FIFO is nearly full, which needs three drops waiting. A counter
+access holds ``drop_ready`` low for one cycle, so this happens only under a
+dense run of rejects that meets register reads of the drop counters.
 
 Queue state table and calculators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -684,8 +684,80 @@ commit.
 Counters
 ~~~~~~~~
 
-Per-queue counters of conforming bytes, drops and late departures are planned
-at 0x0300 onward and are not built yet. Their addresses answer SLVERR today.
+Each queue has three counters, read and cleared through the counter window
+for the queue in ``COUNTER_SELECT``:
+
+- Conforming bytes (64 bits). Every departure of the queue adds its wire
+  length *w* in bytes.
+- Drops (32 bits). Every rejected descriptor of the queue adds one, for
+  reasons 2 to 5. A descriptor rejected for reason 1 has no queue.
+- Late departures (32 bits). Every departure of the queue that is late by the
+  rule of the queue recurrence adds one.
+
+The counters wrap modulo 2^64 and 2^32. The init sweep after reset clears
+every counter, and ``STATUS.READY`` reads 1 only after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Content
+   * - 0x0300
+     - ``COUNTER_SELECT``
+     - RW
+     - [15:0] queue, reset 0. A value of ``NUM_QUEUES`` or more is refused
+       with SLVERR
+   * - 0x0304
+     - ``COUNTER_BYTES_LO``
+     - RO
+     - bits 31:0 of the selected queue's byte counter. The read captures
+       bits 63:32 of the same count
+   * - 0x0308
+     - ``COUNTER_BYTES_HI``
+     - RO
+     - bits 63:32 captured by the last read of ``COUNTER_BYTES_LO``, 0 after
+       reset until the first such read
+   * - 0x030C
+     - ``COUNTER_DROPS``
+     - RO
+     - drops of the selected queue
+   * - 0x0310
+     - ``COUNTER_LATE``
+     - RO
+     - late departures of the selected queue
+   * - 0x0314
+     - ``COUNTER_CLEAR``
+     - WO
+     - any write clears the three counters of the selected queue
+
+A byte count read as ``COUNTER_BYTES_LO`` followed by ``COUNTER_BYTES_HI`` is
+one consistent 64-bit value, even if the counter changes between the two
+reads. A change of ``COUNTER_SELECT`` does not change the captured word.
+
+The port event of a byte count or a late departure is the dispatch handshake
+of the packet, and the port event of a drop is the enqueue handshake of the
+descriptor. Counting lags behind the port events, so reads and clears are
+ordered against them with a margin of 64 cycles:
+
+- A read returns a count that includes every event whose port event came at
+  least 64 cycles before the read address handshake, and no event whose port
+  event came after the read data handshake.
+- A clear splits the events of each of the three counters, in the order of
+  their port events, into earlier ones that are cleared and later ones that
+  are counted. No event is counted twice. Every event whose port event came
+  at least 64 cycles before the later of the two write handshakes is cleared,
+  and every event whose port event came after the write response is counted.
+
+The cut of a clear can fall at a different point for each of the three
+counters, because drops and late departures reach the counters over paths of
+different length.
+
+A read or clear of the counters is answered once the counters have a cycle
+free of events, so its response can wait while departures or late events are
+counted in every cycle. Drops can be held back instead. While drops wait to be
+counted, a counter access can hold the enqueue stream for a cycle.
 
 Interrupt
 ---------

@@ -41,6 +41,16 @@
 #define CBTM_REG_GROUP_CONTROL    0x0218u
 #define CBTM_REG_GROUP_COMMIT     0x0220u
 
+/* COUNTER WINDOW */
+/* A read of BYTES_LO captures the high word that BYTES_HI returns, so read
+   BYTES_LO first. */
+#define CBTM_REG_COUNTER_SELECT   0x0300u
+#define CBTM_REG_COUNTER_BYTES_LO 0x0304u
+#define CBTM_REG_COUNTER_BYTES_HI 0x0308u
+#define CBTM_REG_COUNTER_DROPS    0x030Cu
+#define CBTM_REG_COUNTER_LATE     0x0310u
+#define CBTM_REG_COUNTER_CLEAR    0x0314u
+
 /* FIELDS */
 #define CBTM_ID_VALUE                 0x43420100u
 #define CBTM_STATUS_READY             (1u << 0)
