@@ -17,6 +17,8 @@ bind cbtm_desc_store cbtm_desc_store_checker u_desc_store_checker (
     .rej_push_ready(rej_in_ready),
     .drop_push      (e1_reject && e1_range_ok),
     .drop_push_ready(drop_in_ready),
+    .drop_taken     (cnt.drop_valid && cnt.drop_ready),
+    .drop_count     (drop_count),
     .accept        (e1_accept),
     .accept_queue  (e1_queue),
     .alloc_desc    (e1_desc),

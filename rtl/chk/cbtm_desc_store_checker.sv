@@ -21,6 +21,8 @@ module cbtm_desc_store_checker
     input logic rej_push_ready,
     input logic drop_push,
     input logic drop_push_ready,
+    input logic drop_taken,
+    input logic [2:0] drop_count,
     input logic accept,
     input queue_t accept_queue,
     input desc_t alloc_desc,
@@ -130,6 +132,20 @@ module cbtm_desc_store_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) drop_push |-> drop_push_ready)
   else $error("drop event lost: drop FIFO full");
+
+  // Rejects of a queue in range owed to the counters
+  count_t drops_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drops_owed <= '0;
+    end else begin
+      drops_owed <= drops_owed + COUNT_W'(drop_push) - COUNT_W'(drop_taken);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) drops_owed == COUNT_W'(drop_count))
+  else $error("drop FIFO holds %0d drops, %0d owed", drop_count, drops_owed);
 
   // FREE LIST
   assert property (@(posedge clk) disable iff (!rst_n)
