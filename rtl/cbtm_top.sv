@@ -130,6 +130,7 @@ module cbtm_top #(
       .rst_n(rst_n),
       .axil(axil),
       .cfg (cfg),
+      .cnt (cnt),
       .irq (irq)
   );
 
@@ -141,7 +142,8 @@ module cbtm_top #(
       .act  (act),
       .pop  (pop),
       .cfg  (cfg),
-      .tm   (tm)
+      .tm   (tm),
+      .cnt  (cnt)
   );
 
   cbtm_qstate u_qstate (
