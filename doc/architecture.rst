@@ -599,7 +599,8 @@ parked heads               4,096 × 13              RAM    head queue of each (g
 parked tails, two copies   4,096 × 13              RAM    tail queue, one copy read by appends, one by returns
 parked links               8,192 × 13              RAM    next queue in a parked list
 parked payload             8,192 × ``sched_entry_t``  RAM    the parked entry with its due date, tie stamp and any carried descriptor
-class charges              512 × 8 × 32            RAM    per group, the sustained charge of entries of each class in the heaps
+class charges added        8 × 512 × 32, 2 copies  RAM    per class bank, charges added at admission and return, one copy per reader
+class charges retired      8 × 512 × 32, 2 copies  RAM    per class bank, charges retired at departure updates, one copy per reader
 list non-empty             4,096 bits              flops  one per (group, class)
 timer armed                512 bits                flops  one per group
 return requests            512 bits                flops  groups to look at, served by find-first-set
@@ -620,11 +621,14 @@ Admission and return compare a projected eligible time with ``now`` + *R*:
 
 *E_g* is the group's real eligible time after its last departure. *Q_{g,c}* is
 the sum of ⌈\ *w* · *I_s,g*\ ⌉ over the entries of group *g* and class *c*
-that the limiter has sent to a heap and that have not been picked yet. An
-entry carries its own charge in ``sched_entry_t``, which is added when the
-entry is sent and subtracted when dispatch reports its pick. Charges of a
-paused class are left out of the sum, so heads waiting in a paused heap never
-hold back the group's other classes. *E_p* ignores the burst tolerance, so it
+that the limiter has sent to a heap and whose departure update has not been
+written yet. A charge stays until that update, so a packet's cost is never in
+neither *Q* nor *E_g* between its pick and its departure. An entry carries its
+own charge in ``sched_entry_t``. *Q* is kept as the difference of two
+monotonic sums, one added to by admission and return and one by departure
+updates, so each bank has one writer. Charges of a paused class are left out
+of the sum, so heads waiting in a paused heap never hold back the group's
+other classes. *E_p* ignores the burst tolerance, so it
 errs on the late side, which can only park an entry that could have gone.
 The exact check is made at the load into dispatch's output stage.
 
@@ -650,11 +654,14 @@ cycles meet at the tail read, so cycle 1 forwards the tail written in cycle 2.
 Return
 ~~~~~~
 
-A group is put on the return request set by its timer, by each departure
-update of the group, by each pick of one of its entries and, for every group
-with a non-empty list of a class, when that class resumes. A per-class
-bitmap of groups with non-empty lists drives the wake on resume. The return
-pipeline takes one request per cycle:
+A group is put on the return request set by its timer, by a bounce, and,
+for every group with a non-empty list of a class, when that class resumes. A
+departure update raises a request only when the group has a non-empty list
+and no timer armed. A per-class bitmap of groups with non-empty lists drives
+the wake on resume. Requests are served round-robin by a rotating
+find-first-set. The return pipeline takes one group at a time and stays on
+it, sending one head per cycle, until *E_p* fails or the unpaused lists are
+empty:
 
 =====  ==============================================================================
 Cycle  Return
@@ -662,9 +669,12 @@ Cycle  Return
 0      find-first-set over the request set, read group state, class charges, non-empty bits
 1      choose the highest unpaused class with a non-empty list, read its head
 2      if *E_p* ≤ ``now`` + *R*: read payload and link of the head, else arm the timer at *E_p* − *R* and drop the request
-3      send the head to the scheduler with its charge added, write the new head (or clear non-empty), and put the group back on the request set
+3      send the head to the scheduler with its charge added, write the new head (or clear non-empty), and forward the head and the charge to cycle 1 for the next head of the same group
 =====  ==============================================================================
 
+A group in the return pipeline is not taken again by cycle 0, and a bounce
+push to a group in the pipeline waits until the group leaves it, so no head is
+read twice.
 A returned head keeps its due date and tie stamp, so it takes its place in the
 heap as if it had never been parked. A return and an append on the same list
 in the same cycle are ordered with the append first. The return of the last
@@ -679,7 +689,9 @@ stage, because every earlier command of the group has departed by then. At
 that load, a command of an enabled group whose *E_g* lies beyond ``now`` + Λ
 is not presented. Its entry goes back to the group limiter on ``returned``
 with its popped descriptor (``held_desc_t``) and is pushed onto the head of its
-(*g*, *c*) list, ahead of every entry parked after it was admitted. Its wire
+(*g*, *c*) list, ahead of every entry parked after it was admitted. The bounce
+carries the exact *E_g*, and the push arms the group's timer at *E_g* − *R*
+(or earlier, if one is armed), so a bounced entry always returns. Its wire
 reservation is removed. No command is therefore presented with a stamp beyond
 the lookahead because of its group.
 
@@ -687,11 +699,21 @@ Commits and disable
 ~~~~~~~~~~~~~~~~~~~
 
 A group commit is recorded at once in the pending RAM, and ``GROUP_STATUS``
-shows it as pending. It is applied at the next departure update of the group,
-or within a few cycles when no command of the group is in dispatch, so the
+shows it as pending. It is applied when no command of the group is picked or
+presented. While it is pending, a pick of the group is bounced at its load,
+so the group drains within the eight picks that dispatch can hold, and the
 AXI4-Lite port never waits for TREADY. A commit that disables a group puts it
 on the request set with a drain mark, and the return pipeline then sends its
 parked entries to their heaps in list order without the *E_p* test.
+
+Budget
+~~~~~~
+
+With every group over its rate, each packet costs one admission with an
+append, one timer insert and release, and one return pass, so the admission
+and return pipelines, the group-timer wheel and the tail RAMs each carry 0.93
+operations per cycle at 64-byte line rate. The group-timer wheel has no more
+margin than the queue wheel.
 
 Reset
 ~~~~~

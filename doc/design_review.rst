@@ -156,3 +156,66 @@ Second review
        time *a* is reported with its queue on ``dep_valid``, ``dep_queue``
        and ``dep_time`` in the handshake cycle.
      - ``top_s6_stamp_hold``, and the stability check of the dispatch checker on every run
+
+Review of the group parking plan
+--------------------------------
+
+The plan for group parking (``doc/architecture.rst``, "Group parking
+(planned)") was reviewed once before its RTL, by a reviewer who got only the
+requirements, the specification and that section. The plan above already
+includes the fixes. Group parking is not built yet, so no row is covered by a
+test today, and each row names the test that must cover it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A pick of group 0 re-requests the group while a return pass on it is
+       between its head read and its head write. A second pass reads the
+       same head and sends queue 5 to the heap twice, which breaks the
+       one-entry rule and can send a bounced descriptor twice.
+     - high
+     - A group in the return pipeline is not taken again, the pipeline stays
+       on one group and forwards its head and charge, and a bounce push
+       waits until the group leaves the pipeline.
+     - not yet covered (planned: a group unit test with requests on every
+       trigger in the same cycles, and the location checker at the top)
+   * - P2
+     - A 1 Mb/s group: the first entry is picked and its charge removed, so a
+       second entry of another queue is admitted before the departure update.
+       It bounces at the load, and nothing arms a timer, so it stays parked
+       forever and its queue never sends again.
+     - high
+     - Charges stay until the departure update. A bounce carries the exact
+       *E_g* and arms the group's timer at *E_g* − *R*.
+     - not yet covered (planned: the S1 test, two queues of a 1 Mb/s group
+       receiving a packet in the same cycle)
+   * - P3
+     - A group commit that cuts 50 Gb/s to 1 Mb/s is applied at the first of
+       three picked commands. The second is presented under the new
+       contract with products of the old one, so the third departs about
+       1.07e9 ticks early. ``GROUP_STATUS`` was not specified.
+     - high
+     - A commit is applied only when no command of its group is picked or
+       presented, and commands of a group with a pending commit bounce at the
+       load. ``GROUP_STATUS`` is added to the specification.
+     - not yet covered (planned: group commits in mid-traffic with TREADY
+       held low, policer on every departure)
+   * - P4
+     - 512 groups at 400 Mb/s with 16 queues each: every packet needs a
+       sending and a failing return pass and up to four requests, so the
+       one-pass-per-cycle return pipeline caps the link at about 54 %. The
+       class-charge RAM needs about 6.5 accesses per cycle.
+     - high
+     - The return pipeline stays on a group and sends heads until *E_p*
+       fails, requests are raised only when a list is non-empty and no timer
+       is armed, requests are served round-robin, and charges are kept as two
+       monotonic sums in per-class banks with one writer and one reader each.
+     - not yet covered (planned: the S3 test at 297.6 Mpps and R2 with four
+       50 Gb/s groups)

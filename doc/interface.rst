@@ -425,8 +425,11 @@ holds by the stamp floor alone (see ``doc/known_issues.rst``).
   tie order, and keeps the descriptor popped at its pick, which no longer
   counts toward the depth limits. So no command is presented with a stamp
   beyond the lookahead because of its group.
-- A group commit is recorded at once and applied between two departure
-  updates of the group, and a commit that disables a group sends its parked
+- A group commit is recorded at once and applied when no command of the
+  group is picked or presented. While it is pending, a command of the group
+  goes back to its parked list at the load instead of being presented, and
+  ``GROUP_STATUS`` (0x0224, [0] ``PENDING``, [15:8] contract generation)
+  reads it as pending. A commit that disables a group sends its parked
   entries to their heaps in list order.
 - A queue whose next packet comes due within the turnaround keeps it in one
   of a small set of run registers that compete with the heap roots by class,
