@@ -70,9 +70,12 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS
-# Full-size synthesis and static timing on ASAP7 at the slow corner.
+# Synthesis and static timing on ASAP7 at the slow corner. Each unit and each
+# class heap is synthesized by its own Yosys process, and the stitched netlist
+# is timed as a whole.
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_FILELIST ?= rtl/cbtm.f
+SYNTH_JOBS ?= 4
 STA ?= sta
 SYNTH_LIB_FILES := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
@@ -81,6 +84,8 @@ SYNTH_LIB_FILES := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))
 SYNTH_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'SUMMARY' 'END'
+
+.PHONY: synth synth-parts
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -93,15 +98,30 @@ synth:
 	    *) cp $$source $(SYNTH_DIR)/lib/ ;; \
 	  esac; \
 	done
-	CBTM_LIBS="$(SYNTH_LIBS)" CBTM_FILELIST=$(SYNTH_FILELIST) $(YOSYS) -q -l $(SYNTH_DIR)/synth.log -c syn/synth.tcl -- $(SYNTH_DIR)
+	CBTM_LIBS="$(SYNTH_LIBS)" CBTM_FILELIST=$(SYNTH_FILELIST) \
+	  $(YOSYS) -q -l $(SYNTH_DIR)/read.log -c syn/synth_read.tcl -- $(SYNTH_DIR)
+	@# Largest parts first, so that the longest jobs start early
+	$(MAKE) --no-print-directory -j $(SYNTH_JOBS) synth-parts \
+	  SYNTH_PARTS="$$(cd $(SYNTH_DIR)/parts && ls -S *.il | sed 's/\.il$$//')"
+	cat $(SYNTH_DIR)/parts/*/flop_arrays.txt > $(SYNTH_DIR)/flop_arrays.txt
+	@# Stitched netlist
+	set -e; for part in $$(cat $(SYNTH_DIR)/parts.txt); do \
+	  cat $(SYNTH_DIR)/parts/$$part.v; \
+	done > $(SYNTH_DIR)/$(TOP).v
 	CBTM_LIBS="$(SYNTH_LIBS)" CBTM_SYNTH_DIR=$(SYNTH_DIR) \
 	  $(STA) -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/timing.rpt 2>&1 \
 	  || { tail -n 20 $(SYNTH_DIR)/timing.rpt; exit 1; }
 	@for section in $(SYNTH_SECTIONS); do \
 	  grep -q "^==== $$section" $(SYNTH_DIR)/timing.rpt || { echo "synth: section $$section missing from timing.rpt"; exit 1; }; \
 	done
-	@grep -E 'Chip area|cells$$' $(SYNTH_DIR)/stat.txt | tail -n 4
+	python3 syn/unit_table.py $(SYNTH_DIR) > $(SYNTH_DIR)/units.txt
 	@sed -n '/^==== SUMMARY/,/^==== END/p' $(SYNTH_DIR)/timing.rpt
+	@cat $(SYNTH_DIR)/units.txt
+
+synth-parts: $(addprefix $(SYNTH_DIR)/parts/,$(addsuffix .v,$(SYNTH_PARTS)))
+
+$(SYNTH_DIR)/parts/%.v: $(SYNTH_DIR)/parts/%.il
+	CBTM_LIBS="$(SYNTH_LIBS)" $(YOSYS) -q -l $(SYNTH_DIR)/parts/$*.log -c syn/synth.tcl -- $(SYNTH_DIR) $*
 
 # MUTANTS
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.

@@ -8,38 +8,67 @@ pipelined while the units are still young. It does not replace the layout flow
 of ``make pnr``: there is no placement, no wire load and no clock tree.
 
 The target needs ``FLOW_HOME`` to point at the OpenROAD flow, and writes
-everything into ``build/synth/``.
+everything into ``build/synth/``. ``SYNTH_FILELIST=rtl/cbtm_reduced.f``
+selects the reduced build. ``SYNTH_JOBS`` (default 4) limits the number of
+Yosys processes that run at once. We keep it low because each one holds its
+own copy of a part, and the machines have 24 GiB.
 
 Flow
 ----
+
+The design is cut into parts, and every part is synthesized by its own Yosys
+process. A part is a unit (an instance in ``cbtm_top``), a class heap of the
+scheduler, or the top level itself. The parts are stitched together again and
+timed as one netlist, so the report still holds the paths between units and
+the ports.
 
 - The ASAP7 RVT libraries of the slow corner (SS, NLDM: AO, INVBUF, OA, SIMPLE
   and SEQ) are copied from ``$FLOW_HOME/platforms/asap7/lib/NLDM`` and
   decompressed into ``build/synth/lib``. These are the files that the
   platform's ``config.mk`` uses for the WC corner with RVT.
-- ``syn/synth.tcl`` reads the design with
+- ``syn/synth_read.tcl`` reads the design with
   ``read_slang -f rtl/cbtm.f --top cbtm_top -D SYNTHESIS``, together with the
   two black-box declarations ``syn/cbtm_macro_1r1w.sv`` and
   ``syn/cbtm_macro_1rw.sv``, keeping the hierarchy.
 - Every RAM macro instance is renamed to its shape
   (``cbtm_macro_1r1w_<depth>x<width>``) and ``syn/gen_ram_lib.py`` writes a
   Liberty model for each shape used (``build/synth/cbtm_macros.lib``).
-- Every instance in the top level is a unit and stays a module, and
-  everything below a unit is flattened into it. The class heaps of the scheduler are the exception: they stay modules
-  inside ``cbtm_sched``, because the flattened scheduler is a single netlist of
-  about 750,000 generic gates, too large for abc to map in a practical time.
+- Each unit module is renamed after its instance (``u_calc_activate`` becomes
+  ``cbtm_calc_activate``), and each class heap after its class
+  (``cbtm_sched_heap0``). Every part is written as RTLIL to
+  ``build/synth/parts/<part>.il``, with the parts below it as black boxes. The
+  heaps are parts of their own because the flattened full-size scheduler is
+  about 750,000 generic gates, too large for abc in a practical time, and
+  because the eight full-size heaps can then be mapped in parallel.
+- ``make`` runs ``syn/synth.tcl`` on every part, largest RTLIL file first, with
+  up to ``SYNTH_JOBS`` at once. Everything inside a part is flattened.
 - Arrays outside the RAM wrappers are built from flops. They are listed with
   their size in ``build/synth/flop_arrays.txt``.
 - ``synth -noabc``, then ``dfflibmap`` and ``abc -D 3125`` against the
   libraries, with the platform's don't-use list (``*x1p*``, ``*xp*``, ``SDF*``,
   ``ICG*``), a 2x buffer as input driver and 3.9 fF as output load.
-- The netlist is written to ``build/synth/cbtm_top.v`` and the cell and area
-  statistics to ``build/synth/stat.txt``. The target fails when a cell is left
-  unmapped or ``check`` finds a problem.
-- ``syn/sta.tcl`` reads the libraries, the macro models, the netlist and
+- A part fails when a cell is left unmapped or ``check`` finds a problem. Its
+  netlist goes to ``build/synth/parts/<part>.v`` and its statistics to
+  ``build/synth/parts/<part>/stat.txt``.
+- The part netlists are concatenated into ``build/synth/cbtm_top.v``.
+  ``syn/sta.tcl`` reads the libraries, the macro models, that netlist and
   ``syn/cbtm.sdc``, and writes ``build/synth/timing.rpt``. The target fails when
   OpenSTA fails, when a unit has no timed endpoint, or when a report section is
   missing. Negative slack does not fail it.
+- ``syn/unit_table.py`` writes the figures of every unit to
+  ``build/synth/units.txt``, which the target prints after the timing summary.
+  It fails when a part has no statistics or a unit has no worst slack.
+
+Unit table
+----------
+
+For every unit, the table gives its cells, flops, RAM macros, the RAM bits of
+those macros (depth times width of each shape), the area including the macro
+stand-ins, and the worst slack from the timing report. A unit contains the
+parts below it, so the ``sched`` row includes the four or eight heaps, and
+the rows below it give the scheduler alone and each heap. Flops are the
+``DFF*``, ``ASYNC_DFF*`` and ``SDF*`` cells of the SEQ library, one per bit. The
+``top`` row holds only the logic between the units.
 
 Timing report
 -------------

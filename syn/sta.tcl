@@ -116,6 +116,13 @@ foreach group $groups {
 }
 
 # SUMMARY
+set handle [open $out/unit_slack.txt w]
+foreach row $summary {
+  lassign $row group slack violations total
+  puts $handle "$group [ps $slack] $violations [ps $total]"
+}
+close $handle
+
 puts "==== SUMMARY"
 puts "clock period 3125 ps, slow corner, ideal clock, no wire load"
 puts [format "%-14s %10s %8s %12s %9s %6s  %-14s %s" \

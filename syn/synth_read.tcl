@@ -1,0 +1,126 @@
+# Arguments: output folder. Environment: CBTM_LIBS, CBTM_FILELIST.
+set out [lindex $argv 0]
+set libs $::env(CBTM_LIBS)
+set filelist $::env(CBTM_FILELIST)
+set top cbtm_top
+
+set ::env(TMPDIR) /tmp
+
+proc read_lines {path} {
+  set handle [open $path]
+  set text [string trim [read $handle]]
+  close $handle
+  if {$text eq ""} {
+    return {}
+  }
+  return [split $text "\n"]
+}
+
+# READ
+foreach lib $libs {
+  yosys read_liberty -lib $lib
+}
+yosys read_slang -f $filelist syn/cbtm_macro_1r1w.sv syn/cbtm_macro_1rw.sv \
+  --top $top -D SYNTHESIS --keep-hierarchy
+
+# RAM MACROS
+# Every wrapper instance becomes a cell named after its shape, and the
+# generator writes a Liberty model for each shape found here.
+yosys select -write $out/macro_instances.txt t:cbtm_macro_1r1w t:cbtm_macro_1rw
+set instances [read_lines $out/macro_instances.txt]
+if {[llength $instances] == 0} {
+  error "no RAM macro instances found"
+}
+
+set shapes [open $out/ram_shapes.txt w]
+set renames {}
+foreach path $instances {
+  lassign [split $path /] module cell
+  if {[string match {*_1r1w$*} $module]} {
+    set kind 1r1w
+  } else {
+    set kind 1rw
+  }
+  set depth [rtlil::get_param -int $module $cell DEPTH]
+  set width [rtlil::get_param -int $module $cell WIDTH]
+  puts $shapes "$kind $depth $width"
+  lappend renames [list cbtm_macro_${kind}_${depth}x${width} $path]
+}
+close $shapes
+
+exec python3 syn/gen_ram_lib.py $out/ram_shapes.txt $out/cbtm_macros.lib \
+  --cells $out/ram_cells.txt >@ stdout
+yosys read_liberty -lib $out/cbtm_macros.lib
+foreach rename $renames {
+  lassign $rename type path
+  yosys setparam -unset DEPTH -unset WIDTH -unset ADDR_W $path
+  yosys chtype -set $type $path
+}
+
+# UNITS
+# Every instance in the top level is a unit, named after its instance
+# (u_calc_activate becomes cbtm_calc_activate).
+yosys hierarchy -check -top $top
+yosys tee -q -o $out/modules.txt ls
+set units {}
+set heaps {}
+foreach line [read_lines $out/modules.txt] {
+  set module [string trim $line]
+  if {[regexp {^[^$]+\$cbtm_top\.u_(\w+)$} $module -> unit]} {
+    yosys rename $module cbtm_${unit}
+    yosys chtype -map $module cbtm_${unit} $top
+    lappend units $unit
+  } elseif {[regexp {^cbtm_sched_heap\$cbtm_top\.u_sched\.g_class\[(\d+)\]\.u_heap$} \
+      $module -> class]} {
+    lappend heaps [list $module $class]
+  }
+}
+if {[llength $units] == 0} {
+  error "no units found below $top"
+}
+if {[llength $heaps] == 0} {
+  error "no class heaps found in the scheduler"
+}
+
+# The class heaps are parts of their own. Flattened, the full-size scheduler
+# is one netlist of about 750,000 gates, too large for abc in a practical time.
+set parts $units
+foreach heap $heaps {
+  lassign $heap module class
+  yosys rename $module cbtm_sched_heap${class}
+  yosys chtype -map $module cbtm_sched_heap${class} cbtm_sched
+  lappend parts sched_heap${class}
+}
+yosys hierarchy -check -top $top
+puts "parts: $parts"
+
+# PARTS
+# Each part is written with the parts below it as black boxes, and is
+# synthesized by its own process.
+file mkdir $out/parts
+set part_modules {}
+foreach part $parts {
+  lappend part_modules cbtm_${part}
+}
+foreach module [concat $top $part_modules] {
+  yosys design -push-copy
+  yosys hierarchy -top $module
+  yosys tee -q -o $out/parts/modules.txt ls
+  foreach line [read_lines $out/parts/modules.txt] {
+    set below [string trim $line]
+    if {$below ne $module && [lsearch -exact $part_modules $below] >= 0} {
+      yosys blackbox $below
+    }
+  }
+
+  # Drop what only the black boxes used
+  yosys hierarchy -top $module
+  regsub {^cbtm_} $module {} name
+  yosys write_rtlil $out/parts/${name}.il
+  yosys design -pop
+}
+file delete $out/parts/modules.txt
+
+set handle [open $out/parts.txt w]
+puts $handle [join [concat top $parts] "\n"]
+close $handle
