@@ -4,8 +4,6 @@ set libs $::env(CBTM_LIBS)
 set filelist $::env(CBTM_FILELIST)
 set top cbtm_top
 
-set ::env(TMPDIR) /tmp
-
 proc read_lines {path} {
   set handle [open $path]
   set text [string trim [read $handle]]
