@@ -6,13 +6,14 @@ module cbtm_sched_tb;
   localparam int STALE_LIMIT = 2;  // steps a held entry may trail a better one
   localparam int SERVE_LIMIT = 3;  // cycles from a pause to another class served
   localparam time_t NOW_START = time_t'(48'hFFFF_FFF0_0000);  // wraps early in the run
+  localparam time_t TIE_START = time_t'(48'hFFFF_FFF8_0000);  // wraps before now does
 
   // DUT
   logic clk;
   logic rst_n;
 
-  cbtm_entry_if ins ();
-  cbtm_entry_if picked ();
+  cbtm_sched_entry_if ins ();
+  cbtm_sched_entry_if picked ();
   cbtm_time_if tm ();
 
   cbtm_sched dut (
@@ -30,35 +31,36 @@ module cbtm_sched_tb;
 
   // REFERENCE MODEL
   typedef struct {
-    entry_t entry;
+    sched_entry_t item;
     longint seq;
   } record_t;
 
   record_t model[NUM_CLASSES][$];
   longint insert_seq;
 
-  // Entries of one class leave by signed due-date difference, then in
-  // insertion order.
+  // Entries of one class leave by signed due-date difference, then by signed
+  // tie-stamp difference. The sequence number is kept for the report only.
   function automatic bit ranks_before(record_t a, record_t b);
     logic signed [TIME_W-1:0] diff;
-    diff = time_diff(a.entry.due, b.entry.due);
+    diff = time_diff(a.item.entry.due, b.item.entry.due);
     if (diff != 0) return diff < 0;
-    return a.seq < b.seq;
+    diff = time_diff(a.item.tie, b.item.tie);
+    return diff < 0;
   endfunction
 
-  function automatic void model_insert(entry_t entry);
+  function automatic void model_insert(sched_entry_t item);
     record_t r;
-    r.entry = entry;
-    r.seq   = insert_seq++;
+    r.item = item;
+    r.seq  = insert_seq++;
     model_place(r);
   endfunction
 
-  // A returned entry goes back with its original sequence number.
+  // A returned entry goes back with its original tie stamp.
   function automatic void model_place(record_t r);
     int lo;
     int hi;
     int c;
-    c  = int'(r.entry.cls);
+    c  = int'(r.item.entry.cls);
     lo = 0;
     hi = model[c].size();
     while (lo < hi) begin
@@ -81,7 +83,7 @@ module cbtm_sched_tb;
   function automatic bit model_beats(record_t held, logic [NUM_CLASSES-1:0] paused);
     int c;
     int best;
-    c = int'(held.entry.cls);
+    c = int'(held.item.entry.cls);
     if (paused[c]) return 1'b1;
     best = model_pick(paused);
     if (best >= 0 && best < c) return 1'b1;
@@ -115,7 +117,7 @@ module cbtm_sched_tb;
   longint errors;
   bit slot_free_prev;
   int expected_prev;
-  entry_t expected_entry_prev;
+  sched_entry_t expected_entry_prev;
   int load_class[longint];  // class loaded at a cycle
   bit presented_valid;
   record_t slot_record;  // entry in the output slot, out of the model
@@ -156,6 +158,21 @@ module cbtm_sched_tb;
     return NOW_START + time_t'(k) * time_t'(TICKS_PER_CYCLE);
   endfunction
 
+  function automatic time_t tie_at(longint k);
+    return TIE_START + time_t'(k) * time_t'(TICKS_PER_CYCLE);
+  endfunction
+
+  function automatic held_desc_t random_desc();
+    held_desc_t d;
+    d.valid           = 1'($urandom);
+    d.rsp.queue       = queue_t'($urandom);
+    d.rsp.handle      = handle_t'($urandom);
+    d.rsp.len         = len_t'($urandom);
+    d.rsp.last        = 1'($urandom);
+    d.rsp.next_len    = len_t'($urandom);
+    return d;
+  endfunction
+
   function automatic entry_t random_entry(queue_t queue, int cls, time_t now);
     entry_t e;
     e.queue = queue;
@@ -179,17 +196,20 @@ module cbtm_sched_tb;
   // drives this cycle's inputs.
   task automatic step();
     bit valid;
+    sched_entry_t full;
     entry_t data;
     bit ready;
     int expected;
     bit do_insert;
     entry_t new_entry;
+    sched_entry_t new_item;
     bit returned;
     record_t returned_record;
     bit beaten;
 
     valid = picked.valid;
-    data = picked.data;
+    full = picked.data;
+    data = full.entry;
 
     // Slot reload decided in the previous cycle, after a handshake, into
     // an empty slot, or in place of an entry given back to its heap
@@ -199,16 +219,17 @@ module cbtm_sched_tb;
       stat_returns++;
       model_place(slot_record);
       if (valid) begin
-        if (!pause_prev[slot_record.entry.cls] && int'(data.cls) == int'(slot_record.entry.cls)) begin
+        if (!pause_prev[slot_record.item.entry.cls]
+            && int'(data.cls) == int'(slot_record.item.entry.cls)) begin
           stat_swaps++;
         end
       end else begin
         stat_empties++;
-        if (!pause_prev[slot_record.entry.cls]) begin
+        if (!pause_prev[slot_record.item.entry.cls]) begin
           fail($sformatf(
                "cycle %0d: queue %0d given back and the slot left empty while unpaused",
                cycle,
-               slot_record.entry.queue
+               slot_record.item.entry.queue
                ));
         end
       end
@@ -220,23 +241,25 @@ module cbtm_sched_tb;
         phase_loads++;
         if (expected_prev < 0) begin
           fail($sformatf("cycle %0d: entry presented while no class was eligible", cycle));
-        end else if (data !== expected_entry_prev) begin
+        end else if (full !== expected_entry_prev) begin
           fail($sformatf(
-               "cycle %0d: presented queue %0d class %0d due %h, expected queue %0d class %0d due %h",
+               "cycle %0d: presented queue %0d class %0d due %h tie %h, expected queue %0d class %0d due %h tie %h",
                cycle,
                data.queue,
                data.cls,
                data.due,
-               expected_entry_prev.queue,
-               expected_entry_prev.cls,
-               expected_entry_prev.due
+               full.tie,
+               expected_entry_prev.entry.queue,
+               expected_entry_prev.entry.cls,
+               expected_entry_prev.entry.due,
+               expected_entry_prev.tie
                ));
         end
         c = expected_prev < 0 ? int'(data.cls) : expected_prev;
         // The insert of the previous cycle can have moved ahead of the pick
         if (expected_prev >= 0) begin
           for (int i = 0; i < model[c].size(); i++) begin
-            if (model[c][i].entry.queue == expected_entry_prev.queue) begin
+            if (model[c][i].item.entry.queue == expected_entry_prev.entry.queue) begin
               slot_record = model[c][i];
               model[c].delete(i);
               break;
@@ -255,15 +278,15 @@ module cbtm_sched_tb;
     if (load_class.exists(cycle - 4)) load_class.delete(cycle - 4);
 
     // An entry is given back only for a paused class or a better one
-    if (returned && valid && !pause_prev[returned_record.entry.cls]) begin
-      if (!(int'(data.cls) < int'(returned_record.entry.cls) ||
-            (data.cls == returned_record.entry.cls && ranks_before(
+    if (returned && valid && !pause_prev[returned_record.item.entry.cls]) begin
+      if (!(int'(data.cls) < int'(returned_record.item.entry.cls) ||
+            (data.cls == returned_record.item.entry.cls && ranks_before(
               slot_record, returned_record
           )))) begin
         fail($sformatf(
              "cycle %0d: queue %0d given back for queue %0d, which is not better",
              cycle,
-             returned_record.entry.queue,
+             returned_record.item.entry.queue,
              data.queue
              ));
       end
@@ -284,7 +307,7 @@ module cbtm_sched_tb;
     // What the slot must take if it reloads in this cycle
     expected = model_pick(pause_mask);
     expected_prev = expected;
-    if (expected >= 0) expected_entry_prev = model[expected][0].entry;
+    if (expected >= 0) expected_entry_prev = model[expected][0].item;
     beaten = valid && model_beats(slot_record, pause_mask);
 
     // Insert
@@ -301,11 +324,12 @@ module cbtm_sched_tb;
       pick = int'($urandom_range(free_queues.size() - 1));
       q = free_queues[pick];
       new_entry = random_entry(q, c, tm.now);
-      ins.data = new_entry;
+      new_item = '{entry: new_entry, tie: tie_at(cycle), desc: random_desc()};
+      ins.data = new_item;
       if (ins.ready) begin
         free_queues.delete(pick);
         in_sched[q] = 1'b1;
-        model_insert(new_entry);
+        model_insert(new_item);
         stat_inserts++;
         phase_inserts++;
         last_insert_valid = 1'b1;
@@ -315,7 +339,7 @@ module cbtm_sched_tb;
         last_insert_due = new_entry.due;
       end
     end else begin
-      ins.data = random_entry('0, 0, tm.now);
+      ins.data = '{entry: random_entry('0, 0, tm.now), tie: tie_at(cycle), desc: random_desc()};
     end
 
     // A held entry must make way within a few steps in which its class heap
@@ -624,7 +648,7 @@ module cbtm_sched_tb;
       int waited;
       longint handshakes_before;
       fill_four_classes(20);
-      if (!picked.valid || picked.data.cls != '0) begin
+      if (!picked.valid || picked.data.entry.cls != '0) begin
         fail("pause in slot: class 0 entry not in the slot");
       end
       ready_honours_pause = 1'b1;

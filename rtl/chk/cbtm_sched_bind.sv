@@ -6,7 +6,7 @@ bind cbtm_sched cbtm_sched_checker u_sched_checker (
     .ins_ready   (ins.ready),
     .ins_queue   (ins.data.entry.queue),
     .ins_class   (ins.data.entry.cls),
-    .now         (tm.now),
+    .ins_tie     (ins.data.tie),
     .picked_valid(picked.valid),
     .picked_ready(picked.ready),
     .picked_data (picked.data.entry),

@@ -8,7 +8,7 @@ module cbtm_sched_checker
     input logic                     ins_ready,
     input queue_t                   ins_queue,
     input class_t                   ins_class,
-    input time_t                    now,
+    input time_t                    ins_tie,
     input logic                     picked_valid,
     input logic                     picked_ready,
     input entry_t                   picked_data,
@@ -145,7 +145,7 @@ module cbtm_sched_checker
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      tie_of[ins_queue] <= now;
+      tie_of[ins_queue] <= ins_tie;
     end
   end
 
