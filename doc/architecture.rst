@@ -282,30 +282,66 @@ same group came in between.
 Scheduler
 ~~~~~~~~~
 
-Each class has a heap keyed by (*D*, tie stamp), where the tie stamp is
-``now`` at insertion. It is unique because the insert port takes at most one
-entry per cycle. The class select takes the lowest-numbered class that is
-neither paused nor empty, and loads its root into an output slot, which is the
-read register of the 8,192 × 251 payload RAM. An insert reaches the root in
-one cycle, and a root is presented on ``picked`` one cycle after its load.
-``picked`` is a peek interface: while dispatch does not take the held entry,
+Each class has a heap keyed by (*D*, tie stamp). The tie stamp arrives with
+the entry on ``ins``. The group limiter sets it to ``now`` when it admits the
+entry, one entry per cycle at most, so stamps are unique and rise in
+admission order, and equal due dates leave in that order. Due dates and tie
+stamps are compared as signed 48-bit differences. The class select takes the
+lowest-numbered class that is neither paused nor empty, and loads its root
+into an output slot, which is the read register of the 8,192 × 374 payload
+RAM. The payload is the whole ``sched_entry_t`` (entry, tie stamp and the
+carried descriptor), stored at the insert and returned unchanged. An insert
+reaches the root in one cycle, and a root is presented on ``picked`` one
+cycle after its load.
+
+Returning a held entry
+^^^^^^^^^^^^^^^^^^^^^^
+
+``picked`` is a peek interface. While dispatch does not take the held entry,
 it goes back to its class heap with its own tie stamp when its class is
 paused, a higher unpaused class has entries, or its class has a smaller root,
 and the better root is loaded in its place. An insert from the group limiter
 into the same class goes first, and the return then waits a cycle.
 
-A heap node holds up to two items, both ahead of every item below it, and the
-item counts of its two child subtrees. We store two items per node, which
-takes the heap to 13 levels (0 to 12) and 488-bit sibling words, because the
-next root item is then always in the root and an extract needs one compare
-level per stage. The root is in registers, levels 1 to 5 in flop arrays and
-levels 6 to 12 in RAMs of sibling pairs (488 bits per word). Each stage
-handles one level. An insert and an extract of one class combine into one
-replace pass, and an insert descends into the subtree with fewer items. Each
-stage sees its own write of the previous cycle and the effect of the op one
-level ahead on its children, so one op enters every cycle and a class can be
-extracted in back-to-back cycles. The heap RAM holds no valid bits and needs no init, because a node's
-occupancy is the count kept by its parent.
+Heap structure
+^^^^^^^^^^^^^^
+
+A heap node holds up to two items, both ahead of every item below it, and
+the item counts of its two child subtrees. The root holds up to four items in
+registers. A heap of *L* levels (0 to *L* − 1) holds 4 + 2 · (2\ :sup:`L` −
+2) = 2\ :sup:`L+1` items, so *L* = log2(``NUM_QUEUES``) − 1 gives exactly one
+place per queue and no level exists only for the last entries of a class.
+That is 12 levels in the default build and 7 in the reduced build. We keep
+two items per node because the next root item is then always in the root and
+an extract needs one compare level per stage. An insert into a full root keeps
+the four first items and pushes the last one down, and an extract from a full
+root pulls the best child item up as the new fourth.
+
+Each stage handles one level. An insert and an extract of one class combine
+into one replace pass, and an insert descends into the subtree with fewer
+items. Each stage sees its own write of the previous cycle and the effect of
+the op one level ahead on its children, so one op enters every cycle and a
+class can be extracted in back-to-back cycles. The heap RAMs hold no valid
+bits and need no init, because a node's occupancy is the count kept by its
+parent.
+
+Levels below ``FLOP_LEVELS`` (5) are flop arrays and the deeper levels are
+RAMs of sibling pairs. Only the root has to be in registers, because the class
+select reads it in the cycle after its write. Levels 1 to 4 stay in flops
+because they are one to eight words deep, too shallow for a macro, and each
+is under the layout flow's 4,096-bit limit.
+
+=======  ============================  ==================  ==================
+Level    Default build                 Reduced build       Storage
+=======  ============================  ==================  ==================
+0        4 items and 2 counts          4 items, 2 counts   registers
+1 to 4   1 to 8 words × 484 bits       1 to 8 × 464        flop arrays
+5 up     16 to 1,024 words × 484 bits  16 and 32 × 464     ``cbtm_ram_1r1w``
+=======  ============================  ==================  ==================
+
+An item is 109 bits (due date, tie stamp, queue) and a sibling word holds
+two nodes. Per class this is 7,260 bits of flop arrays and 983,488 RAM bits
+in the default build.
 
 Wire-time unit
 ~~~~~~~~~~~~~~

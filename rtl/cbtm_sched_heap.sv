@@ -1,9 +1,9 @@
-// One class heap of the scheduler, two sorted items per node, pipelined one level per stage.
+// One class heap of the scheduler, four items at the root and two per node below, pipelined one level per stage.
 module cbtm_sched_heap
   import cbtm_pkg::*;
 #(
-    parameter  int LEVELS      = $clog2(NUM_QUEUES / 2 + 1),
-    parameter  int FLOP_LEVELS = 6,
+    parameter  int LEVELS      = (NUM_QUEUES > 8) ? $clog2(NUM_QUEUES) - 1 : 2,
+    parameter  int FLOP_LEVELS = 5,
     localparam int SUBTREE_W   = LEVELS
 ) (
     input  logic   clk,
@@ -47,10 +47,16 @@ module cbtm_sched_heap
   typedef logic [1:0] held_t;  // items held by a node, 0 to 2
   typedef logic [1:0] op_t;
 
+  // The root holds four items, so that the heap holds 2^(LEVELS + 1) items
+  // with no level that exists only for the last two.
+  localparam int ROOT_ITEMS = 4;
+  typedef logic [2:0] root_held_t;  // 0 to 4
+
   localparam subtree_t ONE = 1;
   localparam held_t HELD_NONE = 2'd0;
   localparam held_t HELD_ONE = 2'd1;
   localparam held_t HELD_TWO = 2'd2;
+  localparam root_held_t ROOT_FULL = root_held_t'(ROOT_ITEMS);
 
   localparam op_t OP_NONE = 2'd0;
   localparam op_t OP_INSERT = 2'd1;
@@ -77,6 +83,8 @@ module cbtm_sched_heap
   endfunction
 
   // STAGE STATE
+  // Index 0 is the root stage, which keeps its items in registers and has
+  // no storage of its own.
   op_t    stage_op   [LEVELS]  /* verilator split_var */;
   index_t stage_index[LEVELS];
   item_t  stage_item [LEVELS];
@@ -90,7 +98,6 @@ module cbtm_sched_heap
   word_t  next_word  [LEVELS];
 
   logic   write_en   [LEVELS];
-  held_t  write_held [LEVELS];
   word_t  write_word [LEVELS];
   node_t  write_node [LEVELS];
 
@@ -102,16 +109,21 @@ module cbtm_sched_heap
   index_t last_addr  [LEVELS];
   word_t  last_word  [LEVELS];
 
-  node_t  root;
-  held_t  root_held;
+  item_t      [ROOT_ITEMS-1:0] root_item;
+  root_held_t                  root_held;
+  subtree_t   [           1:0] root_count;
+
+  item_t      [ROOT_ITEMS-1:0] root_write_item;
+  root_held_t                  root_write_held;
+  subtree_t   [           1:0] root_write_count;
 
   // ENTRY
   always_comb begin
     stage_op[0]    = OP_NONE;
     stage_index[0] = '0;
     stage_item[0]  = '{key: '{due: insert_due, tie: insert_tie}, queue: insert_queue};
-    stage_held[0]  = root_held;
-    stage_word[0]  = '{root, root};
+    stage_held[0]  = HELD_NONE;
+    stage_word[0]  = '0;
     if (insert && extract) begin
       stage_op[0] = OP_REPLACE;
     end else if (insert) begin
@@ -121,13 +133,215 @@ module cbtm_sched_heap
     end
   end
 
-  assign root_valid = root_held != HELD_NONE;
-  assign root_queue = root.item[0].queue;
-  assign root_due   = root.item[0].key.due;
-  assign root_tie   = root.item[0].key.tie;
+  assign root_valid = root_held != '0;
+  assign root_queue = root_item[0].queue;
+  assign root_due   = root_item[0].key.due;
+  assign root_tie   = root_item[0].key.tie;
+
+  // ROOT STAGE
+  // The children are the two nodes of level 1, read every cycle. A level-1
+  // op in flight is still writing one of them, so its effect is taken into
+  // account the same way as at the lower levels.
+  word_t                  root_child_word;
+  item_t                  root_carried;
+  item_t [           1:0] root_base;
+  logic  [           1:0] root_base_valid;
+  logic                   root_ahead_valid;
+  logic                   root_ahead_side;
+  logic  [ROOT_ITEMS-1:0] root_carried_less;
+
+  assign root_carried     = stage_item[0];
+  assign root_ahead_side  = stage_index[1][0];
+  assign root_ahead_valid = stage_op[1] != OP_NONE && stage_op[1] != OP_DELETE;
+
+  always_comb begin
+    root_child_word = read_data[1];
+    if (last_valid[1]) begin
+      root_child_word = last_word[1];
+    end
+  end
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      root_base[side]       = root_child_word[side].item[0];
+      root_base_valid[side] = root_count[side] != '0;
+      if (stage_op[1] != OP_NONE && root_ahead_side == side[0]) begin
+        case (stage_op[1])
+          OP_DELETE: begin
+            root_base[side] = root_child_word[side].item[1];
+          end
+          OP_REPLACE: begin
+            root_base[side]       = root_child_word[side].item[1];
+            root_base_valid[side] = root_count[side] > ONE;
+          end
+          default: begin
+            root_base_valid[side] = root_count[side] > ONE;
+          end
+        endcase
+      end
+    end
+  end
+
+  for (genvar i = 0; i < ROOT_ITEMS; i++) begin : g_root_compare
+    assign root_carried_less[i] = key_less(root_carried.key, root_item[i].key);
+  end
+
+  logic root_less_left;
+  logic root_less_right;
+  logic root_less_ahead;
+  logic root_left_less_right;
+  logic root_left_less_ahead;
+  logic root_right_less_ahead;
+
+  assign root_less_left        = key_less(root_carried.key, root_base[0].key);
+  assign root_less_right       = key_less(root_carried.key, root_base[1].key);
+  assign root_less_ahead       = key_less(root_carried.key, stage_item[1].key);
+  assign root_left_less_right  = key_less(root_base[0].key, root_base[1].key);
+  assign root_left_less_ahead  = key_less(root_base[0].key, stage_item[1].key);
+  assign root_right_less_ahead = key_less(root_base[1].key, stage_item[1].key);
+
+  logic  root_win_carried;
+  logic  root_win_left;
+  logic  root_win_right;
+  logic  root_win_ahead;
+  logic  root_child_win;
+  logic  root_take_side;
+  item_t root_moved;
+
+  assign root_win_carried = (stage_op[0] == OP_REPLACE) &&
+      (!root_base_valid[0] || root_less_left) &&
+      (!root_base_valid[1] || root_less_right) &&
+      (!root_ahead_valid || root_less_ahead);
+  assign root_win_left = !root_win_carried && root_base_valid[0] &&
+      (!root_base_valid[1] || root_left_less_right) &&
+      (!root_ahead_valid || root_left_less_ahead);
+  assign root_win_right = !root_win_carried && !root_win_left && root_base_valid[1] &&
+      (!root_ahead_valid || root_right_less_ahead);
+  assign root_win_ahead = !root_win_carried && !root_win_left && !root_win_right
+      && root_ahead_valid;
+  assign root_child_win = root_win_left || root_win_right || root_win_ahead;
+
+  always_comb begin
+    if (root_win_left) begin
+      root_take_side = 1'b0;
+      root_moved     = root_base[0];
+    end else if (root_win_right) begin
+      root_take_side = 1'b1;
+      root_moved     = root_base[1];
+    end else begin
+      root_take_side = root_ahead_side;
+      root_moved     = stage_item[1];
+    end
+  end
+
+  // Sorted position of the carried item among the held items, counted from
+  // item 0 for an insert and from item 1 for a replace
+  root_held_t insert_position;
+  root_held_t replace_position;
+
+  always_comb begin
+    insert_position  = ROOT_FULL;
+    replace_position = ROOT_FULL;
+    for (int i = ROOT_ITEMS - 1; i >= 0; i--) begin
+      if (root_held_t'(i) >= root_held || root_carried_less[i]) begin
+        insert_position = root_held_t'(i);
+        if (i > 0) begin
+          replace_position = root_held_t'(i);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic side;
+
+    next_op[0]       = OP_NONE;
+    next_item[0]     = root_carried;
+    next_held[0]     = HELD_NONE;
+    root_write_item  = root_item;
+    root_write_held  = root_held;
+    root_write_count = root_count;
+    side             = root_take_side;
+
+    case (stage_op[0])
+      OP_INSERT: begin
+        // Keep the four first items and push the last one down into the
+        // smaller subtree.
+        if (insert_position == '0) begin
+          root_write_item[0] = root_carried;
+        end
+        for (int i = 1; i < ROOT_ITEMS; i++) begin
+          if (root_held_t'(i) == insert_position) begin
+            root_write_item[i] = root_carried;
+          end else if (root_held_t'(i) > insert_position) begin
+            root_write_item[i] = root_item[i-1];
+          end
+        end
+        if (root_held == ROOT_FULL) begin
+          side = root_count[1] < root_count[0];
+          if (insert_position == ROOT_FULL) begin
+            next_item[0] = root_carried;
+          end else begin
+            next_item[0] = root_item[ROOT_ITEMS-1];
+          end
+          root_write_count[side] = root_count[side] + ONE;
+          next_op[0]             = OP_INSERT;
+          next_held[0]           = held_of(root_count[side]);
+        end else begin
+          root_write_held = root_held + 3'd1;
+        end
+      end
+
+      OP_DELETE: begin
+        for (int i = 0; i < ROOT_ITEMS - 1; i++) begin
+          root_write_item[i] = root_item[i+1];
+        end
+        if (root_child_win) begin
+          root_write_item[ROOT_ITEMS-1] = root_moved;
+          root_write_count[side]        = root_count[side] - ONE;
+          next_op[0]                    = OP_DELETE;
+          next_held[0]                  = held_of(root_count[side]);
+        end else begin
+          root_write_held = root_held - 3'd1;
+        end
+      end
+
+      OP_REPLACE: begin
+        if (root_win_carried) begin
+          for (int i = 0; i < ROOT_ITEMS - 1; i++) begin
+            if (root_held_t'(i) + 3'd1 < replace_position) begin
+              root_write_item[i] = root_item[i+1];
+            end else if (root_held_t'(i) + 3'd1 == replace_position) begin
+              root_write_item[i] = root_carried;
+            end
+          end
+          if (replace_position == ROOT_FULL) begin
+            root_write_item[ROOT_ITEMS-1] = root_carried;
+          end
+        end else begin
+          for (int i = 0; i < ROOT_ITEMS - 1; i++) begin
+            root_write_item[i] = root_item[i+1];
+          end
+          root_write_item[ROOT_ITEMS-1] = root_moved;
+          next_op[0]                    = OP_REPLACE;
+          next_held[0]                  = held_of(root_count[side]);
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    next_index[0] = index_t'(side);
+  end
+
+  assign next_word[0]  = root_child_word;
+  assign write_en[0]   = 1'b0;
+  assign write_node[0] = '0;
+  assign write_word[0] = '0;
 
   // LEVELS
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+  for (genvar level = 1; level < LEVELS; level++) begin : g_level
     localparam bit HAS_CHILDREN = (level < LEVELS - 1);
 
     word_t  child_read_data;
@@ -288,17 +502,14 @@ module cbtm_sched_heap
       write_en[level]   = 1'b0;
       write_node[level] = cur;
       side              = take_side;
-      write_held[level] = stage_held[level];
 
       case (stage_op[level])
         OP_INSERT: begin
-          write_en[level]   = 1'b1;
-          write_held[level] = HELD_TWO;
+          write_en[level] = 1'b1;
           if (!has_one) begin
             write_node[level].item[0] = carried;
             write_node[level].item[1] = carried;
             write_node[level].count   = '0;
-            write_held[level]         = HELD_ONE;
           end else if (!has_two) begin
             write_node[level].item[0] = carried_less_first ? carried : cur.item[0];
             write_node[level].item[1] = carried_less_first ? cur.item[0] : carried;
@@ -322,17 +533,14 @@ module cbtm_sched_heap
         end
 
         OP_DELETE: begin
-          write_held[level] = HELD_NONE;
           if (has_two) begin
             write_en[level]           = 1'b1;
             write_node[level].item[0] = cur.item[1];
-            write_held[level]         = HELD_ONE;
             if (child_win) begin
               write_node[level].item[1]     = moved;
               write_node[level].count[side] = cur.count[side] - ONE;
               next_op[level]                = OP_DELETE;
               next_held[level]              = held_of(cur.count[side]);
-              write_held[level]             = HELD_TWO;
             end
           end
         end
@@ -371,16 +579,16 @@ module cbtm_sched_heap
   // ROOT
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      root_held <= HELD_NONE;
+      root_held  <= '0;
+      root_count <= '0;
     end else begin
-      root_held <= write_held[0];
+      root_held  <= root_write_held;
+      root_count <= root_write_count;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (write_en[0]) begin
-      root <= write_node[0];
-    end
+    root_item <= root_write_item;
   end
 
   // PIPELINE REGISTERS
@@ -403,7 +611,9 @@ module cbtm_sched_heap
 
   // STORAGE
   // Level m is written by stage m and read one cycle ahead of stage m - 1,
-  // whose node index is the word address of its children.
+  // whose node index is the word address of its children. Levels below
+  // FLOP_LEVELS are one to eight words deep and stay in flops. Every deeper
+  // level is a RAM.
   for (genvar level = 1; level < LEVELS; level++) begin : g_store
     localparam int WORDS = 1 << (level - 1);
     localparam int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
