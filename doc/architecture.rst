@@ -300,8 +300,37 @@ Returning a held entry
 ``picked`` is a peek interface. While dispatch does not take the held entry,
 it goes back to its class heap with its own tie stamp when its class is
 paused, a higher unpaused class has entries, or its class has a smaller root,
-and the better root is loaded in its place. An insert from the group limiter
-into the same class goes first, and the return then waits a cycle.
+and the better root is loaded in its place. The same-class compare is
+registered to keep it off the heap insert path.
+
+An arrival on ``ins`` into the class of the held entry owns that heap's
+insert port, so the return waits for it. To keep the next arrival from
+putting the return off again, ``ins.ready`` is low in the following cycle
+and the return goes then. ``ins.ready`` is therefore low only in the cycle
+after an arrival into the class of a held entry that has to make way, and
+never in two cycles in a row.
+
+A held entry that has to make way leaves the slot by the cycle given below,
+where *t* is the first cycle in which the reason is visible at the
+scheduler's inputs and registers (``tm.class_paused`` or the class roots).
+Its replacement is presented in the next cycle.
+
+=====================================================  ===================  ==========================================
+Reason                                                 Return not blocked   Return blocked once by an arrival
+                                                                            into its class
+=====================================================  ===================  ==========================================
+its class paused, or a higher unpaused class filled    *t*                  *t* + 1
+a smaller root in its own class                        *t* + 1              *t* + 2
+=====================================================  ===================  ==========================================
+
+The entry is therefore never held for more than two cycles behind a better
+candidate. ``cbtm_sched_checker`` asserts this limit, and the sched test
+checks it against its reference, with a pause of the held class and an
+insert into that class in every cycle (``paused slot under inserts``), and
+with every insert beating the held entry (``falling keys while held``). In
+the second case the insert port took 0.75 entries per cycle (``make
+test-sched_reduced``). It takes one at least every other cycle whatever
+arrives.
 
 Heap structure
 ^^^^^^^^^^^^^^

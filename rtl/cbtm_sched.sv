@@ -49,8 +49,8 @@ module cbtm_sched
     time_t  insert_tie;
     queue_t insert_queue;
 
-    assign arriving[c]    = ins.valid && (ins.data.entry.cls == class_t'(c));
-    assign heap_insert[c] = (arriving[c] && insert_ready) || returning[c];
+    assign arriving[c]    = accept && (ins.data.entry.cls == class_t'(c));
+    assign heap_insert[c] = arriving[c] || returning[c];
 
     // An arrival owns the insert port, so the mux select never waits for
     // the return decision.
@@ -79,6 +79,7 @@ module cbtm_sched
   class_t                   chosen;
   logic                     higher_eligible;
   logic                     slot_free;
+  logic                     make_way;
   logic                     give_back;
   logic                     load;
 
@@ -103,10 +104,12 @@ module cbtm_sched
   // A held entry goes back to its heap when its class is paused or a better
   // candidate is waiting, and the best root takes its place in the same
   // cycle. An arrival into the same class owns that heap's insert port, so
-  // the return then waits a cycle.
+  // the return then waits a cycle, and ins.ready is dropped for that one
+  // cycle so that the return cannot be put off again.
   assign slot_free = !slot_valid || picked.ready;
-  assign give_back = slot_valid && !picked.ready && !arriving[slot_class]
+  assign make_way = slot_valid && !picked.ready
       && (tm.class_paused[slot_class] || higher_eligible || slot_beaten);
+  assign give_back = make_way && !arriving[slot_class];
   assign load = any_eligible && (slot_free || give_back);
 
   always_comb begin
@@ -130,7 +133,7 @@ module cbtm_sched
       slot_class   <= '0;
       slot_beaten  <= 1'b0;
     end else begin
-      insert_ready <= 1'b1;
+      insert_ready <= !(make_way && arriving[slot_class]);
       if (load) begin
         slot_class <= chosen;
       end

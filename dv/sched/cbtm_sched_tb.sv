@@ -3,7 +3,7 @@ module cbtm_sched_tb;
   import cbtm_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
-  localparam int STALE_LIMIT = 2;  // steps a held entry may trail a better one
+  localparam int STALE_LIMIT = 3;  // steps a held entry may trail a better one, this one included
   localparam int SERVE_LIMIT = 3;  // cycles from a pause to another class served
   localparam time_t NOW_START = time_t'(48'hFFFF_FFF0_0000);  // wraps early in the run
   localparam time_t TIE_START = time_t'(48'hFFFF_FFF8_0000);  // wraps before now does
@@ -106,7 +106,7 @@ module cbtm_sched_tb;
   int insert_percent;
   int ready_percent;
   int class_force;  // -1 for random classes
-  int due_mode;  // 0 random window, 1 four values, 2 one value
+  int due_mode;  // 0 random window, 1 four values, 2 one value, 3 falling
   time_t due_base;
   logic [NUM_CLASSES-1:0] pause_mask;
   int pause_toggle_percent;
@@ -125,7 +125,9 @@ module cbtm_sched_tb;
   queue_t held_queue_prev;
   logic [NUM_CLASSES-1:0] pause_prev;
   int stale_steps;
-  int insert_class_now;
+  sched_entry_t offer;
+  bit offer_pending;
+  bit blocked_prev;
   queue_t inserted_queue;
   queue_t taken_queue;
   int taken_class;
@@ -141,6 +143,7 @@ module cbtm_sched_tb;
   longint stat_returns;
   longint stat_swaps;
   longint stat_empties;
+  longint stat_blocked;
   longint phase_cycles;
   longint phase_loads;
   longint phase_handshakes;
@@ -186,6 +189,7 @@ module cbtm_sched_tb;
     case (due_mode)
       1: e.due = due_base + time_t'(($urandom % 4) * 1000);
       2: e.due = due_base;
+      3: e.due = due_base - time_t'(cycle) * time_t'(1000);
       default: e.due = now - time_t'(1 << 20) + time_t'($urandom % (1 << 24));
     endcase
     return e;
@@ -201,8 +205,6 @@ module cbtm_sched_tb;
     bit ready;
     int expected;
     bit do_insert;
-    entry_t new_entry;
-    sched_entry_t new_item;
     bit returned;
     record_t returned_record;
     bit beaten;
@@ -310,44 +312,60 @@ module cbtm_sched_tb;
     if (expected >= 0) expected_entry_prev = model[expected][0].item;
     beaten = valid && model_beats(slot_record, pause_mask);
 
-    // Insert
-    do_insert = free_queues.size() != 0 && $urandom_range(99) < insert_percent;
-    last_insert_valid = 1'b0;
-    insert_class_now = -1;
-    ins.valid = do_insert;
-    if (do_insert) begin
-      int c;
-      int pick;
-      queue_t q;
-      c = class_force >= 0 ? class_force : int'($urandom_range(NUM_CLASSES - 1));
-      insert_class_now = c;
-      pick = int'($urandom_range(free_queues.size() - 1));
-      q = free_queues[pick];
-      new_entry = random_entry(q, c, tm.now);
-      new_item = '{entry: new_entry, tie: tie_at(cycle), desc: random_desc()};
-      ins.data = new_item;
-      if (ins.ready) begin
+    // Insert. An offer that was not taken is held until it is, as a stream
+    // source must.
+    if (!offer_pending) begin
+      do_insert = free_queues.size() != 0 && $urandom_range(99) < insert_percent;
+      if (do_insert) begin
+        int c;
+        int pick;
+        queue_t q;
+        c = class_force >= 0 ? class_force : int'($urandom_range(NUM_CLASSES - 1));
+        pick = int'($urandom_range(free_queues.size() - 1));
+        q = free_queues[pick];
         free_queues.delete(pick);
-        in_sched[q] = 1'b1;
-        model_insert(new_item);
+        offer = '{entry: random_entry(q, c, tm.now), tie: tie_at(cycle), desc: random_desc()};
+        offer_pending = 1'b1;
+      end
+    end
+    last_insert_valid = 1'b0;
+    ins.valid = offer_pending;
+    if (offer_pending) begin
+      ins.data = offer;
+      if (ins.ready) begin
+        int c;
+        c = int'(offer.entry.cls);
+        offer_pending = 1'b0;
+        in_sched[offer.entry.queue] = 1'b1;
+        model_insert(offer);
         stat_inserts++;
         phase_inserts++;
         last_insert_valid = 1'b1;
         last_insert_class = c;
-        inserted_queue = q;
-        if (c == class_force && last_insert_due == new_entry.due) stat_ties++;
-        last_insert_due = new_entry.due;
+        inserted_queue = offer.entry.queue;
+        if (c == class_force && last_insert_due == offer.entry.due) stat_ties++;
+        last_insert_due = offer.entry.due;
       end
     end else begin
       ins.data = '{entry: random_entry('0, 0, tm.now), tie: tie_at(cycle), desc: random_desc()};
     end
 
-    // A held entry must make way within a few steps in which its class heap
-    // has no insert. The model here already holds the inserts of earlier
-    // steps only, which is the view of the heap roots in this cycle.
+    // ins.ready may fall for one cycle after an arrival into the class of a
+    // held entry, never for two.
+    if (!ins.ready) begin
+      stat_blocked++;
+      if (blocked_prev) begin
+        fail($sformatf("cycle %0d: ins.ready low for two cycles", cycle));
+      end
+    end
+    blocked_prev = !ins.ready;
+
+    // A held entry must make way within a few steps, whatever arrives. The
+    // model here already holds the inserts of earlier steps only, which is
+    // the view of the heap roots in this cycle.
     if (valid && !ready) begin
       if (!held_prev || data.queue != held_queue_prev) stale_steps = 0;
-      if (beaten && insert_class_now != int'(data.cls)) begin
+      if (beaten) begin
         stale_steps++;
       end
       if (stale_steps > STALE_LIMIT) begin
@@ -395,7 +413,7 @@ module cbtm_sched_tb;
   task automatic drain(int limit);
     int spent;
     spent = 0;
-    while ((model_total() != 0 || picked.valid) && spent < limit) begin
+    while ((model_total() != 0 || picked.valid || offer_pending) && spent < limit) begin
       @(negedge clk);
       step();
       spent++;
@@ -500,6 +518,9 @@ module cbtm_sched_tb;
     stat_returns = 0;
     stat_swaps = 0;
     stat_empties = 0;
+    stat_blocked = 0;
+    offer_pending = 1'b0;
+    blocked_prev = 1'b0;
     last_insert_valid = 1'b0;
     last_insert_due = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -681,6 +702,73 @@ module cbtm_sched_tb;
       drain(1000);
     end
 
+    // The same with an insert into the paused class in every cycle, which
+    // must not keep the paused entry in the slot
+    begin
+      int waited;
+      longint handshakes_before;
+      longint blocked_before;
+      fill_four_classes(20);
+      if (!picked.valid || picked.data.entry.cls != '0) begin
+        fail("paused slot under inserts: class 0 entry not in the slot");
+      end
+      ready_honours_pause = 1'b1;
+      ready_percent = 100;
+      class_force = 0;
+      insert_percent = 100;
+      pause_mask[0] = 1'b1;
+      handshakes_before = stat_handshakes;
+      blocked_before = stat_blocked;
+      waited = 0;
+      while (stat_handshakes == handshakes_before && waited < 100) begin
+        run(1);
+        waited++;
+      end
+      if (stat_handshakes == handshakes_before) begin
+        fail("paused slot under inserts: no class served while class 0 was paused");
+      end else if (taken_class == 0) begin
+        fail("paused slot under inserts: a class 0 entry was taken while paused");
+      end else if (waited > SERVE_LIMIT) begin
+        fail($sformatf(
+             "paused slot under inserts: class %0d served after %0d cycles, limit %0d",
+             taken_class,
+             waited,
+             SERVE_LIMIT
+             ));
+      end else begin
+        $display("%-28s class %0d served %0d cycles after the pause, ins.ready low %0d cycles",
+                 "paused slot under inserts", taken_class, waited, stat_blocked - blocked_before);
+      end
+      begin_phase();
+      run(200);
+      report_phase("paused slot under inserts");
+      quiet();
+      ready_percent = 100;
+      drain(2000);
+    end
+
+    // Every insert beats the held entry of its class, so the slot has to
+    // give way in cycle after cycle
+    quiet();
+    ready_percent = 0;
+    due_mode = 1;
+    due_base = now_at(cycle);
+    class_force = 3;
+    insert_percent = 100;
+    run(20);
+    due_mode = 3;
+    due_base = due_base - time_t'(5000);
+    begin_phase();
+    run(300);
+    report_phase("falling keys while held");
+    insert_percent = 0;
+    due_mode = 0;
+    run(8);
+    expect_first("falling keys while held", inserted_queue);
+    quiet();
+    ready_percent = 100;
+    drain(2000);
+
     // Better entries arriving while ready is low for many cycles
     quiet();
     ready_percent = 0;
@@ -740,10 +828,10 @@ module cbtm_sched_tb;
     $display(
         "inserts %0d  extracts %0d  same-class back-to-back %0d  replaces %0d  bubbles %0d  ties %0d",
         stat_inserts, stat_handshakes, stat_back_to_back, stat_replaces, stat_bubbles, stat_ties);
-    $display("returns %0d  same-class swaps %0d  returns leaving the slot empty %0d", stat_returns,
-             stat_swaps, stat_empties);
+    $display("returns %0d  same-class swaps %0d  returns leaving the slot empty %0d  insert stalls %0d",
+             stat_returns, stat_swaps, stat_empties, stat_blocked);
     if (stat_back_to_back == 0 || stat_replaces == 0 || stat_ties == 0 || stat_returns == 0
-        || stat_swaps == 0 || stat_empties == 0) begin
+        || stat_swaps == 0 || stat_empties == 0 || stat_blocked == 0) begin
       fail($sformatf("a directed case was not reached"));
     end
     if (errors == 0) begin

@@ -1,4 +1,4 @@
-// Scheduler invariants: ready out of reset, one entry per queue, class occupancy and a fresh output slot.
+// Scheduler invariants: bounded insert stalls, one entry per queue, class occupancy and a fresh output slot.
 module cbtm_sched_checker
   import cbtm_pkg::*;
 (
@@ -25,10 +25,10 @@ module cbtm_sched_checker
   localparam logic [OCCUPANCY_W-1:0] CAPACITY = OCCUPANCY_W'(NUM_QUEUES);
   localparam int TOTAL_W = OCCUPANCY_W + $clog2(NUM_CLASSES) + 1;
 
-  // A same-class better root is seen through a registered compare, so the
-  // slot may lag the best candidate by one cycle in which it could return.
+  // A same-class better root is seen through a registered compare, and an
+  // arrival into the slot's class puts the return off by one more cycle.
   localparam int STALE_W = 8;
-  localparam logic [STALE_W-1:0] STALE_LIMIT = 1;
+  localparam logic [STALE_W-1:0] STALE_LIMIT = 2;
 
   function automatic logic key_precedes(time_t a_due, time_t a_tie, time_t b_due, time_t b_tie);
     logic signed [TIME_W-1:0] due_diff;
@@ -128,15 +128,12 @@ module cbtm_sched_checker
   // of a stream do not apply. Dispatch samples the data only in the handshake
   // cycle. Instead, a presented entry must not lag a better candidate (its
   // own class paused, a higher unpaused class with entries, or a smaller key
-  // in its class) for more than STALE_LIMIT cycles. A cycle in which ins
-  // targets the slot's class does not count, because the return waits for
-  // that insert.
+  // in its class) for more than STALE_LIMIT cycles.
   time_t                tie_of           [NUM_QUEUES];
   time_t                slot_tie;
   logic                 higher_eligible;
   logic                 same_class_ahead;
   logic                 beaten;
-  logic                 blocked;
   logic                 held_before;
   queue_t               held_queue;
   logic                 same_entry;
@@ -165,7 +162,6 @@ module cbtm_sched_checker
   );
   assign beaten = picked_valid
       && (class_paused[picked_class] || higher_eligible || same_class_ahead);
-  assign blocked = ins_valid && ins_class == picked_class;
   assign same_entry = held_before && picked_valid && picked_queue == held_queue;
   assign stale = same_entry ? stale_before : '0;
 
@@ -177,7 +173,7 @@ module cbtm_sched_checker
     end else begin
       held_before  <= picked_valid && !picked_ready;
       held_queue   <= picked_queue;
-      stale_before <= stale + STALE_W'(beaten && !blocked && stale != '1);
+      stale_before <= stale + STALE_W'(beaten && stale != '1);
     end
   end
 
@@ -195,8 +191,24 @@ module cbtm_sched_checker
   else $error("picked.data is unknown while valid");
 
   // PORT RULES
-  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> ins_ready)
-  else $error("ins.ready low out of reset");
+  // ins.ready falls for one cycle at a time, and only after an arrival into
+  // the class of a held entry.
+  logic collision_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      collision_before <= 1'b0;
+    end else begin
+      collision_before <= accept && picked_valid && !picked_ready && ins_class == picked_class;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset && !ins_ready |=> ins_ready)
+  else $error("ins.ready low for two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset && !ins_ready |-> collision_before)
+  else $error("ins.ready low without an arrival into the class of a held entry");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(heap_extract))
   else $error("more than one class extracted");
