@@ -3,16 +3,17 @@ module cbtm_sched_tb;
   import cbtm_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
-  localparam int STALE_LIMIT = 2;  // steps a held entry may trail a better one
+  localparam int STALE_LIMIT = 3;  // steps a held entry may trail a better one, this one included
   localparam int SERVE_LIMIT = 3;  // cycles from a pause to another class served
   localparam time_t NOW_START = time_t'(48'hFFFF_FFF0_0000);  // wraps early in the run
+  localparam time_t TIE_START = time_t'(48'hFFFF_FFF8_0000);  // wraps before now does
 
   // DUT
   logic clk;
   logic rst_n;
 
-  cbtm_entry_if ins ();
-  cbtm_entry_if picked ();
+  cbtm_sched_entry_if ins ();
+  cbtm_sched_entry_if picked ();
   cbtm_time_if tm ();
 
   cbtm_sched dut (
@@ -30,35 +31,36 @@ module cbtm_sched_tb;
 
   // REFERENCE MODEL
   typedef struct {
-    entry_t entry;
+    sched_entry_t item;
     longint seq;
   } record_t;
 
   record_t model[NUM_CLASSES][$];
   longint insert_seq;
 
-  // Entries of one class leave by signed due-date difference, then in
-  // insertion order.
+  // Entries of one class leave by signed due-date difference, then by signed
+  // tie-stamp difference. The sequence number is kept for the report only.
   function automatic bit ranks_before(record_t a, record_t b);
     logic signed [TIME_W-1:0] diff;
-    diff = time_diff(a.entry.due, b.entry.due);
+    diff = time_diff(a.item.entry.due, b.item.entry.due);
     if (diff != 0) return diff < 0;
-    return a.seq < b.seq;
+    diff = time_diff(a.item.tie, b.item.tie);
+    return diff < 0;
   endfunction
 
-  function automatic void model_insert(entry_t entry);
+  function automatic void model_insert(sched_entry_t item);
     record_t r;
-    r.entry = entry;
-    r.seq   = insert_seq++;
+    r.item = item;
+    r.seq  = insert_seq++;
     model_place(r);
   endfunction
 
-  // A returned entry goes back with its original sequence number.
+  // A returned entry goes back with its original tie stamp.
   function automatic void model_place(record_t r);
     int lo;
     int hi;
     int c;
-    c  = int'(r.entry.cls);
+    c  = int'(r.item.entry.cls);
     lo = 0;
     hi = model[c].size();
     while (lo < hi) begin
@@ -81,7 +83,7 @@ module cbtm_sched_tb;
   function automatic bit model_beats(record_t held, logic [NUM_CLASSES-1:0] paused);
     int c;
     int best;
-    c = int'(held.entry.cls);
+    c = int'(held.item.entry.cls);
     if (paused[c]) return 1'b1;
     best = model_pick(paused);
     if (best >= 0 && best < c) return 1'b1;
@@ -104,7 +106,7 @@ module cbtm_sched_tb;
   int insert_percent;
   int ready_percent;
   int class_force;  // -1 for random classes
-  int due_mode;  // 0 random window, 1 four values, 2 one value
+  int due_mode;  // 0 random window, 1 four values, 2 one value, 3 falling
   time_t due_base;
   logic [NUM_CLASSES-1:0] pause_mask;
   int pause_toggle_percent;
@@ -115,7 +117,7 @@ module cbtm_sched_tb;
   longint errors;
   bit slot_free_prev;
   int expected_prev;
-  entry_t expected_entry_prev;
+  sched_entry_t expected_entry_prev;
   int load_class[longint];  // class loaded at a cycle
   bit presented_valid;
   record_t slot_record;  // entry in the output slot, out of the model
@@ -123,7 +125,9 @@ module cbtm_sched_tb;
   queue_t held_queue_prev;
   logic [NUM_CLASSES-1:0] pause_prev;
   int stale_steps;
-  int insert_class_now;
+  sched_entry_t offer;
+  bit offer_pending;
+  bit blocked_prev;
   queue_t inserted_queue;
   queue_t taken_queue;
   int taken_class;
@@ -139,6 +143,7 @@ module cbtm_sched_tb;
   longint stat_returns;
   longint stat_swaps;
   longint stat_empties;
+  longint stat_blocked;
   longint phase_cycles;
   longint phase_loads;
   longint phase_handshakes;
@@ -156,6 +161,21 @@ module cbtm_sched_tb;
     return NOW_START + time_t'(k) * time_t'(TICKS_PER_CYCLE);
   endfunction
 
+  function automatic time_t tie_at(longint k);
+    return TIE_START + time_t'(k) * time_t'(TICKS_PER_CYCLE);
+  endfunction
+
+  function automatic held_desc_t random_desc();
+    held_desc_t d;
+    d.valid           = 1'($urandom);
+    d.rsp.queue       = queue_t'($urandom);
+    d.rsp.handle      = handle_t'($urandom);
+    d.rsp.len         = len_t'($urandom);
+    d.rsp.last        = 1'($urandom);
+    d.rsp.next_len    = len_t'($urandom);
+    return d;
+  endfunction
+
   function automatic entry_t random_entry(queue_t queue, int cls, time_t now);
     entry_t e;
     e.queue = queue;
@@ -169,6 +189,7 @@ module cbtm_sched_tb;
     case (due_mode)
       1: e.due = due_base + time_t'(($urandom % 4) * 1000);
       2: e.due = due_base;
+      3: e.due = due_base - time_t'(cycle) * time_t'(1000);
       default: e.due = now - time_t'(1 << 20) + time_t'($urandom % (1 << 24));
     endcase
     return e;
@@ -179,17 +200,18 @@ module cbtm_sched_tb;
   // drives this cycle's inputs.
   task automatic step();
     bit valid;
+    sched_entry_t full;
     entry_t data;
     bit ready;
     int expected;
     bit do_insert;
-    entry_t new_entry;
     bit returned;
     record_t returned_record;
     bit beaten;
 
     valid = picked.valid;
-    data = picked.data;
+    full = picked.data;
+    data = full.entry;
 
     // Slot reload decided in the previous cycle, after a handshake, into
     // an empty slot, or in place of an entry given back to its heap
@@ -199,16 +221,17 @@ module cbtm_sched_tb;
       stat_returns++;
       model_place(slot_record);
       if (valid) begin
-        if (!pause_prev[slot_record.entry.cls] && int'(data.cls) == int'(slot_record.entry.cls)) begin
+        if (!pause_prev[slot_record.item.entry.cls]
+            && int'(data.cls) == int'(slot_record.item.entry.cls)) begin
           stat_swaps++;
         end
       end else begin
         stat_empties++;
-        if (!pause_prev[slot_record.entry.cls]) begin
+        if (!pause_prev[slot_record.item.entry.cls]) begin
           fail($sformatf(
                "cycle %0d: queue %0d given back and the slot left empty while unpaused",
                cycle,
-               slot_record.entry.queue
+               slot_record.item.entry.queue
                ));
         end
       end
@@ -220,23 +243,25 @@ module cbtm_sched_tb;
         phase_loads++;
         if (expected_prev < 0) begin
           fail($sformatf("cycle %0d: entry presented while no class was eligible", cycle));
-        end else if (data !== expected_entry_prev) begin
+        end else if (full !== expected_entry_prev) begin
           fail($sformatf(
-               "cycle %0d: presented queue %0d class %0d due %h, expected queue %0d class %0d due %h",
+               "cycle %0d: presented queue %0d class %0d due %h tie %h, expected queue %0d class %0d due %h tie %h",
                cycle,
                data.queue,
                data.cls,
                data.due,
-               expected_entry_prev.queue,
-               expected_entry_prev.cls,
-               expected_entry_prev.due
+               full.tie,
+               expected_entry_prev.entry.queue,
+               expected_entry_prev.entry.cls,
+               expected_entry_prev.entry.due,
+               expected_entry_prev.tie
                ));
         end
         c = expected_prev < 0 ? int'(data.cls) : expected_prev;
         // The insert of the previous cycle can have moved ahead of the pick
         if (expected_prev >= 0) begin
           for (int i = 0; i < model[c].size(); i++) begin
-            if (model[c][i].entry.queue == expected_entry_prev.queue) begin
+            if (model[c][i].item.entry.queue == expected_entry_prev.entry.queue) begin
               slot_record = model[c][i];
               model[c].delete(i);
               break;
@@ -255,15 +280,15 @@ module cbtm_sched_tb;
     if (load_class.exists(cycle - 4)) load_class.delete(cycle - 4);
 
     // An entry is given back only for a paused class or a better one
-    if (returned && valid && !pause_prev[returned_record.entry.cls]) begin
-      if (!(int'(data.cls) < int'(returned_record.entry.cls) ||
-            (data.cls == returned_record.entry.cls && ranks_before(
+    if (returned && valid && !pause_prev[returned_record.item.entry.cls]) begin
+      if (!(int'(data.cls) < int'(returned_record.item.entry.cls) ||
+            (data.cls == returned_record.item.entry.cls && ranks_before(
               slot_record, returned_record
           )))) begin
         fail($sformatf(
              "cycle %0d: queue %0d given back for queue %0d, which is not better",
              cycle,
-             returned_record.entry.queue,
+             returned_record.item.entry.queue,
              data.queue
              ));
       end
@@ -284,46 +309,63 @@ module cbtm_sched_tb;
     // What the slot must take if it reloads in this cycle
     expected = model_pick(pause_mask);
     expected_prev = expected;
-    if (expected >= 0) expected_entry_prev = model[expected][0].entry;
+    if (expected >= 0) expected_entry_prev = model[expected][0].item;
     beaten = valid && model_beats(slot_record, pause_mask);
 
-    // Insert
-    do_insert = free_queues.size() != 0 && $urandom_range(99) < insert_percent;
-    last_insert_valid = 1'b0;
-    insert_class_now = -1;
-    ins.valid = do_insert;
-    if (do_insert) begin
-      int c;
-      int pick;
-      queue_t q;
-      c = class_force >= 0 ? class_force : int'($urandom_range(NUM_CLASSES - 1));
-      insert_class_now = c;
-      pick = int'($urandom_range(free_queues.size() - 1));
-      q = free_queues[pick];
-      new_entry = random_entry(q, c, tm.now);
-      ins.data = new_entry;
-      if (ins.ready) begin
+    // Insert. An offer that was not taken is held until it is, as a stream
+    // source must.
+    if (!offer_pending) begin
+      do_insert = free_queues.size() != 0 && $urandom_range(99) < insert_percent;
+      if (do_insert) begin
+        int c;
+        int pick;
+        queue_t q;
+        c = class_force >= 0 ? class_force : int'($urandom_range(NUM_CLASSES - 1));
+        pick = int'($urandom_range(free_queues.size() - 1));
+        q = free_queues[pick];
         free_queues.delete(pick);
-        in_sched[q] = 1'b1;
-        model_insert(new_entry);
+        offer = '{entry: random_entry(q, c, tm.now), tie: tie_at(cycle), desc: random_desc()};
+        offer_pending = 1'b1;
+      end
+    end
+    last_insert_valid = 1'b0;
+    ins.valid = offer_pending;
+    if (offer_pending) begin
+      ins.data = offer;
+      if (ins.ready) begin
+        int c;
+        c = int'(offer.entry.cls);
+        offer_pending = 1'b0;
+        in_sched[offer.entry.queue] = 1'b1;
+        model_insert(offer);
         stat_inserts++;
         phase_inserts++;
         last_insert_valid = 1'b1;
         last_insert_class = c;
-        inserted_queue = q;
-        if (c == class_force && last_insert_due == new_entry.due) stat_ties++;
-        last_insert_due = new_entry.due;
+        inserted_queue = offer.entry.queue;
+        if (c == class_force && last_insert_due == offer.entry.due) stat_ties++;
+        last_insert_due = offer.entry.due;
       end
     end else begin
-      ins.data = random_entry('0, 0, tm.now);
+      ins.data = '{entry: random_entry('0, 0, tm.now), tie: tie_at(cycle), desc: random_desc()};
     end
 
-    // A held entry must make way within a few steps in which its class heap
-    // has no insert. The model here already holds the inserts of earlier
-    // steps only, which is the view of the heap roots in this cycle.
+    // ins.ready may fall for one cycle after an arrival into the class of a
+    // held entry, never for two.
+    if (!ins.ready) begin
+      stat_blocked++;
+      if (blocked_prev) begin
+        fail($sformatf("cycle %0d: ins.ready low for two cycles", cycle));
+      end
+    end
+    blocked_prev = !ins.ready;
+
+    // A held entry must make way within a few steps, whatever arrives. The
+    // model here already holds the inserts of earlier steps only, which is
+    // the view of the heap roots in this cycle.
     if (valid && !ready) begin
       if (!held_prev || data.queue != held_queue_prev) stale_steps = 0;
-      if (beaten && insert_class_now != int'(data.cls)) begin
+      if (beaten) begin
         stale_steps++;
       end
       if (stale_steps > STALE_LIMIT) begin
@@ -371,7 +413,7 @@ module cbtm_sched_tb;
   task automatic drain(int limit);
     int spent;
     spent = 0;
-    while ((model_total() != 0 || picked.valid) && spent < limit) begin
+    while ((model_total() != 0 || picked.valid || offer_pending) && spent < limit) begin
       @(negedge clk);
       step();
       spent++;
@@ -476,6 +518,9 @@ module cbtm_sched_tb;
     stat_returns = 0;
     stat_swaps = 0;
     stat_empties = 0;
+    stat_blocked = 0;
+    offer_pending = 1'b0;
+    blocked_prev = 1'b0;
     last_insert_valid = 1'b0;
     last_insert_due = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -624,7 +669,7 @@ module cbtm_sched_tb;
       int waited;
       longint handshakes_before;
       fill_four_classes(20);
-      if (!picked.valid || picked.data.cls != '0) begin
+      if (!picked.valid || picked.data.entry.cls != '0) begin
         fail("pause in slot: class 0 entry not in the slot");
       end
       ready_honours_pause = 1'b1;
@@ -656,6 +701,73 @@ module cbtm_sched_tb;
       ready_percent = 100;
       drain(1000);
     end
+
+    // The same with an insert into the paused class in every cycle, which
+    // must not keep the paused entry in the slot
+    begin
+      int waited;
+      longint handshakes_before;
+      longint blocked_before;
+      fill_four_classes(20);
+      if (!picked.valid || picked.data.entry.cls != '0) begin
+        fail("paused slot under inserts: class 0 entry not in the slot");
+      end
+      ready_honours_pause = 1'b1;
+      ready_percent = 100;
+      class_force = 0;
+      insert_percent = 100;
+      pause_mask[0] = 1'b1;
+      handshakes_before = stat_handshakes;
+      blocked_before = stat_blocked;
+      waited = 0;
+      while (stat_handshakes == handshakes_before && waited < 100) begin
+        run(1);
+        waited++;
+      end
+      if (stat_handshakes == handshakes_before) begin
+        fail("paused slot under inserts: no class served while class 0 was paused");
+      end else if (taken_class == 0) begin
+        fail("paused slot under inserts: a class 0 entry was taken while paused");
+      end else if (waited > SERVE_LIMIT) begin
+        fail($sformatf(
+             "paused slot under inserts: class %0d served after %0d cycles, limit %0d",
+             taken_class,
+             waited,
+             SERVE_LIMIT
+             ));
+      end else begin
+        $display("%-28s class %0d served %0d cycles after the pause, ins.ready low %0d cycles",
+                 "paused slot under inserts", taken_class, waited, stat_blocked - blocked_before);
+      end
+      begin_phase();
+      run(200);
+      report_phase("paused slot under inserts");
+      quiet();
+      ready_percent = 100;
+      drain(2000);
+    end
+
+    // Every insert beats the held entry of its class, so the slot has to
+    // give way in cycle after cycle
+    quiet();
+    ready_percent = 0;
+    due_mode = 1;
+    due_base = now_at(cycle);
+    class_force = 3;
+    insert_percent = 100;
+    run(20);
+    due_mode = 3;
+    due_base = due_base - time_t'(5000);
+    begin_phase();
+    run(300);
+    report_phase("falling keys while held");
+    insert_percent = 0;
+    due_mode = 0;
+    run(8);
+    expect_first("falling keys while held", inserted_queue);
+    quiet();
+    ready_percent = 100;
+    drain(2000);
 
     // Better entries arriving while ready is low for many cycles
     quiet();
@@ -716,10 +828,10 @@ module cbtm_sched_tb;
     $display(
         "inserts %0d  extracts %0d  same-class back-to-back %0d  replaces %0d  bubbles %0d  ties %0d",
         stat_inserts, stat_handshakes, stat_back_to_back, stat_replaces, stat_bubbles, stat_ties);
-    $display("returns %0d  same-class swaps %0d  returns leaving the slot empty %0d", stat_returns,
-             stat_swaps, stat_empties);
+    $display("returns %0d  same-class swaps %0d  returns leaving the slot empty %0d  insert stalls %0d",
+             stat_returns, stat_swaps, stat_empties, stat_blocked);
     if (stat_back_to_back == 0 || stat_replaces == 0 || stat_ties == 0 || stat_returns == 0
-        || stat_swaps == 0 || stat_empties == 0) begin
+        || stat_swaps == 0 || stat_empties == 0 || stat_blocked == 0) begin
       fail($sformatf("a directed case was not reached"));
     end
     if (errors == 0) begin
