@@ -233,13 +233,31 @@ Otherwise it goes to level 1 on the same terms against level 2, and to level 2
 last. Entries of one fine slot therefore always leave in insertion order,
 across cascades and index wrap.
 
-The level-0 scan looks at one 64-bit occupancy word and a 64-bit summary of
-the words, releases at most one slot per cycle within the budget of the
-horizon (``now`` + *R*), and jumps over empty words. The released
-(head, tail) pair goes into the list FIFO. The drain walks one list at a time
-through the link RAM and reads each entry's payload, one entry per cycle. A
-released slot reaches the ``released`` port seven cycles after its release,
-and a bypassed insert ten cycles after its insert handshake.
+The level-0 scan keeps the current 64-slot word of the occupancy bitmap in a
+register of its own. Each cycle it releases the lowest slot of that word that
+ended before the horizon (``now`` + *R*), one slot at most, and the released
+(head, tail) pair goes into the list FIFO. The scan point rests at the start
+of the current word. A commit into a slot of this word that was already
+released starts a new list there, which leaves after the earlier one.
+
+Once the word is empty, the scan jumps to the next occupied word, but never
+past the start of the word that holds the horizon. The target is searched one
+cycle ahead in a 64-bit summary of the words, from the current word and from
+the target itself, so jumps can follow each other in consecutive cycles. A
+commit in the jump cycle into a word that the jump would skip stops the jump
+at that word, which holds nothing else. The only loop closed in one cycle is
+the current word, its due mask and a find-first-set. The budget (horizon less
+point) and the due mask of the next cycle are formed beside it from registers.
+
+A word with one due slot costs two cycles (jump and release), so sparse words
+pass at 32 slots per cycle against the 2.44 per cycle that the horizon gains.
+A dense word releases one slot per cycle, and a lagging scan only delays
+releases.
+
+The drain walks one list at a time through the link RAM and reads each
+entry's payload, one entry per cycle. A released slot reaches the ``released``
+port seven cycles after its release, and a bypassed insert ten cycles after
+its insert handshake.
 
 A coarse level takes the list at its point once the coarser slot above has
 been cascaded, walks it in list order, and offers each entry to the next finer
