@@ -28,6 +28,7 @@ module cbtm_qstate_tb;
   cbtm_entry_if to_group ();
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
+  cbtm_count_if cnt ();
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
@@ -74,6 +75,7 @@ module cbtm_qstate_tb;
       .calc_activate(calc_activate),
       .to_wheel     (to_wheel),
       .to_group     (to_group),
+      .cnt          (cnt),
       .cfg          (cfg),
       .tm           (tm)
   );
@@ -175,6 +177,7 @@ module cbtm_qstate_tb;
   commit_req_t                   commit_pending            [         $];
   queue_t                        status_pending            [         $];
   queue_t                        held_queues               [         $];
+  queue_t                        late_queues               [         $];
 
   int                            next_id = 0;
   int                            credits = FEEDBACK_DEPTH;
@@ -239,6 +242,7 @@ module cbtm_qstate_tb;
     commit_pending.delete();
     status_pending.delete();
     held_queues.delete();
+    late_queues.delete();
     credits = FEEDBACK_DEPTH;
     scrub_next = '0;
     scrub_visited = '0;
@@ -322,6 +326,7 @@ module cbtm_qstate_tb;
         end
         if (op.carried_eligible[0]) begin
           late_expected++;
+          late_queues.push_back(q);
         end
 
         gen = qm[q].gen;
@@ -600,6 +605,16 @@ module cbtm_qstate_tb;
 
       if (cfg.late_event) begin
         late_seen++;
+      end
+      if (cnt.late_valid !== cfg.late_event) begin
+        fail("late counter event differs from the late interrupt event");
+      end
+      if (STAND_IN && cnt.late_valid) begin
+        if (late_queues.size() == 0) begin
+          fail($sformatf("late counter event for queue %0d without a late feedback", cnt.late_queue));
+        end else if (cnt.late_queue != late_queues.pop_front()) begin
+          fail($sformatf("late counter event for queue %0d out of order", cnt.late_queue));
+        end
       end
 
       // Feedback credits

@@ -9,6 +9,7 @@ QSTATE_SOURCES := \
 	rtl/if/cbtm_calc_if.sv \
 	rtl/if/cbtm_feedback_if.sv \
 	rtl/if/cbtm_entry_if.sv \
+	rtl/if/cbtm_count_if.sv \
 	rtl/cbtm_ram_1r1w.sv \
 	rtl/cbtm_fifo.sv \
 	rtl/cbtm_qstate.sv \
