@@ -168,10 +168,23 @@ Activations have a lane of their own with a second calculator instance
 second instance because a packet that finds its queue empty would otherwise
 cost two calculator slots, an activation and a feedback.
 
+``act.ready`` is a flop. It is high while the park (``cbtm_qstate_activate``,
+ten entries in flops) has a free slot, so the flag lookups and hazard compares
+never reach the port. An activation is decided in its handshake cycle when
+nothing older is parked and free. It marks the queue if an entry is out, and
+otherwise takes the lane if route credit allows. It waits in the park instead
+when a feedback or commit of its queue is in flight or granted in the same
+cycle, when a scrub of its queue is in flight, or when it lacks credit. The
+oldest parked activation that is no longer held goes first, and later
+activations of other queues pass a held one. Each park slot keeps a copy of
+its queue's entry-out flag, which only a write-back can clear while it waits.
+The park has ten slots, one for each write-path op that can hold an
+activation plus one.
+
 =====  ===================================================================================
 Cycle  Activation lane
 =====  ===================================================================================
-0      take (queue idle, not held, credit available), read copy 2, set entry-out
+0      handshake and take (queue idle, not held, credit available), read copy 2, set entry-out
 1      state word returns
 2      op register, ``calc_activate.op_valid``
 8      entry out of the calculator into the route FIFOs (nothing is written back)
@@ -210,7 +223,17 @@ candidates in stage 2, which keeps the select out of the long paths.
 
 The route unit sends an entry straight to the group limiter when its *E* is
 not ahead of ``now`` + *R* (a reference one cycle old), and to the wheel
-otherwise.
+otherwise. Each of the two route FIFOs holds 24 entries and takes two writes
+per cycle. Its storage is two 12 × 251 RAM banks written in turn, so the two
+writes of one cycle land in different banks. A three-entry flop buffer feeds
+the output. An entry that finds the RAM empty and nothing in flight from it
+is written straight into the buffer, so the unobstructed path does not see
+the registered RAM read. Otherwise one RAM read per cycle refills the buffer.
+Route credit counts the buffer, the read in flight and the RAM, and the
+fuller FIFO must have room for every entry-forming op in both calculators.
+We raised the depth from 20 to 24 because a FIFO that has fallen back to the
+RAM holds three entries where the flop version held one, and at 20 the
+credit then cut both lanes to 0.95 entries per cycle (``qstate`` dual case).
 
 Timing wheel
 ~~~~~~~~~~~~

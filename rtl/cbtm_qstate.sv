@@ -16,7 +16,8 @@ module cbtm_qstate
 );
 
   localparam int CALC_LAT = CALC_LATENCY;
-  localparam int ENTRY_FIFO_DEPTH = 2 * (CALC_LAT + 4);
+  localparam int ENTRY_FIFO_DEPTH = 2 * (CALC_LAT + 6);
+  localparam int HOLD_SLOTS = CALC_LAT + 3;  // stage 1, op register, calculator, grant
   localparam int FB_CNT_W = $clog2(FEEDBACK_DEPTH + 1);
   localparam queue_t LAST_QUEUE = queue_t'(NUM_QUEUES - 1);
 
@@ -234,17 +235,14 @@ module cbtm_qstate
   );
 
   // REQUESTS
-  logic     act_busy;
-  logic     fb_busy;
   logic     commit_busy;
   logic     status_busy;
   logic     scrub_busy;
 
-  queue_t   act_queue;
-  logic     act_clear;
-  logic     act_mark;
-  logic     act_want;
   logic     act_take;
+  logic     act_mark;
+  logic     act_waiting;
+  act_t     act_packet;
   logic     act_credit;
 
   queue_t   fb_queue;
@@ -265,36 +263,29 @@ module cbtm_qstate
 
   wp_sel_e  wp_grant;
 
-  assign act_queue = act.data.queue;
   assign fb_queue = fb_head.queue;
   assign commit_queue = cfg.queue_commit.queue;
 
-  // An offered activation goes ahead of a feedback on its own queue, so that
-  // its mark and the feedback decision never meet in one cycle. An activation
-  // that forms an entry also goes ahead of a commit on its queue, which is then
-  // recorded as pending in the next cycle. A scrub may issue beside an
-  // activation of its queue, because the activation reads the state before the
-  // scrub writes it.
+  // A feedback never waits for another op of its queue. A scrub issued before
+  // it writes back first, and the feedback result, computed from the state
+  // before the scrub, replaces it. A scrub waits while any write-path op of its
+  // queue is in flight, so that it never writes over a newer result.
   always_comb begin
-    act_busy = in_flight(act_queue);
-    fb_busy = in_flight(fb_queue) || (act.valid && (act_queue == fb_queue));
-    commit_busy = in_flight(commit_queue) || (act_want && (act_queue == commit_queue));
+    commit_busy = in_flight(commit_queue);
     status_busy = in_flight(status_queue);
-    scrub_busy = in_flight(scrub_queue);
+    scrub_busy  = in_flight(scrub_queue);
   end
 
-  assign act_clear = run && act.valid && !act_busy;
-  assign act_mark = act_clear && entry_out[act_queue];
   assign fb_form = !fb_head.last || arrival_mark[fb_queue];
-  assign fb_forming = run && fb_head_valid && !fb_busy && fb_form;
+  assign fb_forming = run && fb_head_valid && fb_form;
 
   // CREDIT SHARING
   // With room for one entry only, the lanes take the credit in turn, because
   // an activation every cycle would otherwise starve forming feedback. The
-  // feedback side counts an offered activation as a claim, so that its grant
+  // feedback side counts a waiting activation as a claim, so that its grant
   // does not wait for the activation decision.
   assign act_credit = credit_two || (credit_one && !(fb_turn && fb_forming));
-  assign fb_credit = credit_two || (credit_one && (fb_turn || !act.valid));
+  assign fb_credit = credit_two || (credit_one && (fb_turn || !act_waiting));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -306,8 +297,7 @@ module cbtm_qstate
     end
   end
 
-  assign act_want = act_clear && !entry_out[act_queue] && act_credit;
-  assign fb_want = run && fb_head_valid && !fb_busy && (!fb_form || fb_credit);
+  assign fb_want = run && fb_head_valid && (!fb_form || fb_credit);
 
   assign commit_hold = entry_out[commit_queue];
   assign commit_want = run && cfg.queue_commit_valid && !commit_busy;
@@ -337,9 +327,6 @@ module cbtm_qstate
     else wp_grant = WP_NONE;
   end
 
-  // Activations have their own lane, so they never wait for the write path.
-  assign act_take = act_want;
-  assign act.ready = act_mark || act_take;
   assign fb_grant = (wp_grant == WP_FEEDBACK);
   assign commit_grant = (wp_grant == WP_COMMIT);
   assign status_grant = (wp_grant == WP_STATUS);
@@ -356,13 +343,13 @@ module cbtm_qstate
       commit_pending <= '0;
     end else begin
       if (act_take) begin
-        entry_out[act_queue] <= 1'b1;
+        entry_out[act_packet.queue] <= 1'b1;
       end
       if (wb_valid && wb_meta.clear_out) begin
         entry_out[wb_meta.queue] <= 1'b0;
       end
       if (act_mark) begin
-        arrival_mark[act_queue] <= 1'b1;
+        arrival_mark[act_packet.queue] <= 1'b1;
       end
       if (fb_grant) begin
         arrival_mark[fb_queue]   <= 1'b0;
@@ -437,7 +424,7 @@ module cbtm_qstate
       .wr_addr(state_write_queue),
       .wr_data(state_write_data),
       .rd_en  (act_take),
-      .rd_addr(act_queue),
+      .rd_addr(act_packet.queue),
       .rd_data(copy2_data)
   );
 
@@ -453,8 +440,8 @@ module cbtm_qstate
   ) u_mark (
       .clk    (clk),
       .wr_en  (act_mark),
-      .wr_addr(act_queue),
-      .wr_data({act.data.len, act.data.arrival}),
+      .wr_addr(act_packet.queue),
+      .wr_data({act_packet.len, act_packet.arrival}),
       .rd_en  (fb_grant),
       .rd_addr(fb_queue),
       .rd_data(mark_data)
@@ -616,11 +603,41 @@ module cbtm_qstate
   assign calc.op = op;
 
   // ACTIVATION LANE
-  cbtm_qstate_activate u_activate (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .take    (act_take),
-      .packet  (act.data),
+  // An activation waits for a feedback or commit of its queue that is in
+  // flight or granted in the same cycle. A scrub in flight also holds it.
+  logic   hold_valid[HOLD_SLOTS];
+  queue_t hold_queue[HOLD_SLOTS];
+
+  always_comb begin
+    hold_valid[0] = s1_valid;
+    hold_queue[0] = s1_queue;
+    hold_valid[1] = op_valid;
+    hold_queue[1] = op_meta.queue;
+    for (int i = 0; i < CALC_LAT; i++) begin
+      hold_valid[i+2] = pipe_valid[i];
+      hold_queue[i+2] = pipe_meta[i].queue;
+    end
+    hold_valid[CALC_LAT+2] = fb_grant || commit_grant;
+    hold_queue[CALC_LAT+2] = read_queue;
+  end
+
+  cbtm_qstate_activate #(
+      .HOLD_SLOTS(HOLD_SLOTS)
+  ) u_activate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .run        (run),
+      .act        (act),
+      .arrival_out(entry_out[act.data.queue]),
+      .hold_valid (hold_valid),
+      .hold_queue (hold_queue),
+      .credit     (act_credit),
+      .waiting    (act_waiting),
+      .clear_valid(wb_valid && wb_meta.clear_out),
+      .clear_queue(wb_meta.queue),
+      .take       (act_take),
+      .mark       (act_mark),
+      .packet     (act_packet),
       .times   (copy2_data.times),
       .contract(copy2_data.contract),
       .cls     (copy2_data.cls),

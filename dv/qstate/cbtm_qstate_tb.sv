@@ -3,7 +3,7 @@ module cbtm_qstate_tb;
   import cbtm_pkg::*;
 
   localparam int CALC_LAT = CALC_LATENCY;
-  localparam int ENTRY_FIFO_DEPTH = 2 * (CALC_LAT + 4);
+  localparam int ENTRY_FIFO_DEPTH = 2 * (CALC_LAT + 6);
   localparam int SEED = 7;
   localparam int WATCHDOG = 2_000_000;
   localparam int OVERHEAD = 24;
@@ -145,10 +145,9 @@ module cbtm_qstate_tb;
 
   typedef struct {
     stage_e      stage;
-    bit          act_forming;
-    packet_t     act_packet;
-    bit          mark_valid;
-    packet_t     mark_packet;
+    bit          arrived_valid;  // activation accepted, not yet used
+    packet_t     arrived_packet;
+    int          arrived_cycle;
     bit          expect_valid;
     gen_t        expect_gen;
     len_t        expect_wire;
@@ -157,16 +156,19 @@ module cbtm_qstate_tb;
     entry_t      held;
     bit          fb_sent;
     feedback_t   fb_data;
+    int          fb_cycle;
     longint      writes;
     longint      scrubs;
+    int          scrub_cycle;
     contract_t   contract;
     class_t      cls;
     group_t      group;
     gen_t        gen;
     bit          pend_valid;
     commit_req_t pend;
-    bit          immediate;
-    commit_req_t immediate_req;
+    bit          commit_waiting;  // accepted, immediate or pending not yet seen
+    commit_req_t commit_req;
+    int          commit_cycle;
   } queue_model_t;
 
   packet_t                       lists                     [NUM_QUEUES] [$];
@@ -178,6 +180,7 @@ module cbtm_qstate_tb;
   queue_t                        status_pending            [         $];
   queue_t                        held_queues               [         $];
   queue_t                        late_queues               [         $];
+  queue_t                        commit_waits              [         $];
 
   int                            next_id = 0;
   int                            credits = FEEDBACK_DEPTH;
@@ -205,6 +208,27 @@ module cbtm_qstate_tb;
   bit           [NUM_QUEUES-1:0] scrub_visited = '0;
   int                            act_wait = 0;
   int                            act_wait_max = 0;
+  int                            act_use_max = 0;
+  int                            late_activations = 0;
+  int                            superseded_scrubs = 0;
+
+  // Flow measurement: an activation or feedback of a queue outside the
+  // exempt set must never wait while its lane issues nothing. Ops are seen
+  // ACT_OP_DELAY cycles after the activation handshake and FB_OP_DELAY
+  // cycles after the feedback is driven when nothing is in the way.
+  localparam int ACT_OP_DELAY = 2;
+  localparam int FB_OP_DELAY = 4;
+
+  bit                            measure_flow = 1'b0;
+  bit           [NUM_QUEUES-1:0] flow_exempt = '0;
+  bit                            act_op_at                 [int];
+  bit                            wp_op_at                  [int];
+  int                            flow_acts = 0;
+  int                            flow_fbs = 0;
+  int                            flow_held_acts = 0;
+  int                            flow_held_fbs = 0;
+  int                            flow_act_delay_max = 0;
+  int                            flow_fb_delay_max = 0;
   bit                            status_busy = 1'b0;
   queue_t                        status_queue;
   bit                            status_answered = 1'b0;
@@ -230,10 +254,9 @@ module cbtm_qstate_tb;
       qm[q] = '{
           default: '0,
           stage: ST_NONE,
-          act_packet: '{default: 0},
-          mark_packet: '{default: 0},
+          arrived_packet: '{default: 0},
           pend: '{default: '0},
-          immediate_req: '{default: '0}
+          commit_req: '{default: '0}
       };
     end
     act_pending.delete();
@@ -243,6 +266,7 @@ module cbtm_qstate_tb;
     status_pending.delete();
     held_queues.delete();
     late_queues.delete();
+    commit_waits.delete();
     credits = FEEDBACK_DEPTH;
     scrub_next = '0;
     scrub_visited = '0;
@@ -269,6 +293,14 @@ module cbtm_qstate_tb;
     queue_t q = op.queue;
     gen_t   gen;
 
+    // A feedback may issue while a scrub of its queue is in flight. It reads
+    // the state from before the scrub and its write-back replaces the scrub.
+    if (op.kind == CALC_FEEDBACK && qm[q].scrubs != 0
+        && cycle - qm[q].scrub_cycle <= CALC_LAT + 2) begin
+      qm[q].scrubs--;
+      superseded_scrubs++;
+    end
+
     // The sweep leaves the whole part of S equal to the stored E, and the
     // stand-in counts write-backs in the fraction of S
     if (STAND_IN && (op.times.s_point[FRAC_W-1:0] != FRAC_W'(qm[q].writes)
@@ -291,24 +323,40 @@ module cbtm_qstate_tb;
 
     case (op.kind)
       CALC_ACTIVATE: begin
-        if (!qm[q].act_forming) begin
-          fail($sformatf("activate op for queue %0d without an accepted activation", q));
+        if (!qm[q].arrived_valid || qm[q].stage != ST_NONE) begin
+          fail($sformatf("activate op for queue %0d without an accepted activation, or with an entry out", q));
           return;
         end
-        qm[q].act_forming = 1'b0;
-        if (lists[q].size() == 0 || lists[q][0].id != qm[q].act_packet.id) begin
+        qm[q].arrived_valid = 1'b0;
+        if (cycle - qm[q].arrived_cycle > act_use_max) begin
+          act_use_max = cycle - qm[q].arrived_cycle;
+        end
+        if (measure_flow && !flow_exempt[q]) begin
+          flow_acts++;
+          if (cycle - qm[q].arrived_cycle > flow_act_delay_max) begin
+            flow_act_delay_max = cycle - qm[q].arrived_cycle;
+          end
+          for (int t = qm[q].arrived_cycle + ACT_OP_DELAY; t < cycle; t++) begin
+            if (!act_op_at.exists(t)) begin
+              flow_held_acts++;
+              fail($sformatf("activation of queue %0d waited while the lane was idle in cycle %0d", q, t));
+              break;
+            end
+          end
+        end
+        if (lists[q].size() == 0 || lists[q][0].id != qm[q].arrived_packet.id) begin
           fail($sformatf("queue %0d activated a packet that is not its head", q));
         end
         if (!op.form_entry || op.switch_contract || op.gen != qm[q].gen
             || op.cls != qm[q].cls || op.group != qm[q].group) begin
           fail($sformatf("queue %0d activate op fields wrong", q));
         end
-        if (op.arrival != qm[q].act_packet.arrival || op.wire_len != wire_of(
-                qm[q].act_packet.len
+        if (op.arrival != qm[q].arrived_packet.arrival || op.wire_len != wire_of(
+                qm[q].arrived_packet.len
             )) begin
           fail($sformatf("queue %0d activate op packet wrong", q));
         end
-        expect_entry(q, qm[q].gen, qm[q].act_packet, qm[q].act_packet.arrival);
+        expect_entry(q, qm[q].gen, qm[q].arrived_packet, qm[q].arrived_packet.arrival);
       end
 
       CALC_FEEDBACK: begin
@@ -319,6 +367,19 @@ module cbtm_qstate_tb;
           return;
         end
         qm[q].fb_sent = 1'b0;
+        if (measure_flow && !flow_exempt[q]) begin
+          flow_fbs++;
+          if (cycle - qm[q].fb_cycle > flow_fb_delay_max) begin
+            flow_fb_delay_max = cycle - qm[q].fb_cycle;
+          end
+          for (int t = qm[q].fb_cycle + FB_OP_DELAY; t < cycle; t++) begin
+            if (!wp_op_at.exists(t)) begin
+              flow_held_fbs++;
+              fail($sformatf("feedback of queue %0d waited while the write path was idle in cycle %0d", q, t));
+              break;
+            end
+          end
+        end
         if (op.departure != qm[q].fb_data.departure || op.carried_eligible != qm[q].fb_data.eligible
             || op.carried_sustain != qm[q].fb_data.prod_sustain
             || op.carried_peak != qm[q].fb_data.prod_peak) begin
@@ -349,7 +410,13 @@ module cbtm_qstate_tb;
         end
         qm[q].writes++;
 
-        form = !qm[q].fb_data.last || qm[q].mark_valid;
+        // An arrival that met the feedback's grant waits and is activated
+        // after the write-back, so a last feedback may leave it unused.
+        form = !qm[q].fb_data.last || qm[q].arrived_valid;
+        if (qm[q].fb_data.last && qm[q].arrived_valid && !op.form_entry) begin
+          form = 1'b0;
+          late_activations++;
+        end
         if (op.form_entry != form) begin
           fail($sformatf("queue %0d feedback form_entry %0d, expected %0d", q, op.form_entry, form
                ));
@@ -369,31 +436,31 @@ module cbtm_qstate_tb;
           end
           expect_entry(q, gen, next, qm[q].fb_data.departure);
         end else begin
-          if (qm[q].mark_packet.id != next.id || op.arrival != next.arrival
+          if (qm[q].arrived_packet.id != next.id || op.arrival != next.arrival
               || op.wire_len != wire_of(
                   next.len
               )) begin
             fail($sformatf("queue %0d marked packet fields wrong", q));
           end
-          qm[q].mark_valid = 1'b0;
+          qm[q].arrived_valid = 1'b0;
           expect_entry(q, gen, next, next.arrival);
         end
       end
 
       CALC_COMMIT: begin
-        if (!qm[q].immediate) begin
+        if (!qm[q].commit_waiting || qm[q].stage != ST_NONE) begin
           fail($sformatf("commit op for queue %0d that should be pending", q));
           return;
         end
-        qm[q].immediate = 1'b0;
-        if (!op.switch_contract || op.form_entry || op.next_contract != qm[q].immediate_req.contract
-            || op.cls != qm[q].immediate_req.cls || op.group != qm[q].immediate_req.group
+        qm[q].commit_waiting = 1'b0;
+        if (!op.switch_contract || op.form_entry || op.next_contract != qm[q].commit_req.contract
+            || op.cls != qm[q].commit_req.cls || op.group != qm[q].commit_req.group
             || op.gen != qm[q].gen + 1'b1) begin
           fail($sformatf("queue %0d commit op fields wrong", q));
         end
-        qm[q].contract = qm[q].immediate_req.contract;
-        qm[q].cls = qm[q].immediate_req.cls;
-        qm[q].group = qm[q].immediate_req.group;
+        qm[q].contract = qm[q].commit_req.contract;
+        qm[q].cls = qm[q].commit_req.cls;
+        qm[q].group = qm[q].commit_req.group;
         qm[q].gen = qm[q].gen + 1'b1;
         qm[q].writes++;
       end
@@ -413,6 +480,7 @@ module cbtm_qstate_tb;
         end
         scrub_last_cycle = cycle;
         qm[q].scrubs++;
+        qm[q].scrub_cycle = cycle;
       end
     endcase
   endfunction
@@ -514,6 +582,7 @@ module cbtm_qstate_tb;
         if (calc_activate.op.kind != CALC_ACTIVATE) begin
           fail($sformatf("%s op on the activation lane", calc_activate.op.kind.name()));
         end
+        act_op_at[cycle] = 1'b1;
         check_op(calc_activate.op);
         lane_activations++;
       end
@@ -521,6 +590,7 @@ module cbtm_qstate_tb;
         if (calc.op.kind == CALC_ACTIVATE) begin
           fail("activation op on the write path");
         end
+        wp_op_at[cycle] = 1'b1;
         check_op(calc.op);
         if (calc.op.kind == CALC_FEEDBACK) begin
           lane_feedbacks++;
@@ -548,17 +618,12 @@ module cbtm_qstate_tb;
         if (!cfg.sys_ready) begin
           fail("activation accepted before sys_ready");
         end
-        if (qm[q].stage == ST_NONE) begin
-          qm[q].stage = ST_FORMING;
-          qm[q].act_forming = 1'b1;
-          qm[q].act_packet = packet;
-        end else begin
-          if (qm[q].mark_valid) begin
-            fail($sformatf("testbench sent a second activation to queue %0d", q));
-          end
-          qm[q].mark_valid  = 1'b1;
-          qm[q].mark_packet = packet;
+        if (qm[q].arrived_valid) begin
+          fail($sformatf("testbench sent a second activation to queue %0d", q));
         end
+        qm[q].arrived_valid  = 1'b1;
+        qm[q].arrived_packet = packet;
+        qm[q].arrived_cycle  = cycle;
       end
 
       // Entry outputs
@@ -570,16 +635,43 @@ module cbtm_qstate_tb;
       end
 
       // Commit handshake
+      // A commit is applied at once when its op follows two cycles after the
+      // handshake, and is otherwise pending. An activation taken just before
+      // the handshake shows its op only after it, so the choice is checked
+      // then.
+      foreach (commit_waits[i]) begin
+        automatic queue_t q = commit_waits[i];
+        if (!qm[q].commit_waiting) begin
+          commit_waits.delete(i);
+          break;
+        end
+        if (cycle >= qm[q].commit_cycle + 2) begin
+          if (qm[q].stage == ST_NONE) begin
+            fail($sformatf("commit of idle queue %0d recorded as pending", q));
+          end
+          qm[q].commit_waiting = 1'b0;
+          qm[q].pend_valid = 1'b1;
+          qm[q].pend = qm[q].commit_req;
+          commit_waits.delete(i);
+          break;
+        end
+      end
       if (cfg.queue_commit_valid && cfg.queue_commit_ready) begin
         automatic commit_req_t req = commit_pending.pop_front();
         automatic queue_t q = req.queue;
-        if (qm[q].stage == ST_NONE) begin
-          qm[q].immediate = 1'b1;
-          qm[q].immediate_req = req;
-        end else begin
+        // An immediate commit holds the next one until its write-back, so a
+        // first commit still waiting here was recorded as pending.
+        if (qm[q].commit_waiting) begin
+          if (qm[q].stage == ST_NONE) begin
+            fail($sformatf("commit of idle queue %0d recorded as pending", q));
+          end
           qm[q].pend_valid = 1'b1;
-          qm[q].pend = req;
+          qm[q].pend = qm[q].commit_req;
         end
+        qm[q].commit_waiting = 1'b1;
+        qm[q].commit_req = req;
+        qm[q].commit_cycle = cycle;
+        commit_waits.push_back(q);
       end
 
       // Status answer
@@ -652,6 +744,7 @@ module cbtm_qstate_tb;
             fb.valid <= 1'b1;
             fb.data  <= fb_plan[i].data;
             qm[fb_plan[i].data.queue].fb_sent = 1'b1;
+            qm[fb_plan[i].data.queue].fb_cycle = cycle;
             qm[fb_plan[i].data.queue].fb_data = fb_plan[i].data;
             credits--;
             fb_plan.delete(i);
@@ -717,7 +810,7 @@ module cbtm_qstate_tb;
   task automatic wait_idle(queue_t q);
     int waited = 0;
     while (qm[q].stage != ST_NONE || act_pending.size() != 0 || fb_plan.size() != 0
-           || qm[q].fb_sent) begin
+           || qm[q].fb_sent || qm[q].arrived_valid) begin
       step(1);
       if (++waited > 500) begin
         fail($sformatf("queue %0d did not go idle", q));
@@ -801,7 +894,7 @@ module cbtm_qstate_tb;
       busy = (act_pending.size() != 0) || (fb_plan.size() != 0) || (commit_pending.size() != 0)
           || status_busy || (credits != FEEDBACK_DEPTH);
       for (int q = 0; q < NUM_QUEUES && !busy; q++) begin
-        busy = (lists[q].size() != 0) || (qm[q].stage != ST_NONE);
+        busy = (lists[q].size() != 0) || (qm[q].stage != ST_NONE) || qm[q].arrived_valid;
       end
       if (++waited > limit) begin
         fail("traffic did not drain");
@@ -1151,13 +1244,119 @@ module cbtm_qstate_tb;
     auto_pick = 1'b1;
     pick_percent = 100;
     fb_delay_max = 0;
+    start_flow_measure('0, 1'b0);
     while (scrub_next != first + queue_t'(4) && waited < 6 * SCRUB_PERIOD) begin
       step(1);
       waited++;
     end
+    measure_flow = 1'b0;
+    $display("scrub collision: %0d feedbacks (longest %0d cycles), %0d scrubs replaced by a feedback, %0d held",
+             flow_fbs, flow_fb_delay_max, superseded_scrubs, flow_held_fbs);
     if (scrub_next != first + queue_t'(4)) begin
       fail("scrubber did not pass the busy queues");
     end
+    drain(20_000);
+  endtask
+
+  task automatic start_flow_measure(queue_t exempt, bit use_exempt);
+    act_op_at.delete();
+    wp_op_at.delete();
+    flow_exempt = '0;
+    if (use_exempt) begin
+      flow_exempt[exempt] = 1'b1;
+    end
+    flow_acts = 0;
+    flow_fbs = 0;
+    flow_held_acts = 0;
+    flow_held_fbs = 0;
+    flow_act_delay_max = 0;
+    flow_fb_delay_max = 0;
+    measure_flow = 1'b1;
+  endtask
+
+  // One queue meets its own feedback and commits while other queues keep
+  // both lanes busy. Activations and feedbacks of the other queues must
+  // never wait while their lane is idle.
+  bit flow_running = 1'b0;
+
+  task automatic fresh_activations(int first, int count);
+    int next = 0;
+    while (flow_running) begin
+      automatic queue_t q = queue_t'(first + next);
+      if (lists[q].size() == 0 && qm[q].stage == ST_NONE && !qm[q].arrived_valid
+          && !qm[q].fb_sent) begin
+        enqueue(q, 64, 1'b0);
+      end
+      next = (next + 1) % count;
+      step(2);
+    end
+  endtask
+
+  task automatic case_collision_flow();
+    localparam queue_t Collided = queue_t'(NUM_QUEUES - 6);
+    localparam int Backlogged = 16;
+    int collisions_before = late_activations;
+    int collisions;
+    for (int q = 0; q < Backlogged; q++) begin
+      for (int i = 0; i < 80; i++) begin
+        enqueue(queue_t'(q), 64, 1'b1);
+      end
+    end
+    auto_pick = 1'b1;
+    pick_percent = 100;
+    pick_limit = Backlogged + 128;
+    fb_delay_max = 0;
+    wheel_ready_percent = 100;
+    group_ready_percent = 100;
+    step(40);
+    start_flow_measure(Collided, 1'b1);
+    flow_running = 1'b1;
+    fork
+      fresh_activations(Backlogged, 128);
+    join_none
+
+    for (int round = 0; round < 24; round++) begin
+      // An arrival 0 to 9 cycles after the feedback that empties the queue,
+      // so it meets the feedback in the FIFO, at its grant or in flight
+      enqueue(Collided, 64, 1'b0);
+      wait_stage(Collided, ST_HELD, 300);
+      pick(Collided, 0, 1'b0);
+      while (!qm[Collided].fb_sent) begin
+        step(1);
+      end
+      step(round % 10);
+      enqueue(Collided, 64, 1'b0);
+      wait_stage(Collided, ST_HELD, 300);
+      pick(Collided, 0, 1'b0);
+      wait_stage(Collided, ST_NONE, 300);
+      step(12);
+
+      // An arrival while an immediate commit of the queue is in flight
+      if (round % 3 == 0) begin
+        commit(Collided);
+        step(round % 4);
+        enqueue(Collided, 64, 1'b0);
+        wait_stage(Collided, ST_HELD, 300);
+        pick(Collided, 0, 1'b0);
+        wait_stage(Collided, ST_NONE, 300);
+        step(12);
+      end
+    end
+
+    flow_running = 1'b0;
+    step(4);
+    measure_flow = 1'b0;
+    collisions = late_activations - collisions_before;
+    $display("collision flow: %0d other activations (longest %0d cycles), %0d other feedbacks (longest %0d cycles), %0d arrivals after the feedback grant, %0d held",
+             flow_acts, flow_act_delay_max, flow_fbs, flow_fb_delay_max, collisions,
+             flow_held_acts + flow_held_fbs);
+    if (flow_acts < 100 || flow_fbs < 100) begin
+      fail("collision flow: too little traffic on the other queues");
+    end
+    if (collisions == 0) begin
+      fail("collision flow: no arrival met the feedback of its queue after its grant");
+    end
+    pick_limit = NUM_QUEUES;
     drain(20_000);
   endtask
 
@@ -1219,6 +1418,7 @@ module cbtm_qstate_tb;
     case_r6();
     case_dual_rate();
     case_scrub_collision();
+    case_collision_flow();
 
     random_traffic(20_000, 60, 20);
     drain(20_000);
@@ -1251,6 +1451,8 @@ module cbtm_qstate_tb;
 
     $display("enqueues %0d, entries %0d, departures %0d, scrubs %0d (max gap %0d), late %0d",
              enqueues, entries, departures, scrub_seen, scrub_max_gap, late_seen);
+    $display("scrubs replaced by a feedback %0d, activations used after the feedback %0d, longest arrival to activation op %0d cycles",
+             superseded_scrubs, late_activations, act_use_max);
     if (errors == 0) begin
       $display("PASS qstate");
       $finish;

@@ -14,7 +14,9 @@ module cbtm_qstate_checker
     // Activation and feedback ports
     input logic   act_valid,
     input logic   act_ready,
-    input queue_t act_queue,
+    input logic   act_take,
+    input logic   act_mark,
+    input queue_t act_queue,  // queue of the take or mark
     input logic   fb_valid,
     input queue_t fb_queue,
     input gen_t   fb_gen,
@@ -90,7 +92,7 @@ module cbtm_qstate_checker
   logic act_res_forms;
 
   assign act_fire      = act_valid && act_ready;
-  assign act_forms     = act_fire && (loc[act_queue] == LOC_IDLE);
+  assign act_forms     = act_take;
   assign res_clears    = res_valid && (res_kind == CALC_FEEDBACK) && !res_entry_valid;
   assign res_forms     = res_valid && res_entry_valid;
   assign act_res_forms = act_res_valid && act_res_entry_valid;
@@ -130,9 +132,15 @@ module cbtm_qstate_checker
   assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_gen == entry_gen[fb_queue])
   else $error("feedback generation differs from its entry");
 
+  assert property (@(posedge clk) disable iff (!rst_n) act_take |-> !busy[act_queue])
+  else $error("activation of queue %0d formed an entry while one is out", act_queue);
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      act_fire && busy[act_queue] |-> !arrival_mark[act_queue])
-  else $error("activation of queue %0d with an entry out and a mark set", act_queue);
+      act_mark |-> busy[act_queue] && !arrival_mark[act_queue])
+  else $error("activation of queue %0d marked without an entry out, or with a mark set", act_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(act_take && act_mark))
+  else $error("activation lane took and marked in one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       res_forms |-> loc[res_entry_queue] == LOC_RETURNED)
@@ -258,7 +266,10 @@ module cbtm_qstate_checker
   // READ AFTER WRITE
   // An op of either lane reads its state two cycles before issue, so no write
   // op on the same queue may have issued in the CALC_LAT + 2 cycles before it.
+  // The one exception is a feedback after a scrub. The scrub writes back
+  // first and the feedback result replaces it.
   logic   write_valid [WRITE_GAP];
+  logic   write_scrub [WRITE_GAP];
   queue_t write_queue [WRITE_GAP];
   logic   raw_hit;
   logic   act_raw_hit;
@@ -278,8 +289,10 @@ module cbtm_qstate_checker
 
   always_ff @(posedge clk) begin
     write_queue[0] <= op_queue;
+    write_scrub[0] <= op_kind == CALC_SCRUB;
     for (int i = 1; i < WRITE_GAP; i++) begin
       write_queue[i] <= write_queue[i-1];
+      write_scrub[i] <= write_scrub[i-1];
     end
   end
 
@@ -287,7 +300,8 @@ module cbtm_qstate_checker
     raw_hit = 1'b0;
     act_raw_hit = 1'b0;
     for (int i = 0; i < WRITE_GAP; i++) begin
-      raw_hit = raw_hit || (write_valid[i] && (write_queue[i] == op_queue));
+      raw_hit = raw_hit || (write_valid[i] && (write_queue[i] == op_queue)
+          && !(write_scrub[i] && op_kind == CALC_FEEDBACK));
       act_raw_hit = act_raw_hit || (write_valid[i] && (write_queue[i] == act_op_queue));
     end
   end
