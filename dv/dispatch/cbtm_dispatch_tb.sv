@@ -19,10 +19,10 @@ module cbtm_dispatch_tb;
   // DUT
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
-  cbtm_entry_if picked ();
+  cbtm_sched_entry_if picked ();
   cbtm_entry_if direct ();
   cbtm_entry_if released ();
-  cbtm_entry_if to_sched ();
+  cbtm_sched_entry_if to_sched ();
   cbtm_pop_if pop ();
   cbtm_axis_if #(
       .DATA_W(128),
@@ -31,6 +31,7 @@ module cbtm_dispatch_tb;
   cbtm_feedback_if fb ();
   cbtm_group_if grp ();
   cbtm_wire_if wire_link ();
+  cbtm_count_if cnt ();
   logic        dep_valid;
   logic [15:0] dep_queue;
   logic [47:0] dep_time;
@@ -68,6 +69,7 @@ module cbtm_dispatch_tb;
       .dep_queue(dep_queue),
       .dep_time (dep_time),
       .fb       (fb),
+      .cnt      (cnt),
       .grp      (grp),
       .wire_link(wire_link),
       .cfg      (cfg),
@@ -219,7 +221,7 @@ module cbtm_dispatch_tb;
               0, 99
           ) >= pick_gap_percent && !tm.class_paused[pick_script[pick_index].cls]) begin
         picked.valid <= 1'b1;
-        picked.data  <= pick_script[pick_index];
+        picked.data  <= '{entry: pick_script[pick_index], tie: tm.now, desc: '0};
       end else begin
         picked.valid <= 1'b0;
       end

@@ -5,6 +5,8 @@ rtl/if/cbtm_time_if.sv
 rtl/if/cbtm_pop_if.sv
 rtl/if/cbtm_feedback_if.sv
 rtl/if/cbtm_entry_if.sv
+rtl/if/cbtm_sched_entry_if.sv
+rtl/if/cbtm_count_if.sv
 rtl/if/cbtm_group_if.sv
 rtl/if/cbtm_wire_if.sv
 rtl/cbtm_ram_1r1w.sv
