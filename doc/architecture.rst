@@ -328,14 +328,21 @@ P+2      pop response into a slot FIFO (8)
 P+3      group response, and the command moves to the next stage once its pop response is there
 P+4      next stage, with times rebased to offsets from ``now``, and the stamp computed at the load
 P+5      TVALID with the stamp *p*, stable until the handshake
-H        handshake: *a* = max(*p*, ``now``), ``dep_valid``, launch to the wire unit, new *S_g* and *E_g*
-H+1      feedback to the queue state table
+H        handshake: *a* = max(*p*, ``now``), launch to the wire unit, new *S_g* and *E_g*
+H+1      feedback to the queue state table, ``dep_valid`` and the counter event
 H+2      group state written to the group limiter and snooped by waiting commands
 =======  =========================================================================================
 
 The stamp unit keeps every time as an offset from ``now`` that falls by one
 cycle of ticks each clock, so a compare in the ahead window is an unsigned
-compare of offsets. At the load the stamp is the latest of four candidates:
+compare of offsets. TREADY arrives late in the cycle, so every register that
+depends on the handshake is computed twice from registers, once for a
+departure in this cycle and once for none, and the handshake selects between
+the two with one mux level in front of the flops. This covers the next stamp
+and its derived ends, the bucket sum of the next command, the stamp unit's
+wire end, the next-stage and output loads and the wire unit's ``wire_free``,
+pending wire time and projection. The departure report and the counter event
+are registered copies of the feedback, so TREADY reaches no output port. At the load the stamp is the latest of four candidates:
 the wire end, *E_g*, one cycle from now, and *E_q*. When the next command
 belongs to the group that departs in the same cycle, the group's new *E_g*
 is taken apart into its terms (peak end, bucket tail, *S_g* + *w* · *I_s*),

@@ -189,12 +189,15 @@ Dispatch stream
      - group number
 
 The stamp *p* is fixed when the command is presented and stays stable until
-the handshake. The frame departs at *a* = max(*p*, ``now``), taken in the
-handshake cycle. The block reports *a* and the queue on ``dep_time`` and
-``dep_queue`` with ``dep_valid`` high in that cycle. The MAC starts the frame
-at *a*, and *a* is the departure time used everywhere below. A MAC that holds
-TREADY low therefore delays the departure, and the block accounts for the
-delay.
+the handshake. The frame departs at *a* = max(*p*, ``now``), with ``now``
+taken in the handshake cycle. The MAC starts the frame at *a*, and *a* is the
+departure time used everywhere below. A MAC that holds TREADY low therefore
+delays the departure, and the block accounts for the delay.
+
+The departure report is registered. ``dep_valid`` is high for exactly one
+cycle, the cycle after each handshake, and ``dep_queue`` and ``dep_time``
+then hold the queue number and *a* of that command. ``dep_valid`` is low in
+every other cycle, and no output depends combinationally on TREADY.
 
 Time and the wire account
 -------------------------

@@ -48,6 +48,8 @@ module cbtm_dispatch
 
   logic handshake;
   logic load;
+  logic load_ready;
+  logic load_idle;
   logic [FLIGHT_W-1:0] in_flight;
   logic [CREDIT_W-1:0] credit_used;
 
@@ -82,7 +84,9 @@ module cbtm_dispatch
 
   // POP RESPONSES
   // The descriptor store answers after a fixed latency without backpressure.
-  // The in-flight limit leaves room here for every pick.
+  // The in-flight limit leaves room here for every pick. Every response is
+  // written, also one that passes straight through, so the write enable does
+  // not depend on TREADY.
   pop_rsp_t                pop_slots      [CAPACITY];
   logic     [  SLOT_W-1:0] pop_head_index;
   logic     [  SLOT_W-1:0] pop_tail_index;
@@ -94,7 +98,7 @@ module cbtm_dispatch
 
   assign pop_head_valid = (pop_count != '0) || pop.rsp_valid;
   assign pop_head = (pop_count != '0) ? pop_slots[pop_head_index] : pop.rsp;
-  assign pop_push = pop.rsp_valid && ((pop_count != '0) || !pop_take);
+  assign pop_push = pop.rsp_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,10 +109,10 @@ module cbtm_dispatch
       if (pop_push) begin
         pop_tail_index <= pop_tail_index + 1'b1;
       end
-      if (pop_take && pop_count != '0) begin
+      if (pop_take) begin
         pop_head_index <= pop_head_index + 1'b1;
       end
-      pop_count <= pop_count + FLIGHT_W'(pop_push) - FLIGHT_W'(pop_take && pop_count != '0);
+      pop_count <= pop_count + FLIGHT_W'(pop_push) - FLIGHT_W'(pop_take);
     end
   end
 
@@ -158,7 +162,7 @@ module cbtm_dispatch
 
   logic slot_push;
 
-  assign slot_push = grp.rsp_valid && ((slot_count != '0) || !command_take);
+  assign slot_push = grp.rsp_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,10 +173,10 @@ module cbtm_dispatch
       if (slot_push) begin
         slot_tail <= slot_tail + 1'b1;
       end
-      if (command_take && slot_count != '0) begin
+      if (command_take) begin
         slot_head <= slot_head + 1'b1;
       end
-      slot_count <= slot_count + FLIGHT_W'(slot_push) - FLIGHT_W'(command_take && slot_count != '0);
+      slot_count <= slot_count + FLIGHT_W'(slot_push) - FLIGHT_W'(command_take);
     end
   end
 
@@ -219,7 +223,12 @@ module cbtm_dispatch
   logic    next_written;
   time_t   now_next;
 
-  assign command_take = command_valid && pop_head_valid && (!next_valid || load);
+  logic take_after;
+  logic take_idle;
+
+  assign take_idle = command_valid && pop_head_valid && (!next_valid || load_idle);
+  assign take_after = command_valid && pop_head_valid && (!next_valid || load_ready);
+  assign command_take = handshake ? take_after : take_idle;
   assign pop_take = command_take;
   assign now_next = tm.now + STEP;
   assign next_written = written_valid && (written_group == next_entry.group);
@@ -308,8 +317,11 @@ module cbtm_dispatch
   time_t   departure;
   logic    stamp_pending;
 
+  // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
-  assign load = next_valid && (!out_valid || handshake) && !next_blocked;
+  assign load_ready = next_valid && !next_blocked;
+  assign load_idle = load_ready && !out_valid;
+  assign load = handshake ? load_ready : load_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -338,7 +350,8 @@ module cbtm_dispatch
       .rst_n               (rst_n),
       .now                 (tm.now),
       .handshake           (handshake),
-      .load                (load),
+      .load_after          (load_ready),
+      .load_idle           (load_idle),
       .next_group          (next_entry.group),
       .next_enable         (next_enable),
       .next_eligible       (next_eligible),
@@ -372,14 +385,6 @@ module cbtm_dispatch
   };
 
   // DEPARTURE
-  assign dep_valid = handshake;
-  assign dep_queue = 16'(out_entry.queue);
-  assign dep_time = departure;
-
-  assign cnt.dep_valid = handshake;
-  assign cnt.dep_queue = out_entry.queue;
-  assign cnt.dep_wire = out_entry.wire_len;
-
   assign wire_link.launch_valid = handshake;
   assign wire_link.launch_time = departure;
   assign wire_link.launch_wire = out_entry.wire_len;
@@ -389,9 +394,12 @@ module cbtm_dispatch
   assign grp.upd_s_point = written_s_point;
   assign grp.upd_eligible = written_eligible;
 
-  // FEEDBACK
+  // FEEDBACK AND DEPARTURE REPORT
+  // Both leave one cycle after the handshake. The data registers load in
+  // every cycle, so only the valid flop sees TREADY.
   logic      feedback_valid;
   feedback_t feedback_data;
+  len_t      departed_wire;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -402,22 +410,29 @@ module cbtm_dispatch
   end
 
   always_ff @(posedge clk) begin
-    if (handshake) begin
-      feedback_data <= '{
-          queue: out_entry.queue,
-          gen: out_entry.gen,
-          departure: departure,
-          eligible: out_entry.eligible,
-          prod_sustain: out_entry.prod_sustain,
-          prod_peak: out_entry.prod_peak,
-          last: out_last,
-          next_len: out_next_len
-      };
-    end
+    departed_wire <= out_entry.wire_len;
+    feedback_data <= '{
+        queue: out_entry.queue,
+        gen: out_entry.gen,
+        departure: departure,
+        eligible: out_entry.eligible,
+        prod_sustain: out_entry.prod_sustain,
+        prod_peak: out_entry.prod_peak,
+        last: out_last,
+        next_len: out_next_len
+    };
   end
 
   assign fb.valid = feedback_valid;
-  assign fb.data  = feedback_data;
+  assign fb.data = feedback_data;
+
+  assign dep_valid = feedback_valid;
+  assign dep_queue = 16'(feedback_data.queue);
+  assign dep_time = feedback_data.departure;
+
+  assign cnt.dep_valid = feedback_valid;
+  assign cnt.dep_queue = feedback_data.queue;
+  assign cnt.dep_wire = departed_wire;
 
   // FLOW CONTROL
   always_ff @(posedge clk) begin

@@ -7,7 +7,8 @@ module cbtm_dispatch_stamp
     input time_t now,
 
     input logic handshake,
-    input logic load,
+    input logic load_after,  // the next command loads if the presented one departs
+    input logic load_idle,  // the next command loads with no departure
 
     // Next command, times relative to now
     input group_t  next_group,
@@ -42,6 +43,9 @@ module cbtm_dispatch_stamp
   localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
   localparam spoint_t STEP_POINT = {STEP, FRAC_W'(0)};
   localparam int CANDIDATES = 4;
+  localparam int OUTCOMES = 2;
+  localparam int IDLE = 0;  // no departure this cycle
+  localparam int AFTER = 1;  // the presented command departs this cycle
 
   function automatic logic ahead(time_t offset);
     return offset < AHEAD_WINDOW;
@@ -59,55 +63,47 @@ module cbtm_dispatch_stamp
   // Every time below is an offset from the current now and moves down by
   // one cycle each clock. The *_end and tail values assume the departure
   // happens at the stamp; the plain ones assume it happens at now.
-  group_t  cur_group;
-  logic    cur_enable;
-  logic    cur_at_stamp;  // stamp is not behind now, so a = p
-  time_t   cur_stamp;
-  time_t   cur_wire_end;
-  time_t   cur_peak_end;
-  spoint_t cur_tail_end;
-  time_t   cur_tail_ceil_end;
-  time_t   cur_wire;
-  time_t   cur_peak;
-  spoint_t cur_tail;
-  time_t   cur_tail_ceil;
-  spoint_t cur_s_sum;  // S_g + w I_s
-  time_t   cur_s_sum_ceil;
-  time_t   stamp_abs;
-  time_t   wire_free;
+  typedef struct packed {
+    group_t  group;
+    logic    enable;
+    time_t   stamp;
+    time_t   wire_end;
+    time_t   peak_end;
+    spoint_t tail_end;
+    time_t   tail_ceil_end;
+    time_t   wire_time;
+    time_t   peak;
+    spoint_t tail;
+    time_t   tail_ceil;
+    spoint_t s_sum;  // S_g + w I_s
+    time_t   s_sum_ceil;
+    time_t   stamp_abs;
+  } presented_t;
+
+  presented_t cur;
+  logic       cur_at_stamp;  // stamp is not behind now, so a = p
+  time_t      wire_free;
 
   // DEPARTURE
-  spoint_t tail_point;
-  time_t   tail_ceil;
-  time_t   peak_end;
-  time_t   wire_end;
-  logic    take_tail;
-  spoint_t s_new;
-  time_t   s_new_ceil;
-  time_t   e_new;
+  spoint_t    tail_point;
+  time_t      tail_ceil;
+  time_t      peak_end;
+  time_t      wire_end;
+  logic       take_tail;
+  spoint_t    s_new;
+  time_t      s_new_ceil;
+  time_t      e_new;
 
-  assign tail_point = cur_at_stamp ? cur_tail_end : cur_tail;
-  assign tail_ceil = cur_at_stamp ? cur_tail_ceil_end : cur_tail_ceil;
-  assign peak_end = cur_at_stamp ? cur_peak_end : cur_peak;
-  assign wire_end = cur_at_stamp ? cur_wire_end : cur_wire;
-  assign take_tail = point_not_before(tail_point, cur_s_sum);
-  assign s_new = take_tail ? tail_point : cur_s_sum;
-  assign s_new_ceil = take_tail ? tail_ceil : cur_s_sum_ceil;
+  assign tail_point = cur_at_stamp ? cur.tail_end : cur.tail;
+  assign tail_ceil = cur_at_stamp ? cur.tail_ceil_end : cur.tail_ceil;
+  assign peak_end = cur_at_stamp ? cur.peak_end : cur.peak;
+  assign wire_end = cur_at_stamp ? cur.wire_end : cur.wire_time;
+  assign take_tail = point_not_before(tail_point, cur.s_sum);
+  assign s_new = take_tail ? tail_point : cur.s_sum;
+  assign s_new_ceil = take_tail ? tail_ceil : cur.s_sum_ceil;
   assign e_new = not_before(peak_end, s_new_ceil) ? peak_end : s_new_ceil;
 
-  // NEXT STAMP
-  // The stamp is the latest of up to four candidates. When the next command
-  // belongs to the group departing now, the group's new E is taken apart into
-  // its three terms so that no result of this cycle feeds a compare.
-  logic  chain;
-  logic  hit_1;
-  logic  hit_2;
-  time_t group_eligible;
-  spoint_t group_s_point;
-  time_t candidate[CANDIDATES];
-  logic  candidate_valid[CANDIDATES];
-  logic  win[CANDIDATES];
-
+  // GROUP STATE OF THE NEXT COMMAND
   logic    dep_1_valid;
   group_t  dep_1_group;
   spoint_t dep_1_s;
@@ -119,69 +115,146 @@ module cbtm_dispatch_stamp
   spoint_t dep_2_s_abs;
   time_t   dep_2_e_abs;
 
-  assign chain = handshake && cur_enable && next_enable && (next_group == cur_group);
+  logic    chain;
+  logic    hit_1;
+  logic    hit_2;
+  time_t   group_eligible;
+  spoint_t group_s_point;
+
+  assign chain = cur.enable && next_enable && (next_group == cur.group);
   assign hit_1 = dep_1_valid && (next_group == dep_1_group);
   assign hit_2 = dep_2_valid && (next_group == dep_2_group);
   assign group_eligible = hit_1 ? dep_1_e : (hit_2 ? dep_2_e : next_group_eligible);
   assign group_s_point = hit_1 ? dep_1_s : (hit_2 ? dep_2_s : next_s_point);
 
+  // NEXT STAMP, BOTH OUTCOMES
+  // The stamp is the latest of up to four candidates. Both outcomes are
+  // evaluated from registers, and the handshake only selects between them,
+  // so TREADY sees one mux level before the flops. When the next command
+  // belongs to the group that departs, the group's new E is taken apart into
+  // its three terms so that no result of the departure feeds a compare.
+  time_t   candidate      [OUTCOMES][CANDIDATES];
+  logic    candidate_valid[OUTCOMES][CANDIDATES];
+  logic    win            [OUTCOMES][CANDIDATES];
+
   always_comb begin
-    candidate[0] = handshake ? (chain ? peak_end : wire_end) : wire_free;
-    candidate_valid[0] = 1'b1;
-    candidate[1] = chain ? tail_ceil : group_eligible;
-    candidate_valid[1] = chain || next_enable;
-    candidate[2] = chain ? cur_s_sum_ceil : STEP;
-    candidate_valid[2] = chain || !handshake;
-    candidate[3] = next_eligible;
-    candidate_valid[3] = 1'b1;
+    candidate[IDLE][0] = wire_free;
+    candidate_valid[IDLE][0] = 1'b1;
+    candidate[IDLE][1] = group_eligible;
+    candidate_valid[IDLE][1] = next_enable;
+    candidate[IDLE][2] = STEP;
+    candidate_valid[IDLE][2] = 1'b1;
+    candidate[IDLE][3] = next_eligible;
+    candidate_valid[IDLE][3] = 1'b1;
+
+    // The peak term covers the wire end in a chain, because I_p is at least
+    // 64 ticks per byte, and the wire end covers now + STEP otherwise.
+    candidate[AFTER][0] = chain ? peak_end : wire_end;
+    candidate_valid[AFTER][0] = 1'b1;
+    candidate[AFTER][1] = chain ? tail_ceil : group_eligible;
+    candidate_valid[AFTER][1] = chain || next_enable;
+    candidate[AFTER][2] = cur.s_sum_ceil;
+    candidate_valid[AFTER][2] = chain;
+    candidate[AFTER][3] = next_eligible;
+    candidate_valid[AFTER][3] = 1'b1;
   end
 
   // Ties go to the lowest index, so exactly one candidate wins.
   always_comb begin
-    for (int i = 0; i < CANDIDATES; i++) begin
-      win[i] = candidate_valid[i];
-      for (int j = 0; j < CANDIDATES; j++) begin
-        if (j < i && candidate_valid[j] && not_before(candidate[j], candidate[i])) begin
-          win[i] = 1'b0;
-        end
-        if (j > i && candidate_valid[j] && !not_before(candidate[i], candidate[j])) begin
-          win[i] = 1'b0;
+    for (int o = 0; o < OUTCOMES; o++) begin
+      for (int i = 0; i < CANDIDATES; i++) begin
+        win[o][i] = candidate_valid[o][i];
+        for (int j = 0; j < CANDIDATES; j++) begin
+          if (j < i && candidate_valid[o][j] && not_before(candidate[o][j], candidate[o][i])) begin
+            win[o][i] = 1'b0;
+          end
+          if (j > i && candidate_valid[o][j] && !not_before(candidate[o][i], candidate[o][j])) begin
+            win[o][i] = 1'b0;
+          end
         end
       end
     end
   end
 
-  time_t   stamp_next;
-  time_t   wire_end_next;
-  time_t   peak_end_next;
-  spoint_t tail_end_next;
-  time_t   tail_ceil_end_next;
-  time_t   stamp_abs_next;
+  // Bucket sums
+  // The chain sum is formed for both bucket-point choices and selected with
+  // an AND-OR, because synthesis would move a plain mux of two sums with a
+  // common operand in front of one adder and put the compare on its input.
+  spoint_t group_s_sum;
+  time_t   group_s_up;
+  spoint_t tail_s_sum;
+  time_t   tail_s_up;
+  spoint_t kept_s_sum;
+  time_t   kept_s_up;
+  spoint_t chain_s_sum;
+  time_t   chain_s_up;
+
+  assign group_s_sum = group_s_point + next_sustain_step;
+  assign group_s_up = TIME_W'((group_s_point + next_sustain_up_step) >> FRAC_W);
+  assign tail_s_sum = tail_point + next_sustain_step;
+  assign tail_s_up = TIME_W'((tail_point + next_sustain_up_step) >> FRAC_W);
+  assign kept_s_sum = cur.s_sum + next_sustain_step;
+  assign kept_s_up = TIME_W'((cur.s_sum + next_sustain_up_step) >> FRAC_W);
+  assign chain_s_sum = ({SPOINT_W{take_tail}} & tail_s_sum) | ({SPOINT_W{!take_tail}} & kept_s_sum);
+  assign chain_s_up = ({TIME_W{take_tail}} & tail_s_up) | ({TIME_W{!take_tail}} & kept_s_up);
+
+  presented_t held;
+  presented_t loaded[OUTCOMES];
+  presented_t cur_next[OUTCOMES];
+  logic       at_stamp_next[OUTCOMES];
+  logic       load_outcome[OUTCOMES];
+
+  assign load_outcome[IDLE]  = load_idle;
+  assign load_outcome[AFTER] = load_after;
 
   always_comb begin
-    stamp_next = '0;
-    wire_end_next = '0;
-    peak_end_next = '0;
-    tail_end_next = '0;
-    tail_ceil_end_next = '0;
-    stamp_abs_next = '0;
-    for (int i = 0; i < CANDIDATES; i++) begin
-      if (win[i]) begin
-        stamp_next |= candidate[i] - STEP;
-        wire_end_next |= candidate[i] + next_wire_step;
-        peak_end_next |= candidate[i] + next_peak_step;
-        tail_end_next |= {candidate[i], FRAC_W'(0)} + next_tail_step;
-        tail_ceil_end_next |= candidate[i] + next_tail_ceil_step;
-        stamp_abs_next |= candidate[i] + now;
+    held               = cur;
+    held.stamp         = cur.stamp - STEP;
+    held.wire_end      = cur.wire_end - STEP;
+    held.peak_end      = cur.peak_end - STEP;
+    held.tail_end      = cur.tail_end - STEP_POINT;
+    held.tail_ceil_end = cur.tail_ceil_end - STEP;
+    held.s_sum         = cur.s_sum - STEP_POINT;
+    held.s_sum_ceil    = cur.s_sum_ceil - STEP;
+
+    for (int o = 0; o < OUTCOMES; o++) begin
+      loaded[o] = '{
+          group: next_group,
+          enable: next_enable,
+          stamp: '0,
+          wire_end: '0,
+          peak_end: '0,
+          tail_end: '0,
+          tail_ceil_end: '0,
+          wire_time: next_wire,
+          peak: next_peak,
+          tail: next_tail,
+          tail_ceil: next_tail_ceil,
+          s_sum: group_s_sum,
+          s_sum_ceil: group_s_up,
+          stamp_abs: '0
+      };
+      for (int i = 0; i < CANDIDATES; i++) begin
+        if (win[o][i]) begin
+          loaded[o].stamp |= candidate[o][i] - STEP;
+          loaded[o].wire_end |= candidate[o][i] + next_wire_step;
+          loaded[o].peak_end |= candidate[o][i] + next_peak_step;
+          loaded[o].tail_end |= {candidate[o][i], FRAC_W'(0)} + next_tail_step;
+          loaded[o].tail_ceil_end |= candidate[o][i] + next_tail_ceil_step;
+          loaded[o].stamp_abs |= candidate[o][i] + now;
+        end
       end
     end
+    if (chain) begin
+      loaded[AFTER].s_sum      = chain_s_sum;
+      loaded[AFTER].s_sum_ceil = chain_s_up;
+    end
+
+    for (int o = 0; o < OUTCOMES; o++) begin
+      cur_next[o] = load_outcome[o] ? loaded[o] : held;
+      at_stamp_next[o] = load_outcome[o] || (cur_at_stamp && ahead(cur.stamp - STEP));
+    end
   end
-
-  spoint_t s_base;
-  time_t   s_up;
-
-  assign s_base = chain ? s_new : group_s_point;
-  assign s_up   = TIME_W'((s_base + next_sustain_up_step) >> FRAC_W);
 
   // REGISTERS
   always_ff @(posedge clk) begin
@@ -191,48 +264,21 @@ module cbtm_dispatch_stamp
       dep_1_valid  <= 1'b0;
       dep_2_valid  <= 1'b0;
     end else begin
-      if (load) begin
-        cur_at_stamp <= 1'b1;
-      end else begin
-        cur_at_stamp <= cur_at_stamp && ahead(cur_stamp - STEP);
-      end
+      cur_at_stamp <= handshake ? at_stamp_next[AFTER] : at_stamp_next[IDLE];
       if (handshake) begin
         wire_free <= wire_end - STEP;
       end else begin
         wire_free <= (wire_free >= STEP) ? wire_free - STEP : '0;
       end
-      dep_1_valid <= handshake && cur_enable;
+      dep_1_valid <= handshake && cur.enable;
       dep_2_valid <= dep_1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
-      cur_group         <= next_group;
-      cur_enable        <= next_enable;
-      cur_stamp         <= stamp_next;
-      cur_wire_end      <= wire_end_next;
-      cur_peak_end      <= peak_end_next;
-      cur_tail_end      <= tail_end_next;
-      cur_tail_ceil_end <= tail_ceil_end_next;
-      cur_wire          <= next_wire;
-      cur_peak          <= next_peak;
-      cur_tail          <= next_tail;
-      cur_tail_ceil     <= next_tail_ceil;
-      cur_s_sum         <= s_base + next_sustain_step;
-      cur_s_sum_ceil    <= s_up;
-      stamp_abs         <= stamp_abs_next;
-    end else begin
-      cur_stamp         <= cur_stamp - STEP;
-      cur_wire_end      <= cur_wire_end - STEP;
-      cur_peak_end      <= cur_peak_end - STEP;
-      cur_tail_end      <= cur_tail_end - STEP_POINT;
-      cur_tail_ceil_end <= cur_tail_ceil_end - STEP;
-      cur_s_sum         <= cur_s_sum - STEP_POINT;
-      cur_s_sum_ceil    <= cur_s_sum_ceil - STEP;
-    end
+    cur <= handshake ? cur_next[AFTER] : cur_next[IDLE];
 
-    dep_1_group <= cur_group;
+    dep_1_group <= cur.group;
     dep_1_s     <= s_new - STEP_POINT;
     dep_1_e     <= e_new - STEP;
     dep_2_group <= dep_1_group;
@@ -242,15 +288,15 @@ module cbtm_dispatch_stamp
     dep_2_e_abs <= dep_1_e + now;
   end
 
-  assign stamp = stamp_abs;
-  assign departure = cur_at_stamp ? stamp_abs : now;
+  assign stamp = cur.stamp_abs;
+  assign departure = cur_at_stamp ? cur.stamp_abs : now;
   assign pending = dep_1_valid || dep_2_valid;
 
   assign written_valid = dep_2_valid;
   assign written_group = dep_2_group;
   assign written_s_point = dep_2_s_abs;
+  assign written_e_offset = dep_2_e;
   assign written_eligible = dep_2_e_abs;
   assign written_s_offset = dep_2_s;
-  assign written_e_offset = dep_2_e;
 
 endmodule

@@ -64,49 +64,54 @@ module cbtm_wire
 
   // WIRE ACCOUNT
   // wire_free is kept no earlier than now, so an idle wire never wraps into
-  // the ahead window and the projection below stays meaningful.
+  // the ahead window and the projection below stays meaningful. The launch
+  // carries the output handshake, which arrives late in the cycle, so it only
+  // selects the next wire_free, and the pending wire time takes the launch one
+  // cycle later from a register.
   time_t                 wire_free;
+  time_t                 wire_free_offset;
   time_t                 wire_free_held;
   time_t                 launch_end;
   logic  [PENDING_W-1:0] pending;
+  logic  [PENDING_W-1:0] pending_now;  // pending with the last launch taken off
   logic  [PENDING_W-1:0] reserve_ticks;
   logic  [PENDING_W-1:0] launch_ticks;
-  time_t                 projection;
-  time_t                 projection_next;
+  logic                  launched;
+  logic  [PENDING_W-1:0] launched_ticks;
 
   assign reserve_ticks = wire_link.reserve_valid ?
       PENDING_W'(wire_link.reserve_wire) * BYTE_TICKS : '0;
-  assign launch_ticks = wire_link.launch_valid ?
-      PENDING_W'(wire_link.launch_wire) * BYTE_TICKS : '0;
+  assign launch_ticks = PENDING_W'(wire_link.launch_wire) * BYTE_TICKS;
   assign launch_end = wire_link.launch_time + TIME_W'(launch_ticks);
-  time_t wire_free_offset;
+  assign pending_now = launched ? pending - launched_ticks : pending;
 
   assign wire_free_offset = wire_free - now_next;
   assign wire_free_held = (wire_free_offset >= AHEAD_WINDOW) ? now_next : wire_free;
-  assign projection_next = (wire_link.launch_valid ? wire_link.launch_time : wire_free_held)
-      + TIME_W'(pending) + TIME_W'(reserve_ticks);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wire_free  <= NOW_AT_RESET;
-      pending    <= '0;
-      projection <= NOW_AT_RESET;
+      wire_free <= NOW_AT_RESET;
+      pending   <= '0;
+      launched  <= 1'b0;
     end else begin
-      wire_free  <= wire_link.launch_valid ? launch_end : wire_free_held;
-      pending    <= pending + reserve_ticks - launch_ticks;
-      projection <= projection_next;
+      wire_free <= wire_link.launch_valid ? launch_end : wire_free_held;
+      pending   <= pending_now + reserve_ticks;
+      launched  <= wire_link.launch_valid;
     end
   end
 
+  always_ff @(posedge clk) begin
+    launched_ticks <= launch_ticks;
+  end
 
   // PICK GATE
-  // The projection register already holds every earlier pick, and this
-  // cycle's reserve is added here. The gap opened by a launch in this cycle
+  // The projected wire end is wire_free plus every pick not yet launched,
+  // this cycle's reserve included. The gap opened by a launch in this cycle
   // reaches the gate one cycle late.
   time_t reach;
   logic  pick_allowed;
 
-  assign reach = projection + TIME_W'(reserve_ticks) - now_next;
+  assign reach = wire_free + TIME_W'(pending_now) + TIME_W'(reserve_ticks) - now_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

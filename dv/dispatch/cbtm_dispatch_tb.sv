@@ -340,10 +340,16 @@ module cbtm_dispatch_tb;
 
   group_write_t expect_write[$];
 
+  bit          report_due = 1'b0;
+  time_t       report_time;
+  logic [15:0] report_queue;
+  len_t        report_wire;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       presented_last <= 1'b0;
       handshake_last <= 1'b0;
+      report_due = 1'b0;
       wire_free = START;
     end else begin
       presented_last <= disp.tvalid;
@@ -402,6 +408,27 @@ module cbtm_dispatch_tb;
         end
       end
 
+      // Departure report, one cycle after the handshake
+      if (report_due) begin
+        if (!dep_valid || dep_time != report_time || dep_queue != report_queue) begin
+          fail($sformatf(
+               "departure %0b %0h q%0d, expected %0h q%0d",
+               dep_valid,
+               dep_time,
+               dep_queue,
+               report_time,
+               report_queue
+               ));
+        end
+        if (!cnt.dep_valid || 16'(cnt.dep_queue) != report_queue || cnt.dep_wire != report_wire) begin
+          fail($sformatf("counter event %0b q%0d w%0d, expected q%0d w%0d", cnt.dep_valid,
+                         cnt.dep_queue, cnt.dep_wire, report_queue, report_wire));
+        end
+      end else if (dep_valid || cnt.dep_valid) begin
+        fail("departure report without a handshake");
+      end
+      report_due = 1'b0;
+
       // Departure
       if (disp.tvalid && disp.tready) begin
         command_t c;
@@ -412,16 +439,10 @@ module cbtm_dispatch_tb;
         g = int'(c.entry.group);
         w = int'(c.entry.wire_len);
         a = latest(stamp_expect, tm.now, tm.now);
-        if (!dep_valid || dep_time != a || dep_queue != 16'(c.entry.queue)) begin
-          fail($sformatf(
-               "departure %0b %0h q%0d, expected %0h q%0d",
-               dep_valid,
-               dep_time,
-               dep_queue,
-               a,
-               c.entry.queue
-               ));
-        end
+        report_due  = 1'b1;
+        report_time = a;
+        report_queue = 16'(c.entry.queue);
+        report_wire = c.entry.wire_len;
         if (view(a, tm.now) < 0 || view(a, wire_free) < 0 && view(wire_free, tm.now) >= 0) begin
           fail("departure overlaps the previous frame");
         end
@@ -445,8 +466,6 @@ module cbtm_dispatch_tb;
         end
         wire_free = a + time_t'(64 * w);
         departures++;
-      end else if (dep_valid) begin
-        fail("departure report without a handshake");
       end
 
       // Group state written back

@@ -11,7 +11,7 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .eligible      (out_entry.eligible),
     .cls           (out_entry.cls),
     .group         (out_entry.group),
-    .group_enable  (u_stamp.cur_enable),
+    .group_enable  (u_stamp.cur.enable),
     .fb_valid      (fb.valid),
     .release_credit(fb.release_credit),
     .upd_valid     (grp.upd_valid),

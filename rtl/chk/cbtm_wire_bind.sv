@@ -7,5 +7,5 @@ bind cbtm_wire cbtm_wire_checker u_wire_checker (
     .launch_valid (wire_link.launch_valid),
     .launch_time  (wire_link.launch_time),
     .reserve_valid(wire_link.reserve_valid),
-    .pending      (pending)
+    .pending      (pending_now)
 );
