@@ -325,7 +325,7 @@ Cycle    Work
 =======  =========================================================================================
 P        pick (when allowed by the gate, stop, group hold, in-flight limit, credit and pause), pop request, group lookup, wire reserve
 P+2      pop response into a slot FIFO (8)
-P+3      group response, and the command moves to the next stage once its pop response is there
+P+3      group response into the command RAM, and the command moves to the next stage once its pop response is there
 P+4      next stage, with times rebased to offsets from ``now``, and the stamp computed at the load
 P+5      TVALID with the stamp *p*, stable until the handshake
 H        handshake: *a* = max(*p*, ``now``), launch to the wire unit, new *S_g* and *E_g*
@@ -409,6 +409,7 @@ L2 links                  ``cbtm_wheel_coarse``     8,704 × 38       1R1W   nex
 L1, L2 tail copies        ``cbtm_wheel_coarse``     4,096 × 14       1R1W   two per level (insert side, take side)
 group contract            ``cbtm_group``            512 × 137        1R1W   enable, generation, *I_s*, *I_p*, τ
 group state, 2 copies     ``cbtm_group``            512 × 112        1R1W   *S_g*, *E_g* (pick lookups, scrubber)
+waiting commands          ``cbtm_dispatch``         8 × 533          1R1W   picked entry with tie stamp and carried descriptor, group contract terms
 scheduler payload         ``cbtm_sched``            8,192 × 251      1R1W   ``entry_t`` of every queue in a heap
 heap level 6 to 12        ``cbtm_sched_heap``       32–2,048 × 488   1R1W   sibling node pairs, 2\ :sup:`m−1` words at level *m*, 7 RAMs per class
 ========================  ========================  ===============  =====  =======================================================
@@ -457,7 +458,11 @@ Ordering and hazards
   the activation reads copy 2 before the scrub writes it. Scrubs wait for a
   free write-path cycle and take priority after 256 cycles of waiting.
 - **Group state.** Lookups forward the group writes of the two cycles before
-  the response, and each waiting command snoops the write port. Departures one
+  the response. The static part of a waiting command sits in the command RAM,
+  and its *S_g* and *E_g* sit beside it in flops (8 × 112 bits), which follow
+  the write port, so the command at the head always has its group's current
+  state. The RAM is read one cycle ahead for the next head, and a word written
+  in that cycle is forwarded. Departures one
   and two cycles back are chained inside the stamp unit, so every command sees
   every earlier departure of its group.
 - **Wheel and heap.** A wheel tail read that misses the commit of the next
@@ -483,7 +488,7 @@ route to wheel, to group       20 each, flops           two writes per cycle, re
 released lists (wheel)         8,704, RAM               one list per node at most, so it never holds back the scan
 list and drain outputs         2 each, skid
 dispatch pop responses         8                        one per pick not yet presented, so pop responses need no backpressure
-dispatch commands              8                        the same limit
+dispatch commands              8, RAM                   the same limit
 merge, sched slot, dispatch    1 each                   group merge register, scheduler output slot, dispatch next stage and output
 =============================  =======================  ====================================================================
 

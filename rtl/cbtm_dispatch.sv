@@ -35,16 +35,20 @@ module cbtm_dispatch
   localparam spoint_t STEP_POINT = {STEP, FRAC_W'(0)};
   localparam spoint_t ROUND_UP = SPOINT_W'((1 << FRAC_W) - 1);
 
+  // Static part of a waiting command
   typedef struct packed {
-    entry_t   entry;
-    logic     enable;
-    gen_t     gen;
-    time_t    tau;
-    product_t sustain;
-    time_t    peak_ceil;
-    spoint_t  s_point;
-    time_t    eligible;
+    sched_entry_t pick;
+    logic         enable;
+    gen_t         gen;
+    time_t        tau;
+    product_t     sustain;
+    time_t        peak_ceil;
   } command_t;
+
+  typedef struct packed {
+    spoint_t s_point;
+    time_t   eligible;
+  } group_state_t;
 
   logic handshake;
   logic load;
@@ -54,15 +58,19 @@ module cbtm_dispatch
   logic [CREDIT_W-1:0] credit_used;
 
   // PICK
+  // An entry that dispatch returned to its heap brings its popped descriptor
+  // back with it and is not popped again.
   logic take_ok;
   logic fire;
+  logic carried;
 
   assign take_ok = cfg.sys_ready && wire_link.pick_allowed && !tm.stop && !grp.hold
       && (in_flight < CAPACITY_COUNT) && (credit_used < CREDIT_LIMIT)
       && !tm.class_paused[picked.data.entry.cls];
-  assign pop.req_valid = picked.valid && take_ok;
+  assign carried = picked.data.desc.valid;
+  assign pop.req_valid = picked.valid && take_ok && !carried;
   assign pop.req_queue = picked.data.entry.queue;
-  assign picked.ready = take_ok && pop.req_ready;
+  assign picked.ready = take_ok && (carried || pop.req_ready);
   assign fire = picked.valid && picked.ready;
 
   assign grp.check_valid = fire;
@@ -73,12 +81,12 @@ module cbtm_dispatch
 
   // Entries travel beside the group lookup, which answers a fixed three
   // cycles after the pick.
-  entry_t lookup_entry[CHECK_LATENCY];
+  sched_entry_t lookup_pick[CHECK_LATENCY];
 
   always_ff @(posedge clk) begin
-    lookup_entry[0] <= picked.data.entry;
+    lookup_pick[0] <= picked.data;
     for (int i = 1; i < CHECK_LATENCY; i++) begin
-      lookup_entry[i] <= lookup_entry[i-1];
+      lookup_pick[i] <= lookup_pick[i-1];
     end
   end
 
@@ -123,46 +131,94 @@ module cbtm_dispatch
   end
 
   // COMMANDS AWAITING THE NEXT STAGE
-  // Each waiting command watches the group state write port so that its copy
-  // of the group state stays current.
-  logic                    written_valid;
-  group_t                  written_group;
-  spoint_t                 written_s_point;
-  time_t                   written_eligible;
-  spoint_t                 written_s_offset;
-  time_t                   written_e_offset;
+  // The static part of each waiting command is kept in a RAM. Its group state
+  // is kept beside it in flops, where it follows the group state write port.
+  // Every lookup response is written, also one that passes straight through,
+  // and the head of the next cycle is read in every cycle. A word written to
+  // the slot being read is forwarded, because the RAM returns the old word.
+  logic                          written_valid;
+  group_t                        written_group;
+  spoint_t                       written_s_point;
+  time_t                         written_eligible;
+  spoint_t                       written_s_offset;
+  time_t                         written_e_offset;
 
-  command_t                incoming;
-  command_t                slots            [CAPACITY];
-  logic     [  SLOT_W-1:0] slot_head;
-  logic     [  SLOT_W-1:0] slot_tail;
-  logic     [FLIGHT_W-1:0] slot_count;
-  logic                    command_valid;
-  command_t                command_head;
-  logic                    command_take;
+  command_t                      incoming;
+  group_state_t                  incoming_state;
+  group_t                        slot_group         [CAPACITY];
+  group_state_t                  slot_state         [CAPACITY];
+  logic         [    SLOT_W-1:0] slot_head;
+  logic         [    SLOT_W-1:0] slot_tail;
+  logic         [  FLIGHT_W-1:0] slot_count;
+  logic         [    SLOT_W-1:0] read_slot;
+  command_t                      stored;
+  logic                          forward_valid;
+  command_t                      forward_word;
+  logic                          command_valid;
+  command_t                      command_head;
+  group_state_t                  command_state;
+  pop_rsp_t                      command_desc;
+  logic                          command_ready;
+  logic                          command_take;
+
+  assign incoming = '{
+          pick: lookup_pick[CHECK_LATENCY-1],
+          enable: grp.rsp_enable,
+          gen: grp.rsp_gen,
+          tau: grp.rsp_tau,
+          sustain: grp.rsp_sustain,
+          peak_ceil: grp.rsp_peak_ceil
+      };
 
   always_comb begin
-    incoming = '{
-        entry: lookup_entry[CHECK_LATENCY-1],
-        enable: grp.rsp_enable,
-        gen: grp.rsp_gen,
-        tau: grp.rsp_tau,
-        sustain: grp.rsp_sustain,
-        peak_ceil: grp.rsp_peak_ceil,
-        s_point: grp.rsp_s_point,
-        eligible: grp.rsp_eligible
-    };
-    command_valid = (slot_count != '0) || grp.rsp_valid;
-    command_head = (slot_count != '0) ? slots[slot_head] : incoming;
-    if (written_valid && written_group == command_head.entry.group) begin
-      command_head.s_point  = written_s_point;
-      command_head.eligible = written_eligible;
+    incoming_state = '{s_point: grp.rsp_s_point, eligible: grp.rsp_eligible};
+    if (written_valid && written_group == incoming.pick.entry.group) begin
+      incoming_state = '{s_point: written_s_point, eligible: written_eligible};
     end
   end
 
-  logic slot_push;
+  cbtm_ram_1r1w #(
+      .DEPTH(CAPACITY),
+      .WIDTH($bits(command_t))
+  ) u_command_ram (
+      .clk    (clk),
+      .wr_en  (grp.rsp_valid),
+      .wr_addr(slot_tail),
+      .wr_data(incoming),
+      .rd_en  (1'b1),
+      .rd_addr(read_slot),
+      .rd_data(stored)
+  );
 
-  assign slot_push = grp.rsp_valid;
+  assign read_slot = command_take ? slot_head + 1'b1 : slot_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_valid <= 1'b0;
+    end else begin
+      forward_valid <= grp.rsp_valid && (slot_tail == read_slot);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    forward_word <= incoming;
+  end
+
+  always_comb begin
+    command_valid = (slot_count != '0) || grp.rsp_valid;
+    if (slot_count == '0) begin
+      command_head  = incoming;
+      command_state = incoming_state;
+    end else begin
+      command_head  = forward_valid ? forward_word : stored;
+      command_state = slot_state[slot_head];
+      if (written_valid && written_group == slot_group[slot_head]) begin
+        command_state = '{s_point: written_s_point, eligible: written_eligible};
+      end
+    end
+    command_desc  = command_head.pick.desc.valid ? command_head.pick.desc.rsp : pop_head;
+    command_ready = command_valid && (command_head.pick.desc.valid || pop_head_valid);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -170,29 +226,25 @@ module cbtm_dispatch
       slot_tail  <= '0;
       slot_count <= '0;
     end else begin
-      if (slot_push) begin
+      if (grp.rsp_valid) begin
         slot_tail <= slot_tail + 1'b1;
       end
       if (command_take) begin
         slot_head <= slot_head + 1'b1;
       end
-      slot_count <= slot_count + FLIGHT_W'(slot_push) - FLIGHT_W'(command_take);
+      slot_count <= slot_count + FLIGHT_W'(grp.rsp_valid) - FLIGHT_W'(command_take);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < CAPACITY; i++) begin
-      if (written_valid && written_group == slots[i].entry.group) begin
-        slots[i].s_point  <= written_s_point;
-        slots[i].eligible <= written_eligible;
+      if (written_valid && written_group == slot_group[i]) begin
+        slot_state[i] <= '{s_point: written_s_point, eligible: written_eligible};
       end
     end
-    if (slot_push) begin
-      slots[slot_tail] <= incoming;
-      if (written_valid && written_group == incoming.entry.group) begin
-        slots[slot_tail].s_point  <= written_s_point;
-        slots[slot_tail].eligible <= written_eligible;
-      end
+    if (grp.rsp_valid) begin
+      slot_group[slot_tail] <= incoming.pick.entry.group;
+      slot_state[slot_tail] <= incoming_state;
     end
   end
 
@@ -226,10 +278,10 @@ module cbtm_dispatch
   logic take_after;
   logic take_idle;
 
-  assign take_idle = command_valid && pop_head_valid && (!next_valid || load_idle);
-  assign take_after = command_valid && pop_head_valid && (!next_valid || load_ready);
+  assign take_idle = command_ready && (!next_valid || load_idle);
+  assign take_after = command_ready && (!next_valid || load_ready);
   assign command_take = handshake ? take_after : take_idle;
-  assign pop_take = command_take;
+  assign pop_take = command_take && !command_head.pick.desc.valid;
   assign now_next = tm.now + STEP;
   assign next_written = written_valid && (written_group == next_entry.group);
 
@@ -245,23 +297,23 @@ module cbtm_dispatch
 
   always_ff @(posedge clk) begin
     if (command_take) begin
-      next_entry <= command_head.entry;
-      next_queue <= pop_head.queue;
-      next_handle <= pop_head.handle;
-      next_len <= pop_head.len;
-      next_last <= pop_head.last;
-      next_next_len <= pop_head.next_len;
+      next_entry <= command_head.pick.entry;
+      next_queue <= command_desc.queue;
+      next_handle <= command_desc.handle;
+      next_len <= command_desc.len;
+      next_last <= command_desc.last;
+      next_next_len <= command_desc.next_len;
       next_enable <= command_head.enable;
       next_group_gen <= command_head.gen;
-      next_eligible <= command_head.entry.eligible - now_next;
-      next_s_point <= command_head.s_point - {now_next, FRAC_W'(0)};
-      next_group_eligible <= command_head.eligible - now_next;
-      next_wire <= TIME_W'(command_head.entry.wire_len) * BYTE_TICKS;
+      next_eligible <= command_head.pick.entry.eligible - now_next;
+      next_s_point <= command_state.s_point - {now_next, FRAC_W'(0)};
+      next_group_eligible <= command_state.eligible - now_next;
+      next_wire <= TIME_W'(command_head.pick.entry.wire_len) * BYTE_TICKS;
       next_peak <= command_head.peak_ceil;
       next_tail <= SPOINT_W'(command_head.sustain) - {command_head.tau, FRAC_W'(0)};
       next_tail_ceil       <= TIME_W'((SPOINT_W'(command_head.sustain) + ROUND_UP
           - {command_head.tau, FRAC_W'(0)}) >> FRAC_W);
-      next_wire_step <= TIME_W'(command_head.entry.wire_len) * BYTE_TICKS - STEP;
+      next_wire_step <= TIME_W'(command_head.pick.entry.wire_len) * BYTE_TICKS - STEP;
       next_peak_step <= command_head.peak_ceil - STEP;
       next_tail_step <= SPOINT_W'(command_head.sustain) - {command_head.tau + STEP, FRAC_W'(0)};
       next_tail_ceil_step  <= TIME_W'((SPOINT_W'(command_head.sustain) + ROUND_UP

@@ -499,6 +499,23 @@ module cbtm_dispatch_tb;
     if (!tm.stop) stop_since <= cycle + 1;
   end
 
+  // COMMAND RAM COVERAGE
+  // Heads read from the command RAM, heads forwarded from a write in the
+  // cycle before, and the deepest backlog of waiting commands
+  int ram_heads = 0;
+  int forwarded_heads = 0;
+  int deepest_backlog = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dispatch.command_take && u_dispatch.slot_count != 0) begin
+      if (u_dispatch.forward_valid) forwarded_heads++;
+      else ram_heads++;
+    end
+    if (rst_n && int'(u_dispatch.slot_count) > deepest_backlog) begin
+      deepest_backlog = int'(u_dispatch.slot_count);
+    end
+  end
+
   // SCRUBBER
   localparam longint unsigned CLAMP_DISTANCE = TIME_MOD - FLOOR_AHEAD;
 
@@ -746,6 +763,17 @@ module cbtm_dispatch_tb;
     // One group limited to the link rate
     measure("one group at link rate, 64-byte frames", 3000, 1, 0.995, 0.995 * 5000.0 / 5376.0);
 
+    // Stalled output with the lookahead open, so that waiting commands pile up
+    cfg.global_cfg.lookahead = 32'hFFFF_FFFF;
+    ready_percent = 0;
+    for (int i = 0; i < 400; i++) add_pick(i % 32, i % NUM_CLASSES, i % 6, 64 + 7 * i, -1000);
+    repeat (60) @(posedge clk);
+    ready_percent = 30;
+    repeat (300) @(posedge clk);
+    ready_percent = 100;
+    drain(50000);
+    cfg.global_cfg.lookahead = LOOKAHEAD_RESET;
+
     // Random traffic with backpressure on every side
     ready_percent = 60;
     pick_gap_percent = 20;
@@ -805,6 +833,11 @@ module cbtm_dispatch_tb;
     $display("%0d cycles, %0d scrub writes, %0d checked, %0d skipped", cycle, scrub_writes,
              scrub_checked, scrub_skipped);
     if (scrub_checked < 8) fail($sformatf("only %0d scrub writes checked", scrub_checked));
+    $display("command heads: %0d from the RAM, %0d forwarded, deepest backlog %0d", ram_heads,
+             forwarded_heads, deepest_backlog);
+    if (ram_heads == 0 || forwarded_heads == 0 || deepest_backlog < 4) begin
+      fail("command RAM paths not exercised");
+    end
     $display("%0d departures, time wrapped: %0b", departures, tm.now < START);
     if (errors != 0) begin
       $fatal(1, "FAIL: dispatch, %0d errors", errors);

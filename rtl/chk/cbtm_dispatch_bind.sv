@@ -18,8 +18,8 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .upd_group     (grp.upd_group),
     .upd_eligible  (grp.upd_eligible),
     .pop_queue     (pop_head.queue),
-    .entry_queue   (command_head.entry.queue),
-    .pop_compare   (command_take),
+    .entry_queue   (command_head.pick.entry.queue),
+    .pop_compare   (pop_take),
     .picked_valid  (picked.valid),
     .picked_ready  (picked.ready),
     .picked_data   (picked.data.entry)
