@@ -290,24 +290,106 @@ module cbtm_dispatch_tb;
     end
   end
 
-  // Unused entry inputs of the group limiter get a pass-through check
-  int merged_in = 0;
-  int merged_out = 0;
+  // ENTRY MERGE
+  // The drivers offer each scripted entry once and hold it until it is taken.
+  // A taken entry must leave on to_sched in the next cycle with the tie stamp
+  // of the cycle it was taken in and no descriptor.
+  entry_t       direct_offers     [$];
+  entry_t       released_offers   [$];
+  int           offer_gap_percent = 0;
+  sched_entry_t merge_expect;
+  bit           merge_expect_valid = 1'b0;
+  int           merged_in = 0;
+  int           merged_out = 0;
+  int           contested = 0;  // cycles with both inputs offered
+  int           last_contest_winner = -1;  // 0 direct, 1 released
 
   initial begin
-    direct.valid = 1'b0;
-    direct.data = '0;
+    direct.valid   = 1'b0;
+    direct.data    = '0;
     released.valid = 1'b0;
-    released.data = '0;
+    released.data  = '0;
   end
 
   assign to_sched.ready = 1'b1;
 
+  function automatic entry_t random_entry();
+    entry_t e;
+    e.queue = queue_t'($urandom);
+    e.cls = class_t'($urandom);
+    e.group = group_t'($urandom);
+    e.gen = gen_t'($urandom);
+    e.wire_len = len_t'($urandom_range(84, 9236 + 255));
+    e.eligible = time_t'({$urandom, $urandom});
+    e.due = time_t'({$urandom, $urandom});
+    e.prod_sustain = product_t'({$urandom, $urandom});
+    e.prod_peak = product_t'({$urandom, $urandom});
+    return e;
+  endfunction
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (direct.valid && direct.ready) merged_in++;
-      if (released.valid && released.ready) merged_in++;
-      if (to_sched.valid && to_sched.ready) merged_out++;
+    if (!rst_n) begin
+      merge_expect_valid = 1'b0;
+    end else begin
+      int taken;
+
+      if (merge_expect_valid) begin
+        if (!to_sched.valid) begin
+          fail("taken entry not offered to the scheduler in the next cycle");
+        end else if (to_sched.data != merge_expect) begin
+          fail($sformatf("to_sched queue %0d tie %0h desc %0b, expected queue %0d tie %0h desc %0b",
+                         to_sched.data.entry.queue, to_sched.data.tie, to_sched.data.desc.valid,
+                         merge_expect.entry.queue, merge_expect.tie, merge_expect.desc.valid));
+        end
+        merged_out++;
+      end else if (to_sched.valid) begin
+        fail("entry offered to the scheduler that no input gave");
+      end
+
+      taken = 0;
+      if (direct.valid && direct.ready) begin
+        merge_expect = '{entry: direct.data, tie: tm.now, desc: '0};
+        taken++;
+      end
+      if (released.valid && released.ready) begin
+        merge_expect = '{entry: released.data, tie: tm.now, desc: '0};
+        taken++;
+      end
+      if (taken > 1) fail("two entries merged in one cycle");
+      if (direct.valid && released.valid) begin
+        int winner;
+        winner = released.ready ? 1 : 0;
+        contested++;
+        if (!direct.ready && !released.ready) begin
+          fail("both inputs offered and neither taken");
+        end else if (winner == last_contest_winner) begin
+          fail("merge did not alternate between two waiting inputs");
+        end
+        last_contest_winner = winner;
+      end
+      merge_expect_valid = (taken == 1);
+      merged_in += taken;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (direct.valid && direct.ready) void'(direct_offers.pop_front());
+    if (!direct.valid || direct.ready) begin
+      if (direct_offers.size() != 0 && $urandom_range(0, 99) >= offer_gap_percent) begin
+        direct.valid <= 1'b1;
+        direct.data  <= direct_offers[0];
+      end else begin
+        direct.valid <= 1'b0;
+      end
+    end
+    if (released.valid && released.ready) void'(released_offers.pop_front());
+    if (!released.valid || released.ready) begin
+      if (released_offers.size() != 0 && $urandom_range(0, 99) >= offer_gap_percent) begin
+        released.valid <= 1'b1;
+        released.data  <= released_offers[0];
+      end else begin
+        released.valid <= 1'b0;
+      end
     end
   end
 
@@ -811,22 +893,24 @@ module cbtm_dispatch_tb;
     global_stop <= 1'b0;
     drain(20000);
 
-    // Entries pass the group limiter unchanged
-    for (int i = 0; i < 20; i++) begin
-      @(posedge clk);
-      direct.valid <= 1'b1;
-      direct.data <= entry_t'({$urandom, $urandom, $urandom});
-      released.valid <= (i % 2 == 0);
-      released.data <= entry_t'({$urandom, $urandom});
-      @(posedge clk);
-      while (!(direct.valid && direct.ready)) @(posedge clk);
-      direct.valid <= 1'b0;
-      while (released.valid && !released.ready) @(posedge clk);
-      released.valid <= 1'b0;
+    // Entries pass the group limiter unchanged, first back to back, then with gaps
+    for (int pass = 0; pass < 2; pass++) begin
+      int merged_before;
+      merged_before = merged_out;
+      offer_gap_percent = (pass == 0) ? 0 : 50;
+      for (int i = 0; i < 40; i++) begin
+        direct_offers.push_back(random_entry());
+        released_offers.push_back(random_entry());
+      end
+      while (direct_offers.size() != 0 || released_offers.size() != 0) @(posedge clk);
+      repeat (5) @(posedge clk);
+      if (merged_out - merged_before != 80) begin
+        fail($sformatf("group limiter passed %0d of 80 entries", merged_out - merged_before));
+      end
     end
-    repeat (10) @(posedge clk);
-    if (merged_in != merged_out || merged_in == 0) begin
-      fail($sformatf("group limiter passed %0d of %0d entries", merged_out, merged_in));
+    if (merged_in != merged_out || contested < 40) begin
+      fail($sformatf("merge: %0d in, %0d out, %0d contested cycles", merged_in, merged_out,
+                     contested));
     end
 
     if (expect_write.size() != 0) fail("group writes missing");
