@@ -253,7 +253,11 @@ Group limiter
 ~~~~~~~~~~~~~
 
 Entries from the route FIFO and from the wheel pass through one merge register
-to the scheduler, taking turns when both wait. Nothing is parked yet.
+to the scheduler, taking turns when both wait, and are stamped with ``now`` as
+their tie stamp there. An entry that dispatch returns goes ahead of both and
+keeps its tie stamp and carried descriptor. The scheduler's insert port never
+blocks after reset, so a returned entry is always taken in the cycle it is
+offered. Nothing is parked yet.
 
 The limiter holds the active group contracts (enable, generation, *I_s*,
 *I_p*, τ) and the group state (*S_g*, *E_g*). Group contracts live here rather
@@ -323,7 +327,7 @@ Dispatch and the stamp loop
 =======  =========================================================================================
 Cycle    Work
 =======  =========================================================================================
-P        pick (when allowed by the gate, stop, group hold, in-flight limit, credit and pause), pop request, group lookup, wire reserve
+P        pick (when allowed by the gate, stop, group hold, in-flight limit, credit and pause), pop request unless the entry carries its descriptor, group lookup, wire reserve
 P+2      pop response into a slot FIFO (8)
 P+3      group response into the command RAM, and the command moves to the next stage once its pop response is there
 P+4      next stage, with times rebased to offsets from ``now``, and the stamp computed at the load
@@ -332,6 +336,17 @@ H        handshake: *a* = max(*p*, ``now``), launch to the wire unit, new *S_g* 
 H+1      feedback to the queue state table, ``dep_valid`` and the counter event
 H+2      group state written to the group limiter and snooped by waiting commands
 =======  =========================================================================================
+
+A command whose class has been paused for 12 cycles of the registered mask
+when it reaches the next stage is not loaded. It moves into a return register
+instead and goes back to the group limiter on ``returned`` as a scheduler
+entry with its tie stamp and its popped descriptor (``held_desc_t``), and
+dispatch gives back its wire reservation (``wire_link.cancel_valid``), its
+in-flight count and its feedback credit. The next command moves up in the same
+cycle, so other classes are not held. When the entry is picked again, dispatch
+issues no pop and takes the carried descriptor in place of the pop FIFO's
+head. A stop past the same age holds the next stage, since no class could be
+presented.
 
 The stamp unit keeps every time as an offset from ``now`` that falls by one
 cycle of ticks each clock, so a compare in the ahead window is an unsigned

@@ -433,6 +433,14 @@ command already presented stays valid until its handshake. While
 ``global_stop`` is high, no command is newly presented from the 16th cycle
 after it rises.
 
+A packet of a paused class that was picked before the pause, and has not been
+presented by that cutoff, goes back to its class heap with its due date and
+its place in the insertion order. Commands of other classes behind it are
+presented as usual during the pause. The packet's descriptor was popped at the
+pick and stays with the packet, so it is not popped again and does not count
+toward the depth and shared limits while the packet waits. Picks held by a
+global stop wait in the block instead, because no class can be presented.
+
 A packet that waited through a pause keeps its due date. Its next eligibility
 is computed from its actual departure, and the stamp floor covers its group,
 so no queue or group releases more than its burst tolerance after a pause. A

@@ -5,6 +5,7 @@ module cbtm_dispatch
     input  logic                          clk,
     input  logic                          rst_n,
            cbtm_sched_entry_if.sink       picked,
+           cbtm_sched_entry_if.source     returned,
            cbtm_pop_if.client             pop,
            cbtm_axis_if.source            disp,
     output logic                          dep_valid,
@@ -251,6 +252,7 @@ module cbtm_dispatch
   // NEXT STAGE
   logic    next_valid;
   entry_t  next_entry;
+  time_t   next_tie;
   queue_t  next_queue;  // as popped
   handle_t next_handle;
   len_t    next_len;
@@ -271,15 +273,17 @@ module cbtm_dispatch
   time_t   next_tail_ceil_step;
   spoint_t next_sustain_step;
   spoint_t next_sustain_up_step;
-  logic    next_blocked;
+  logic    next_paused;
+  logic    next_stopped;
+  logic    send_back;
   logic    next_written;
   time_t   now_next;
 
   logic take_after;
   logic take_idle;
 
-  assign take_idle = command_ready && (!next_valid || load_idle);
-  assign take_after = command_ready && (!next_valid || load_ready);
+  assign take_idle = command_ready && (!next_valid || load_idle || send_back);
+  assign take_after = command_ready && (!next_valid || load_ready || send_back);
   assign command_take = handshake ? take_after : take_idle;
   assign pop_take = command_take && !command_head.pick.desc.valid;
   assign now_next = tm.now + STEP;
@@ -290,7 +294,7 @@ module cbtm_dispatch
       next_valid <= 1'b0;
     end else if (command_take) begin
       next_valid <= 1'b1;
-    end else if (load) begin
+    end else if (load || send_back) begin
       next_valid <= 1'b0;
     end
   end
@@ -298,6 +302,7 @@ module cbtm_dispatch
   always_ff @(posedge clk) begin
     if (command_take) begin
       next_entry <= command_head.pick.entry;
+      next_tie <= command_head.pick.tie;
       next_queue <= command_desc.queue;
       next_handle <= command_desc.handle;
       next_len <= command_desc.len;
@@ -353,8 +358,53 @@ module cbtm_dispatch
     end
   end
 
-  assign next_blocked = (tm.class_paused[next_entry.cls] && pause_age[next_entry.cls] >= PRESENT_CUTOFF)
-      || (tm.stop && stop_age >= PRESENT_CUTOFF);
+  assign next_paused = tm.class_paused[next_entry.cls] && (pause_age[next_entry.cls] >= PRESENT_CUTOFF);
+  assign next_stopped = tm.stop && (stop_age >= PRESENT_CUTOFF);
+
+  // RETURN TO THE HEAP
+  // A command whose class has been paused too long to be presented goes back
+  // to its heap through the group limiter with its tie stamp and popped
+  // descriptor, so commands of other classes behind it keep moving. Its wire
+  // reservation, in-flight count and feedback credit are given back.
+  logic         return_valid;
+  sched_entry_t return_data;
+
+  assign send_back = next_valid && next_paused && (!return_valid || returned.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      return_valid <= 1'b0;
+    end else if (send_back) begin
+      return_valid <= 1'b1;
+    end else if (returned.ready) begin
+      return_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_back) begin
+      return_data <= '{
+          entry: next_entry,
+          tie: next_tie,
+          desc: '{
+              valid: 1'b1,
+              rsp: '{
+                  queue: next_queue,
+                  handle: next_handle,
+                  len: next_len,
+                  last: next_last,
+                  next_len: next_next_len
+              }
+          }
+      };
+    end
+  end
+
+  assign returned.valid = return_valid;
+  assign returned.data = return_data;
+
+  assign wire_link.cancel_valid = send_back;
+  assign wire_link.cancel_wire = next_entry.wire_len;
 
   // OUTPUT
   logic    out_valid;
@@ -371,7 +421,7 @@ module cbtm_dispatch
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
-  assign load_ready = next_valid && !next_blocked;
+  assign load_ready = next_valid && !next_paused && !next_stopped;
   assign load_idle = load_ready && !out_valid;
   assign load = handshake ? load_ready : load_idle;
 
@@ -492,8 +542,9 @@ module cbtm_dispatch
       in_flight   <= '0;
       credit_used <= '0;
     end else begin
-      in_flight   <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load);
-      credit_used <= credit_used + CREDIT_W'(fire) - CREDIT_W'(fb.release_credit);
+      in_flight   <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load) - FLIGHT_W'(send_back);
+      credit_used <= credit_used + CREDIT_W'(fire) - CREDIT_W'(fb.release_credit)
+          - CREDIT_W'(send_back);
     end
   end
 

@@ -6,6 +6,7 @@ module cbtm_group
     input logic                rst_n,
           cbtm_entry_if.sink   direct,
           cbtm_entry_if.sink   released,
+          cbtm_sched_entry_if.sink returned,
           cbtm_sched_entry_if.source to_sched,
           cbtm_group_if.group  grp,
           cbtm_cfg_if.group    cfg,
@@ -48,26 +49,29 @@ module cbtm_group
   assign cfg.group_init_done = init_done;
 
   // ENTRY MERGE
-  // Entries pass straight through. The two inputs take turns when both wait.
-  logic   merge_valid;
-  entry_t merge_data;
-  time_t  merge_tie;
-  logic   merge_take;
-  logic   prefer_released;
-  logic   take_released;
+  // An entry that dispatch returned goes first and keeps its tie stamp and
+  // descriptor. The direct and released inputs take turns when both wait, and
+  // their entries are stamped with the admission time. The scheduler's insert
+  // port never blocks after reset, so a returned entry is always taken.
+  logic         merge_valid;
+  sched_entry_t merge_data;
+  logic         merge_take;
+  logic         prefer_released;
+  logic         take_released;
 
   assign merge_take = init_done && (!merge_valid || to_sched.ready);
   assign take_released = released.valid && (!direct.valid || prefer_released);
-  assign direct.ready = merge_take && !take_released;
-  assign released.ready = merge_take && take_released;
+  assign returned.ready = merge_take;
+  assign direct.ready = merge_take && !returned.valid && !take_released;
+  assign released.ready = merge_take && !returned.valid && take_released;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       merge_valid     <= 1'b0;
       prefer_released <= 1'b0;
     end else if (merge_take) begin
-      merge_valid <= direct.valid || released.valid;
-      if (direct.valid && released.valid) begin
+      merge_valid <= returned.valid || direct.valid || released.valid;
+      if (!returned.valid && direct.valid && released.valid) begin
         prefer_released <= !take_released;
       end
     end
@@ -75,13 +79,20 @@ module cbtm_group
 
   always_ff @(posedge clk) begin
     if (merge_take) begin
-      merge_data <= take_released ? released.data : direct.data;
-      merge_tie  <= tm.now;
+      if (returned.valid) begin
+        merge_data <= returned.data;
+      end else begin
+        merge_data <= '{
+            entry: take_released ? released.data : direct.data,
+            tie: tm.now,
+            desc: '0
+        };
+      end
     end
   end
 
   assign to_sched.valid = merge_valid;
-  assign to_sched.data  = '{entry: merge_data, tie: merge_tie, desc: '0};
+  assign to_sched.data  = merge_data;
 
   // STATE WRITE PORT
   // Init, commit, departure and scrub writes share one port. A commit runs

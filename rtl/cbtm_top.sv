@@ -72,6 +72,7 @@ module cbtm_top #(
   cbtm_entry_if released ();
   cbtm_sched_entry_if to_sched ();
   cbtm_sched_entry_if picked ();
+  cbtm_sched_entry_if returned ();
   cbtm_group_if grp ();
   cbtm_wire_if wire_link ();
   cbtm_count_if cnt ();
@@ -184,6 +185,7 @@ module cbtm_top #(
       .rst_n   (rst_n),
       .direct  (to_group),
       .released(released),
+      .returned(returned),
       .to_sched(to_sched),
       .grp     (grp),
       .cfg     (cfg),
@@ -214,6 +216,7 @@ module cbtm_top #(
       .clk      (clk),
       .rst_n    (rst_n),
       .picked   (picked),
+      .returned (returned),
       .pop      (pop),
       .disp     (disp),
       .dep_valid(dep_valid),

@@ -76,12 +76,15 @@ module cbtm_wire
   logic  [PENDING_W-1:0] pending_now;  // pending with the last launch taken off
   logic  [PENDING_W-1:0] reserve_ticks;
   logic  [PENDING_W-1:0] launch_ticks;
+  logic  [PENDING_W-1:0] cancel_ticks;
   logic                  launched;
   logic  [PENDING_W-1:0] launched_ticks;
 
   assign reserve_ticks = wire_link.reserve_valid ?
       PENDING_W'(wire_link.reserve_wire) * BYTE_TICKS : '0;
   assign launch_ticks = PENDING_W'(wire_link.launch_wire) * BYTE_TICKS;
+  assign cancel_ticks = wire_link.cancel_valid ?
+      PENDING_W'(wire_link.cancel_wire) * BYTE_TICKS : '0;
   assign launch_end = wire_link.launch_time + TIME_W'(launch_ticks);
   assign pending_now = launched ? pending - launched_ticks : pending;
 
@@ -95,7 +98,7 @@ module cbtm_wire
       launched  <= 1'b0;
     end else begin
       wire_free <= wire_link.launch_valid ? launch_end : wire_free_held;
-      pending   <= pending_now + reserve_ticks;
+      pending   <= pending_now + reserve_ticks - cancel_ticks;
       launched  <= wire_link.launch_valid;
     end
   end

@@ -20,6 +20,7 @@ module cbtm_dispatch_tb;
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
   cbtm_sched_entry_if picked ();
+  cbtm_sched_entry_if returned ();
   cbtm_entry_if direct ();
   cbtm_entry_if released ();
   cbtm_sched_entry_if to_sched ();
@@ -53,6 +54,7 @@ module cbtm_dispatch_tb;
       .rst_n   (rst_n),
       .direct  (direct),
       .released(released),
+      .returned(returned),
       .to_sched(to_sched),
       .grp     (grp),
       .cfg     (cfg),
@@ -63,6 +65,7 @@ module cbtm_dispatch_tb;
       .clk      (clk),
       .rst_n    (rst_n),
       .picked   (picked),
+      .returned (returned),
       .pop      (pop),
       .disp     (disp),
       .dep_valid(dep_valid),
@@ -175,11 +178,13 @@ module cbtm_dispatch_tb;
   typedef struct {
     entry_t   entry;
     pop_rsp_t pop;
+    time_t    tie;
+    bit       carried;  // returned by dispatch with its descriptor already popped
   } command_t;
 
-  entry_t pick_script[$];
-  command_t expect_cmd[$];
-  pop_rsp_t pop_script[$];
+  command_t pick_script[$];  // not yet taken
+  command_t reoffers[$];  // returned through the group limiter, waiting to be taken again
+  command_t expect_cmd[$];  // taken and not yet departed or returned, in take order
   int handle_count = 0;
   int pick_gap_percent = 0;
 
@@ -201,39 +206,79 @@ module cbtm_dispatch_tb;
     r.len = len_t'(len);
     r.last = 1'($urandom);
     r.next_len = len_t'($urandom_range(64, 9216));
-    pick_script.push_back(e);
-    pop_script.push_back(r);
-    expect_cmd.push_back('{e, r});
+    pick_script.push_back('{e, r, time_t'({$urandom, $urandom}), 1'b0});
   endfunction
 
-  // The stand-in scheduler offers the script in order and holds an offer
-  // until it is taken.
-  int pick_index = 0;
+  function automatic sched_entry_t as_sched(command_t c);
+    return '{entry: c.entry, tie: c.tie, desc: '{valid: c.carried, rsp: c.carried ? c.pop : '0}};
+  endfunction
+
+  // The stand-in scheduler offers, in each cycle, the oldest returned entry
+  // whose class is not paused, or else the oldest scripted one. An offer that
+  // is not taken may change in the next cycle, as the scheduler's may.
+  int offer_source = 0;  // 0 none, 1 returned, 2 script
+  int offer_index;
+
+  // The descriptor store is always ready after its sweep
+  int pop_latency = 2;
+  int pop_ready_percent = 100;
+  pop_rsp_t pop_line[$];
+  int pop_due[$];
 
   initial picked.valid = 1'b0;
 
   always @(posedge clk) begin
-    if (picked.valid && picked.ready) begin
-      pick_index++;
-    end
-    if (!picked.valid || picked.ready) begin
-      if (pick_index < pick_script.size() && $urandom_range(
-              0, 99
-          ) >= pick_gap_percent && !tm.class_paused[pick_script[pick_index].cls]) begin
-        picked.valid <= 1'b1;
-        picked.data  <= '{entry: pick_script[pick_index], tie: tm.now, desc: '0};
+    bit taken;
+    bit popped;
+    taken  = rst_n && picked.valid && picked.ready;
+    popped = rst_n && pop.req_valid && pop.req_ready;
+    if (taken) begin
+      command_t c;
+      if (offer_source == 1) begin
+        c = reoffers[offer_index];
+        reoffers.delete(offer_index);
       end else begin
-        picked.valid <= 1'b0;
+        c = pick_script[offer_index];
+        pick_script.delete(offer_index);
+      end
+      if (picked.data != as_sched(c)) fail("stand-in scheduler offer changed");
+      expect_cmd.push_back(c);
+      if (popped != !c.carried) begin
+        fail($sformatf("pick of queue %0d with%s a carried descriptor, pop request %0b",
+                       c.entry.queue, c.carried ? "" : "out", popped));
+      end
+      if (popped) begin
+        if (pop.req_queue != c.entry.queue) begin
+          fail($sformatf("pop of queue %0d, expected %0d", pop.req_queue, c.entry.queue));
+        end
+        pop_line.push_back(c.pop);
+        pop_due.push_back(cycle + pop_latency);
+      end
+    end else if (popped) begin
+      fail("pop without a pick");
+    end
+
+    offer_source = 0;
+    if ($urandom_range(0, 99) >= pick_gap_percent) begin
+      foreach (reoffers[i]) begin
+        if (offer_source == 0 && !tm.class_paused[reoffers[i].entry.cls]) begin
+          offer_source = 1;
+          offer_index  = i;
+        end
+      end
+      foreach (pick_script[i]) begin
+        if (offer_source == 0 && !tm.class_paused[pick_script[i].entry.cls]) begin
+          offer_source = 2;
+          offer_index  = i;
+        end
       end
     end
+    picked.valid <= (offer_source != 0);
+    if (offer_source == 1) picked.data <= as_sched(reoffers[offer_index]);
+    if (offer_source == 2) picked.data <= as_sched(pick_script[offer_index]);
   end
 
   // DESCRIPTOR STORE RESPONDER
-  int pop_latency = 2;
-  int pop_ready_percent = 100;  // the descriptor store is always ready after its sweep
-  pop_rsp_t pop_line[$];
-  int pop_due[$];
-
   always_ff @(posedge clk) begin
     pop.req_ready <= rst_n && ($urandom_range(0, 99) < pop_ready_percent);
   end
@@ -249,17 +294,6 @@ module cbtm_dispatch_tb;
       void'(pop_due.pop_front());
       pop.rsp_valid <= 1'b1;
       pop.rsp <= pop_line.pop_front();
-    end
-    if (rst_n && pop.req_valid && pop.req_ready) begin
-      if (pop_script.size() == 0) begin
-        fail("pop without a scripted pick");
-      end else begin
-        if (pop_script[0].queue != pop.req_queue) begin
-          fail($sformatf("pop of queue %0d, expected %0d", pop.req_queue, pop_script[0].queue));
-        end
-        pop_line.push_back(pop_script.pop_front());
-        pop_due.push_back(cycle + pop_latency);
-      end
     end
   end
 
@@ -293,7 +327,9 @@ module cbtm_dispatch_tb;
   // ENTRY MERGE
   // The drivers offer each scripted entry once and hold it until it is taken.
   // A taken entry must leave on to_sched in the next cycle with the tie stamp
-  // of the cycle it was taken in and no descriptor.
+  // of the cycle it was taken in and no descriptor. An entry returned by
+  // dispatch goes first and leaves unchanged, and the stand-in scheduler
+  // offers it again.
   entry_t       direct_offers     [$];
   entry_t       released_offers   [$];
   int           offer_gap_percent = 0;
@@ -341,12 +377,24 @@ module cbtm_dispatch_tb;
                          to_sched.data.entry.queue, to_sched.data.tie, to_sched.data.desc.valid,
                          merge_expect.entry.queue, merge_expect.tie, merge_expect.desc.valid));
         end
-        merged_out++;
+        if (to_sched.data.desc.valid) begin
+          reoffers.push_back('{to_sched.data.entry, to_sched.data.desc.rsp, to_sched.data.tie, 1'b1});
+        end else begin
+          merged_out++;
+        end
       end else if (to_sched.valid) begin
         fail("entry offered to the scheduler that no input gave");
       end
 
       taken = 0;
+      if (returned.valid) begin
+        if (!returned.ready) fail("returned entry not taken");
+        if (direct.valid && direct.ready || released.valid && released.ready) begin
+          fail("entry input taken ahead of a returned entry");
+        end
+        merge_expect = returned.data;
+        taken++;
+      end
       if (direct.valid && direct.ready) begin
         merge_expect = '{entry: direct.data, tie: tm.now, desc: '0};
         taken++;
@@ -368,7 +416,7 @@ module cbtm_dispatch_tb;
         last_contest_winner = winner;
       end
       merge_expect_valid = (taken == 1);
-      merged_in += taken;
+      merged_in += (taken == 1 && !merge_expect.desc.valid) ? 1 : 0;
     end
   end
 
@@ -422,6 +470,9 @@ module cbtm_dispatch_tb;
 
   group_write_t expect_write[$];
 
+  bit          departed     [int];
+  int          returns = 0;
+  int          beside_pause_departures = 0;  // of an unpaused class while another is paused
   bit          report_due = 1'b0;
   time_t       report_time;
   logic [15:0] report_queue;
@@ -490,6 +541,31 @@ module cbtm_dispatch_tb;
         end
       end
 
+      // Return to the heap
+      // The returned command is the oldest one not presented, and it carries
+      // its tie stamp and popped descriptor.
+      if (returned.valid && returned.ready) begin
+        int k;
+        k = disp.tvalid ? 1 : 0;
+        if (expect_cmd.size() <= k) begin
+          fail("returned entry that dispatch does not hold");
+        end else begin
+          command_t c;
+          c = expect_cmd[k];
+          c.carried = 1'b1;
+          if (returned.data != as_sched(c)) begin
+            fail($sformatf("returned queue %0d handle %0d, expected queue %0d handle %0d",
+                           returned.data.entry.queue, returned.data.desc.rsp.handle,
+                           c.entry.queue, c.pop.handle));
+          end
+          if (!tm.class_paused[c.entry.cls]) begin
+            fail($sformatf("class %0d returned while not paused", c.entry.cls));
+          end
+          expect_cmd.delete(k);
+          returns++;
+        end
+      end
+
       // Departure report, one cycle after the handshake
       if (report_due) begin
         if (!dep_valid || dep_time != report_time || dep_queue != report_queue) begin
@@ -519,6 +595,18 @@ module cbtm_dispatch_tb;
         int w;
         c = expect_cmd.pop_front();
         g = int'(c.entry.group);
+        if (departed.exists(int'(c.pop.handle))) begin
+          fail($sformatf("handle %0d departed twice", c.pop.handle));
+        end
+        departed[int'(c.pop.handle)] = 1'b1;
+        if (!tm.class_paused[c.entry.cls]) begin
+          bit beside;
+          beside = 1'b0;
+          for (int k = 0; k < NUM_CLASSES; k++) begin
+            if (tm.class_paused[k] && cycle - paused_since[k] >= CUTOFF + 2) beside = 1'b1;
+          end
+          if (beside) beside_pause_departures++;
+        end
         w = int'(c.entry.wire_len);
         a = latest(stamp_expect, tm.now, tm.now);
         report_due  = 1'b1;
@@ -765,14 +853,25 @@ module cbtm_dispatch_tb;
   task automatic drain(int limit);
     int start;
     start = cycle;
-    while ((expect_cmd.size() != 0 || expect_fb.size() != 0) && cycle - start < limit) begin
+    while ((pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0
+            || expect_fb.size() != 0) && cycle - start < limit) begin
       @(posedge clk);
     end
-    if (expect_cmd.size() != 0) begin
-      fail($sformatf("%0d commands never departed", expect_cmd.size()));
+    if (pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0) begin
+      fail($sformatf("%0d commands never departed",
+                     pick_script.size() + reoffers.size() + expect_cmd.size()));
+      pick_script.delete();
+      reoffers.delete();
       expect_cmd.delete();
     end
     repeat (20) @(posedge clk);
+
+    // With nothing in flight, every pick must have been accounted for: its
+    // wire time launched or given back, its feedback credit returned.
+    if (u_dispatch.in_flight != 0 || u_dispatch.credit_used != 0 || u_wire.pending_now != 0) begin
+      fail($sformatf("idle with %0d picks in flight, %0d credits used, %0d ticks pending",
+                     u_dispatch.in_flight, u_dispatch.credit_used, u_wire.pending_now));
+    end
   endtask
 
   task automatic measure(string name, int count, int group, real min_utilization, real min_rate);
@@ -791,7 +890,7 @@ module cbtm_dispatch_tb;
     wire_ticks_in_window = 0;
     measuring = 1'b1;
     start_cycle = cycle;
-    while (pick_script.size() - pick_index > 100) @(posedge clk);
+    while (pick_script.size() > 100) @(posedge clk);
     measuring = 1'b0;
     cycles = real'(cycle - start_cycle);
     rate = real'(handshakes_in_window) / cycles;
@@ -885,6 +984,39 @@ module cbtm_dispatch_tb;
     ready_percent = 100;
     drain(20000);
 
+    // Paused picks go back to their heap
+    // In each round the output stalls while dispatch fills with commands of
+    // classes 0 and 2, then class 2 is paused and the output runs again.
+    // Class 2 commands that reach the output stage after the cutoff must go
+    // back with their descriptors, class 0 must keep departing, and the
+    // returned entries must depart once the pause ends.
+    begin
+      int returns_before;
+      int beside_before;
+      returns_before = returns;
+      beside_before  = beside_pause_departures;
+      cfg.global_cfg.lookahead = 32'hFFFF_FFFF;
+      for (int round = 0; round < 30; round++) begin
+        for (int i = 0; i < 24; i++) add_pick(i % 16, (i % 2 == 0) ? 2 : 0, i % 4, 64 + 13 * i, 0);
+        ready_percent = 0;
+        repeat (20) @(posedge clk);
+        pfc_pause[2] <= 1'b1;
+        repeat (14) @(posedge clk);
+        ready_percent = (round % 2 == 0) ? 100 : 40;
+        repeat (60) @(posedge clk);
+        pfc_pause[2] <= 1'b0;
+        repeat (20) @(posedge clk);
+      end
+      ready_percent = 100;
+      drain(50000);
+      cfg.global_cfg.lookahead = LOOKAHEAD_RESET;
+      $display("paused picks: %0d returned, %0d departures of another class during the pauses",
+               returns - returns_before, beside_pause_departures - beside_before);
+      if (returns - returns_before < 50 || beside_pause_departures - beside_before < 100) begin
+        fail("too few returns or departures of another class during the pauses");
+      end
+    end
+
     // Global stop
     for (int i = 0; i < 300; i++) add_pick(i % 16, i % NUM_CLASSES, i % 6, 64 + i * 3, 0);
     repeat (20) @(posedge clk);
@@ -914,6 +1046,9 @@ module cbtm_dispatch_tb;
     end
 
     if (expect_write.size() != 0) fail("group writes missing");
+    if (departed.size() != handle_count) begin
+      fail($sformatf("%0d of %0d handles departed", departed.size(), handle_count));
+    end
     $display("%0d cycles, %0d scrub writes, %0d checked, %0d skipped", cycle, scrub_writes,
              scrub_checked, scrub_skipped);
     if (scrub_checked < 8) fail($sformatf("only %0d scrub writes checked", scrub_checked));

@@ -22,7 +22,11 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .pop_compare   (pop_take),
     .picked_valid  (picked.valid),
     .picked_ready  (picked.ready),
-    .picked_data   (picked.data.entry)
+    .picked_data   (picked.data),
+    .pop_valid     (pop.req_valid),
+    .return_valid  (returned.valid),
+    .return_ready  (returned.ready),
+    .return_data   (returned.data)
 );
 
 bind cbtm_dispatch cbtm_handshake_checker #(
@@ -43,4 +47,14 @@ bind cbtm_dispatch cbtm_handshake_checker #(
     .valid(pop.req_valid),
     .ready(pop.req_ready),
     .data (pop.req_queue)
+);
+
+bind cbtm_dispatch cbtm_handshake_checker #(
+    .WIDTH($bits(cbtm_pkg::sched_entry_t))
+) u_return_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(returned.valid),
+    .ready(returned.ready),
+    .data (returned.data)
 );

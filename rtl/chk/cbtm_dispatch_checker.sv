@@ -24,7 +24,11 @@ module cbtm_dispatch_checker
     input logic                     pop_compare,
     input logic                     picked_valid,
     input logic                     picked_ready,
-    input entry_t                   picked_data
+    input sched_entry_t             picked_data,
+    input logic                     pop_valid,
+    input logic                     return_valid,
+    input logic                     return_ready,
+    input sched_entry_t             return_data
 );
 
   localparam int CUTOFF = 16;
@@ -153,8 +157,39 @@ module cbtm_dispatch_checker
       picked_valid && picked_ready |-> !$isunknown(picked_data))
   else $error("pick taken with unknown data");
   assert property (@(posedge clk) disable iff (!rst_n)
-      picked_valid && picked_ready |-> !class_paused[picked_data.cls])
+      picked_valid && picked_ready |-> !class_paused[picked_data.entry.cls])
   else $error("entry of a paused class taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      picked_valid && picked_ready && picked_data.desc.valid |-> !pop_valid)
+  else $error("entry with a carried descriptor popped again");
+
+  // RETURN
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_valid |-> return_data.desc.valid && return_data.desc.rsp.queue == return_data.entry.queue)
+  else $error("returned entry without its own descriptor");
+  // A new return is loaded in the cycle its class is seen paused.
+  logic [NUM_CLASSES-1:0] paused_before;
+  logic                   return_fresh;
+  logic                   return_shown;
+  logic                   return_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      paused_before <= '0;
+      return_shown  <= 1'b0;
+      return_taken  <= 1'b0;
+    end else begin
+      paused_before <= class_paused;
+      return_shown  <= return_valid;
+      return_taken  <= return_valid && return_ready;
+    end
+  end
+
+  assign return_fresh = return_valid && (!return_shown || return_taken);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_fresh |-> paused_before[return_data.entry.cls])
+  else $error("entry returned while its class was not paused");
 
   // POP ORDER
   assert property (@(posedge clk) disable iff (!rst_n) pop_compare |-> pop_queue == entry_queue)

@@ -11,13 +11,18 @@ interface cbtm_wire_if;
   time_t launch_time;
   len_t  launch_wire;
 
+  logic  cancel_valid;  // a pick went back to its heap unlaunched
+  len_t  cancel_wire;
+
   modport dispatch(
       input pick_allowed,
       output reserve_valid,
       output reserve_wire,
       output launch_valid,
       output launch_time,
-      output launch_wire
+      output launch_wire,
+      output cancel_valid,
+      output cancel_wire
   );
   modport wire_unit(
       output pick_allowed,
@@ -25,7 +30,9 @@ interface cbtm_wire_if;
       input reserve_wire,
       input launch_valid,
       input launch_time,
-      input launch_wire
+      input launch_wire,
+      input cancel_valid,
+      input cancel_wire
   );
   modport monitor(
       input pick_allowed,
@@ -33,6 +40,8 @@ interface cbtm_wire_if;
       input reserve_wire,
       input launch_valid,
       input launch_time,
-      input launch_wire
+      input launch_wire,
+      input cancel_valid,
+      input cancel_wire
   );
 endinterface
