@@ -363,7 +363,11 @@ Group limiter
 ~~~~~~~~~~~~~
 
 Entries from the route FIFO and from the wheel pass through one merge register
-to the scheduler, taking turns when both wait. Nothing is parked yet.
+to the scheduler, taking turns when both wait, and are stamped with ``now`` as
+their tie stamp there. An entry that dispatch returns goes ahead of both and
+keeps its tie stamp and carried descriptor. The scheduler's insert port never
+blocks after reset, so a returned entry is always taken in the cycle it is
+offered. Nothing is parked yet.
 
 The limiter holds the active group contracts (enable, generation, *I_s*,
 *I_p*, τ) and the group state (*S_g*, *E_g*). Group contracts live here rather
@@ -498,19 +502,37 @@ Dispatch and the stamp loop
 =======  =========================================================================================
 Cycle    Work
 =======  =========================================================================================
-P        pick (when allowed by the gate, stop, group hold, in-flight limit, credit and pause), pop request, group lookup, wire reserve
+P        pick (when allowed by the gate, stop, group hold, in-flight limit, credit and pause), pop request unless the entry carries its descriptor, group lookup, wire reserve
 P+2      pop response into a slot FIFO (8)
-P+3      group response, and the command moves to the next stage once its pop response is there
+P+3      group response into the command RAM, and the command moves to the next stage once its pop response is there
 P+4      next stage, with times rebased to offsets from ``now``, and the stamp computed at the load
 P+5      TVALID with the stamp *p*, stable until the handshake
-H        handshake: *a* = max(*p*, ``now``), ``dep_valid``, launch to the wire unit, new *S_g* and *E_g*
-H+1      feedback to the queue state table
+H        handshake: *a* = max(*p*, ``now``), launch to the wire unit, new *S_g* and *E_g*
+H+1      feedback to the queue state table, ``dep_valid`` and the counter event
 H+2      group state written to the group limiter and snooped by waiting commands
 =======  =========================================================================================
 
+A command whose class has been paused for 12 cycles of the registered mask
+when it reaches the next stage is not loaded. It moves into a return register
+instead and goes back to the group limiter on ``returned`` as a scheduler
+entry with its tie stamp and its popped descriptor (``held_desc_t``), and
+dispatch gives back its wire reservation (``wire_link.cancel_valid``), its
+in-flight count and its feedback credit. The next command moves up in the same
+cycle, so other classes are not held. When the entry is picked again, dispatch
+issues no pop and takes the carried descriptor in place of the pop FIFO's
+head. A stop past the same age holds the next stage, since no class could be
+presented.
+
 The stamp unit keeps every time as an offset from ``now`` that falls by one
 cycle of ticks each clock, so a compare in the ahead window is an unsigned
-compare of offsets. At the load the stamp is the latest of four candidates:
+compare of offsets. TREADY arrives late in the cycle, so every register that
+depends on the handshake is computed twice from registers, once for a
+departure in this cycle and once for none, and the handshake selects between
+the two with one mux level in front of the flops. This covers the next stamp
+and its derived ends, the bucket sum of the next command, the stamp unit's
+wire end, the next-stage and output loads and the wire unit's ``wire_free``,
+pending wire time and projection. The departure report and the counter event
+are registered copies of the feedback, so TREADY reaches no output port. At the load the stamp is the latest of four candidates:
 the wire end, *E_g*, one cycle from now, and *E_q*. When the next command
 belongs to the group that departs in the same cycle, the group's new *E_g*
 is taken apart into its terms (peak end, bucket tail, *S_g* + *w* · *I_s*),
@@ -577,6 +599,7 @@ L2 links                  ``cbtm_wheel_coarse``     8,704 × 38       1R1W   nex
 L1, L2 tail copies        ``cbtm_wheel_coarse``     4,096 × 14       1R1W   two per level (insert side, take side)
 group contract            ``cbtm_group``            512 × 137        1R1W   enable, generation, *I_s*, *I_p*, τ
 group state, 2 copies     ``cbtm_group``            512 × 112        1R1W   *S_g*, *E_g* (pick lookups, scrubber)
+waiting commands          ``cbtm_dispatch``         8 × 533          1R1W   picked entry with tie stamp and carried descriptor, group contract terms
 scheduler payload         ``cbtm_sched``            8,192 × 251      1R1W   ``entry_t`` of every queue in a heap
 heap level 6 to 12        ``cbtm_sched_heap``       32–2,048 × 488   1R1W   sibling node pairs, 2\ :sup:`m−1` words at level *m*, 7 RAMs per class
 ========================  ========================  ===============  =====  =======================================================
@@ -625,7 +648,11 @@ Ordering and hazards
   the activation reads copy 2 before the scrub writes it. Scrubs wait for a
   free write-path cycle and take priority after 256 cycles of waiting.
 - **Group state.** Lookups forward the group writes of the two cycles before
-  the response, and each waiting command snoops the write port. Departures one
+  the response. The static part of a waiting command sits in the command RAM,
+  and its *S_g* and *E_g* sit beside it in flops (8 × 112 bits), which follow
+  the write port, so the command at the head always has its group's current
+  state. The RAM is read one cycle ahead for the next head, and a word written
+  in that cycle is forwarded. Departures one
   and two cycles back are chained inside the stamp unit, so every command sees
   every earlier departure of its group.
 - **Wheel and heap.** A wheel tail read that misses the commit of the next
@@ -651,7 +678,7 @@ route to wheel, to group       20 each, flops           two writes per cycle, re
 released lists (wheel)         8,704, RAM               one list per node at most, so it never holds back the scan
 list and drain outputs         2 each, skid
 dispatch pop responses         8                        one per pick not yet presented, so pop responses need no backpressure
-dispatch commands              8                        the same limit
+dispatch commands              8, RAM                   the same limit
 merge, sched slot, dispatch    1 each                   group merge register, scheduler output slot, dispatch next stage and output
 =============================  =======================  ====================================================================
 

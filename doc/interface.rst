@@ -189,12 +189,15 @@ Dispatch stream
      - group number
 
 The stamp *p* is fixed when the command is presented and stays stable until
-the handshake. The frame departs at *a* = max(*p*, ``now``), taken in the
-handshake cycle. The block reports *a* and the queue on ``dep_time`` and
-``dep_queue`` with ``dep_valid`` high in that cycle. The MAC starts the frame
-at *a*, and *a* is the departure time used everywhere below. A MAC that holds
-TREADY low therefore delays the departure, and the block accounts for the
-delay.
+the handshake. The frame departs at *a* = max(*p*, ``now``), with ``now``
+taken in the handshake cycle. The MAC starts the frame at *a*, and *a* is the
+departure time used everywhere below. A MAC that holds TREADY low therefore
+delays the departure, and the block accounts for the delay.
+
+The departure report is registered. ``dep_valid`` is high for exactly one
+cycle, the cycle after each handshake, and ``dep_queue`` and ``dep_time``
+then hold the queue number and *a* of that command. ``dep_valid`` is low in
+every other cycle, and no output depends combinationally on TREADY.
 
 Time and the wire account
 -------------------------
@@ -445,6 +448,14 @@ pause input rises, no command of a class it pauses is newly presented. A
 command already presented stays valid until its handshake. While
 ``global_stop`` is high, no command is newly presented from the 16th cycle
 after it rises.
+
+A packet of a paused class that was picked before the pause, and has not been
+presented by that cutoff, goes back to its class heap with its due date and
+its place in the insertion order. Commands of other classes behind it are
+presented as usual during the pause. The packet's descriptor was popped at the
+pick and stays with the packet, so it is not popped again and does not count
+toward the depth and shared limits while the packet waits. Picks held by a
+global stop wait in the block instead, because no class can be presented.
 
 A packet that waited through a pause keeps its due date. Its next eligibility
 is computed from its actual departure, and the stamp floor covers its group,
