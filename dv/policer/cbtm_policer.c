@@ -6,8 +6,6 @@
 typedef __int128 wide_t;
 typedef unsigned __int128 uwide_t;
 
-#define TIME_MASK ((UINT64_C(1) << 48) - 1)
-#define AHEAD_WINDOW (UINT64_C(1) << 43)
 #define FRACTION_BITS 16
 #define GEN_MASK 0xff
 #define DEBT_BYTES 591104 /* 64 * 9,236 */
@@ -23,21 +21,19 @@ struct contract {
 struct registration {
   int gen;
   struct contract contract;
-  uint64_t applied_after;
+  int64_t applied_after;
 };
 
-/* Bucket times are kept relative to the last departure seen, in 2^-16
-   ticks and wide enough that no window applies to them. Only the distance
-   between two departures is read through the 2^43 window, so a run of early
-   departures cannot push a bucket out of sight. */
+/* Theoretical arrival times in 2^-16 ticks on the unwrapped time line. An
+   account that has not been charged yet has a full bucket, as after an
+   infinitely long idle. */
 struct account {
   int has_gen;
   int gen;
   struct contract contract;
   int live;
-  uint64_t last;
-  wide_t sustain_lead; /* TAT_s - last */
-  wide_t peak_lead;    /* TAT_p - last */
+  wide_t sustain_tat;
+  wide_t peak_tat;
   struct registration *pending;
   int pending_count;
   int pending_size;
@@ -50,28 +46,6 @@ static int group_count;
 static uint64_t checked_count;
 static uint64_t violation_count;
 static int verbose;
-
-/* TIME HELPERS */
-
-static wide_t elapsed_between(uint64_t last, uint64_t now)
-{
-  uint64_t back = (last - now) & TIME_MASK;
-
-  if (back != 0 && back < AHEAD_WINDOW)
-    return -(wide_t)back;
-  return (wide_t)((now - last) & TIME_MASK);
-}
-
-/* Offset of t before the departure a, never positive. A t that reads as
-   ahead of a cannot be the time of a commit that shaped a, so a is used. */
-static wide_t offset_before(uint64_t t, uint64_t a)
-{
-  uint64_t ahead = (t - a) & TIME_MASK;
-
-  if (ahead < AHEAD_WINDOW)
-    return 0;
-  return -(wide_t)((a - t) & TIME_MASK);
-}
 
 static wide_t to_fraction(wide_t ticks)
 {
@@ -104,7 +78,7 @@ static void reset_account(struct account *account)
 }
 
 static void add_registration(struct account *account, int gen, struct contract contract,
-                             uint64_t applied_after)
+                             int64_t applied_after)
 {
   struct registration *slot = NULL;
 
@@ -131,7 +105,7 @@ static void add_registration(struct account *account, int gen, struct contract c
   /* A later commit that replaces a pending one reuses its generation */
   slot->gen = gen;
   slot->contract = contract;
-  slot->applied_after = applied_after & TIME_MASK;
+  slot->applied_after = applied_after;
 }
 
 static struct registration *find_registration(struct account *account, int gen)
@@ -161,14 +135,14 @@ static void drop_registrations(struct account *account, int from_gen, int steps)
    turn, so each clamp is applied in order. The moment of each commit is not
    seen here, so the latest applied_after so far stands in for it. That time
    is never later than the commit, which can only leave the policer more
-   permissive than the design by the difference. The previous departure is
-   not used, because a departure can lie ahead of now when its feedback is
-   processed. */
-static int switch_generation(struct account *account, int gen, uint64_t departure)
+   permissive than the design by the difference. A commit registered after
+   the departure cannot have shaped it, so the departure bounds the time. A
+   full bucket stays full across a commit. */
+static int switch_generation(struct account *account, int gen, int64_t departure)
 {
   struct registration *target;
   int steps;
-  wide_t commit_offset = -to_fraction((wide_t)TIME_MASK + 1);
+  int64_t commit_time = INT64_MIN;
 
   if (!account->has_gen) {
     target = find_registration(account, gen);
@@ -188,16 +162,16 @@ static int switch_generation(struct account *account, int gen, uint64_t departur
 
   for (int step = 1; step <= steps; step++) {
     struct registration *next = find_registration(account, (account->gen + step) & GEN_MASK);
-    wide_t offset = to_fraction(offset_before(next->applied_after, departure));
+    int64_t applied = next->applied_after < departure ? next->applied_after : departure;
 
-    if (offset > commit_offset)
-      commit_offset = offset;
+    if (applied > commit_time)
+      commit_time = applied;
     if (account->live) {
       wide_t limit = (wide_t)(next->contract.debt_limit + next->contract.tau);
-      wide_t bound = commit_offset + to_fraction(limit);
+      wide_t bound = to_fraction((wide_t)commit_time + limit);
 
-      if (account->sustain_lead > bound)
-        account->sustain_lead = bound;
+      if (account->sustain_tat > bound)
+        account->sustain_tat = bound;
     }
     account->contract = next->contract;
   }
@@ -209,25 +183,17 @@ static int switch_generation(struct account *account, int gen, uint64_t departur
 
 /* CONFORMANCE */
 
-static int charge(struct account *account, int gen, uint64_t departure, int wire_len,
+static int charge(struct account *account, int gen, int64_t departure, int wire_len,
                   int sustain_code, int peak_code, const char *kind, int index)
 {
-  wide_t tau;
+  wide_t tau, now;
   int result = 0;
-
-  if (account->live) {
-    wide_t elapsed = to_fraction(elapsed_between(account->last, departure));
-
-    account->sustain_lead -= elapsed;
-    account->peak_lead -= elapsed;
-    account->last = departure;
-  }
 
   if (!account->has_gen || gen != account->gen) {
     if (!switch_generation(account, gen, departure)) {
       if (verbose)
-        fprintf(stderr, "policer: %s %d departure %llu under unknown generation %d\n", kind, index,
-                (unsigned long long)departure, gen);
+        fprintf(stderr, "policer: %s %d departure %lld under unknown generation %d\n", kind, index,
+                (long long)departure, gen);
       return CBTM_POLICER_UNKNOWN_GEN;
     }
   }
@@ -235,27 +201,26 @@ static int charge(struct account *account, int gen, uint64_t departure, int wire
   if (!account->contract.enable)
     return 0;
 
+  now = to_fraction(departure);
+  tau = to_fraction((wide_t)account->contract.tau);
   if (!account->live) {
     account->live = 1;
-    account->last = departure;
-    account->sustain_lead = 0;
-    account->peak_lead = 0;
+    account->sustain_tat = now;
+    account->peak_tat = now;
   }
-
-  tau = to_fraction((wide_t)account->contract.tau);
-  if (account->sustain_lead > tau)
+  if (account->sustain_tat - now > tau)
     result |= sustain_code;
-  if (account->peak_lead > 0)
+  if (account->peak_tat > now)
     result |= peak_code;
 
   if (result && verbose) {
-    wide_t sustain_wait = account->sustain_lead - tau;
-    wide_t peak_wait = account->peak_lead;
+    wide_t sustain_wait = account->sustain_tat - now - tau;
+    wide_t peak_wait = account->peak_tat - now;
 
     fprintf(stderr,
-            "policer: %s %d generation %d departure %llu wire %d is early by %.3f ticks (sustained) "
+            "policer: %s %d generation %d departure %lld wire %d is early by %.3f ticks (sustained) "
             "and %.3f ticks (peak)\n",
-            kind, index, gen, (unsigned long long)departure, wire_len,
+            kind, index, gen, (long long)departure, wire_len,
             sustain_wait > 0 ? (double)sustain_wait / 65536.0 : 0.0,
             peak_wait > 0 ? (double)peak_wait / 65536.0 : 0.0);
   }
@@ -263,10 +228,10 @@ static int charge(struct account *account, int gen, uint64_t departure, int wire
   /* Charge every departure, conforming or not, as the specification's
      recurrence does. The peak bucket restarts from the departure itself, so
      one early packet is reported once and does not drag its successors. */
-  if (account->sustain_lead < 0)
-    account->sustain_lead = 0;
-  account->sustain_lead += (wide_t)((uwide_t)(unsigned)wire_len * account->contract.sustain);
-  account->peak_lead = (wide_t)((uwide_t)(unsigned)wire_len * account->contract.peak);
+  if (account->sustain_tat < now)
+    account->sustain_tat = now;
+  account->sustain_tat += (wide_t)((uwide_t)(unsigned)wire_len * account->contract.sustain);
+  account->peak_tat = now + (wide_t)((uwide_t)(unsigned)wire_len * account->contract.peak);
   return result;
 }
 
@@ -294,7 +259,7 @@ void cbtm_policer_reset(int num_queues, int num_groups)
 }
 
 void cbtm_policer_queue_contract(int queue, int gen, uint64_t sustain, uint64_t peak,
-                                 uint32_t burst, uint64_t applied_after)
+                                 uint32_t burst, int64_t applied_after)
 {
   if (queue < 0 || queue >= queue_count) {
     fprintf(stderr, "policer: contract for queue %d outside 0 to %d ignored\n", queue, queue_count - 1);
@@ -304,7 +269,7 @@ void cbtm_policer_queue_contract(int queue, int gen, uint64_t sustain, uint64_t 
 }
 
 void cbtm_policer_group_contract(int group, int gen, uint64_t sustain, uint64_t peak,
-                                 uint32_t burst, int enable, uint64_t applied_after)
+                                 uint32_t burst, int enable, int64_t applied_after)
 {
   if (group < 0 || group >= group_count) {
     fprintf(stderr, "policer: contract for group %d outside 0 to %d ignored\n", group, group_count - 1);
@@ -318,12 +283,11 @@ void cbtm_policer_group_contract(int group, int gen, uint64_t sustain, uint64_t 
    length not positive) is reported as an unknown generation, because no
    contract applies to it. */
 int cbtm_policer_departure(int queue, int group, int queue_gen, int group_gen,
-                           uint64_t departure, int wire_len)
+                           int64_t departure, int wire_len)
 {
   int result = 0;
 
   checked_count++;
-  departure &= TIME_MASK;
 
   if (queue < 0 || queue >= queue_count || group < 0 || group >= group_count || wire_len <= 0) {
     if (verbose)

@@ -42,7 +42,7 @@ static void open_queue(int queue, int gen, uint64_t sustain, uint64_t peak, uint
 
 static int depart(int queue, int gen, uint64_t time, int wire)
 {
-  return cbtm_policer_departure(queue, queue, gen, 1, time & TIME_MASK, wire);
+  return cbtm_policer_departure(queue, queue, gen, 1, (int64_t)time, wire);
 }
 
 /* DIRECTED CASES */
@@ -152,8 +152,8 @@ static void case_peak_fraction(void)
   expect(depart(1, 1, 5000 + 8584, 85), QP, "one unit short", 1);
 }
 
-/* A departure before the previous one of its queue reads as behind through
-   the 2^43 window and is early against both buckets */
+/* A departure before the previous one of its queue is early against both
+   buckets */
 static void case_out_of_order(void)
 {
   const uint64_t t0 = 3000;
@@ -163,13 +163,13 @@ static void case_out_of_order(void)
   expect(depart(0, 1, t0, 100), 0, "first", 0);
   expect(depart(0, 1, t0 + 128000, 100), 0, "second", 1);
   expect(depart(0, 1, t0 + 64000, 100), QS | QP, "back in time", 2);
-  expect(depart(0, 1, (t0 - 1000) & TIME_MASK, 100), QS | QP, "back across the wrap", 3);
+  expect(depart(0, 1, t0 - 1000, 100), QS | QP, "back before the first", 3);
 }
 
 /* 1 Mb/s, B = 0, jumbo wire 9,236: P_s = 118,220,800,000 ticks. The first
-   departure is 50,000,000,000 ticks before the wrap, so the next is allowed at
-   68,220,800,000 after it. One tick earlier violates. A sparse departure
-   three wraps' worth of packets later conforms. */
+   departure is 50,000,000,000 ticks before 2^48, so the next is allowed at
+   2^48 + 68,220,800,000. One tick earlier violates. A sparse departure 40
+   packet times later conforms. */
 static void case_jumbo_wrap(void)
 {
   const uint64_t step = UINT64_C(118220800000);
@@ -180,7 +180,6 @@ static void case_jumbo_wrap(void)
   open_queue(1, 1, RATE_1M, RATE_200G, 0);
 
   expect(depart(0, 1, t0, 9236), 0, "before wrap", 0);
-  expect(((t0 + step) & TIME_MASK) == UINT64_C(68220800000), 1, "wrap arithmetic", 1);
   expect(depart(0, 1, t0 + step, 9236), 0, "after wrap", 1);
   expect(depart(0, 1, t0 + 2 * step, 9236), 0, "after wrap", 2);
   expect(depart(0, 1, t0 + 3 * step - 1, 9236), QS, "after wrap early", 3);
@@ -371,6 +370,90 @@ static void case_generation_wrap(void)
   expect(gen, 2, "generation count", 258);
   expect(depart(0, 3, t + 1000000, 100), UNKNOWN, "stale generation", 259);
   expect(depart(0, 2, t + 1000000, 100), 0, "current generation", 260);
+}
+
+/* Full bucket at reset: 1 Mb/s, B = 2^24, I_p = 64.0, jumbo wire 9,236, so
+   P_s = 118,220,800,000, P_p = 591,104 (the line spacing) and tau = 2^24 *
+   12,800,000. At line rate packet n has TAT_n = t0 + n P_s and conforms
+   while n P_s - tau <= n P_p, for n up to tau / (P_s - P_p) = 1,816, which
+   is 1,817 packets and more than 2^24 wire bytes. Packet 1,817 at line rate
+   violates, and conforms at t0 + 1,817 P_s - tau. After an idle longer than
+   the 48-bit range, crossing 2^50, the bucket is full again. A commit
+   before the first departure leaves it full. */
+static void full_burst(int queue, int gen, uint64_t t0, const char *what)
+{
+  const uint64_t line = 591104;
+  const wide_t prod_s = (wide_t)9236 * 12800000;
+  const wide_t tau = (wide_t)BURST_MAX * 12800000;
+  const long count = (long)(tau / (prod_s - (wide_t)line)) + 1;
+
+  expect(count == 1817, 1, "burst length", 0);
+  expect(count * 9236 >= (long)BURST_MAX && (count - 1) * 9236 < (long)BURST_MAX, 1, "burst of 16 MiB", 0);
+  for (long n = 0; n < count; n++)
+    expect(depart(queue, gen, t0 + line * (uint64_t)n, 9236), 0, what, n);
+  expect(depart(queue, gen, (uint64_t)((wide_t)t0 + count * prod_s - tau) - 1, 9236), QS, what, count);
+}
+
+static void case_full_bucket(void)
+{
+  const uint64_t line = 591104;
+  const wide_t prod_s = (wide_t)9236 * 12800000;
+  const wide_t tau = (wide_t)BURST_MAX * 12800000;
+  const uint64_t idle = (UINT64_C(1) << 50) - UINT64_C(300000000);
+
+  cbtm_policer_reset(4, 4);
+  open_queue(0, 1, RATE_1M, RATE_200G, BURST_MAX);
+  open_queue(1, 1, RATE_1M, RATE_200G, BURST_MAX);
+  full_burst(0, 1, 0, "after reset");
+
+  /* The violating departure above was charged, so the next one waits
+     from its TAT */
+  expect(depart(1, 1, 0, 9236), 0, "exact wait", 0);
+  for (uint64_t n = 1; n < 1817; n++)
+    expect(depart(1, 1, line * n, 9236), 0, "exact wait", (long)n);
+  expect(depart(1, 1, (uint64_t)(1817 * prod_s - tau), 9236), 0, "exact wait", 1817);
+
+  full_burst(0, 1, idle, "after idle across 2^50");
+
+  cbtm_policer_queue_contract(2, 1, RATE_1M, RATE_200G, 0, 0);
+  cbtm_policer_group_contract(2, 1, RATE_200G, RATE_200G, BURST_MAX, 0, 0);
+  cbtm_policer_queue_contract(2, 2, RATE_1M, RATE_200G, BURST_MAX, 1000);
+  full_burst(2, 2, 5000, "after a commit");
+}
+
+/* Commit against a waiting entry: queue 0 at 640.0 (B = 0, wire 1,520,
+   P = 972,800). Generation 2 (64.0) is registered at t0 + 10, while the
+   packet formed under generation 1 still waits, and that packet departs
+   under generation 1, so it is judged at 640.0: t0 + 972,799 is early.
+   Queue 1 departs its second packet at t0 + 972,800 under generation 1,
+   conforming and charged at 640.0, so its third, under generation 2, is
+   allowed from t0 + 2 * 972,800 and its fourth one P of 64.0 (97,280) after
+   that. One tick earlier violates. */
+static void case_commit_waiting(void)
+{
+  const uint64_t t0 = 7000000;
+  const uint64_t slow = 972800;
+  const uint64_t fast = 97280;
+
+  cbtm_policer_reset(4, 4);
+  open_queue(0, 1, RATE_10G / 2, RATE_10G / 2, 0);
+  open_queue(1, 1, RATE_10G / 2, RATE_10G / 2, 0);
+  expect(depart(0, 1, t0, 1520), 0, "first", 0);
+  expect(depart(1, 1, t0, 1520), 0, "first", 0);
+  cbtm_policer_queue_contract(0, 2, RATE_200G, RATE_200G, 0, t0 + 10);
+  cbtm_policer_queue_contract(1, 2, RATE_200G, RATE_200G, 0, t0 + 10);
+  expect(depart(0, 1, t0 + slow - 1, 1520), QS | QP, "old generation early", 1);
+  expect(depart(1, 1, t0 + slow, 1520), 0, "old generation", 1);
+  expect(depart(1, 2, t0 + slow + slow - 1, 1520), QS | QP, "old charge early", 2);
+
+  cbtm_policer_reset(4, 4);
+  open_queue(1, 1, RATE_10G / 2, RATE_10G / 2, 0);
+  expect(depart(1, 1, t0, 1520), 0, "first", 0);
+  cbtm_policer_queue_contract(1, 2, RATE_200G, RATE_200G, 0, t0 + 10);
+  expect(depart(1, 1, t0 + slow, 1520), 0, "old generation", 1);
+  expect(depart(1, 2, t0 + slow + slow, 1520), 0, "new generation", 2);
+  expect(depart(1, 2, t0 + slow + slow + fast, 1520), 0, "new generation", 3);
+  expect(depart(1, 2, t0 + slow + slow + fast + fast - 1, 1520), QS | QP, "new generation early", 4);
 }
 
 /* RANDOM CROSS-CHECK */
@@ -604,12 +687,12 @@ static void commit_random(struct ref_account *r, int queue, uint64_t now)
   if (queue >= 0) {
     r->registered[gen] = random_contract(1);
     cbtm_policer_queue_contract(queue, gen, r->registered[gen].sustain, r->registered[gen].peak,
-                                r->registered[gen].burst, after & TIME_MASK);
+                                r->registered[gen].burst, (int64_t)after);
   } else {
     r->registered[gen] = random_contract(random_below(4) != 0);
     cbtm_policer_group_contract(0, gen, r->registered[gen].sustain, r->registered[gen].peak,
                                 r->registered[gen].burst, r->registered[gen].enable,
-                                after & TIME_MASK);
+                                (int64_t)after);
   }
   r->registered_at[gen] = after;
   r->pending[gen] = 1;
@@ -693,8 +776,7 @@ static void case_random(uint64_t seed)
     if (departure == earliest && earliest > (wide_t)now)
       steps_exact++;
 
-    got = cbtm_policer_departure(queue, 0, queue_gen, group_gen, (uint64_t)departure & TIME_MASK,
-                                 wire);
+    got = cbtm_policer_departure(queue, 0, queue_gen, group_gen, (int64_t)departure, wire);
     expect(got, want, "random", step);
 
     ref_charge(rq, (uint64_t)departure, wire);
@@ -782,6 +864,8 @@ int main(void)
   run_case("group_peak", case_group_peak);
   run_case("unknown_generation", case_unknown_generation);
   run_case("generation_wrap", case_generation_wrap);
+  run_case("full_bucket", case_full_bucket);
+  run_case("commit_waiting", case_commit_waiting);
   for (uint64_t seed = 1; seed <= 40; seed++)
     run_random(seed);
   run_case("random_coverage", case_random_coverage);
