@@ -15,22 +15,40 @@ typedef unsigned __int128 u128;
 #define TIME_MASK ((UINT64_C(1) << 48) - 1)
 #define TIME_RANGE (UINT64_C(1) << 48)
 #define WINDOW (UINT64_C(1) << 43)
-#define FLOOR_LEAD (UINT64_C(1) << 45)
 #define HORIZON (UINT64_C(1) << 45)
+#define HEAP_WAIT_LIMIT (UINT64_C(1) << 46)
 #define TICKS_PER_CYCLE 5000
 #define FRAC_ONE 65536
+#define ARRIVAL_OFFSET 95000
 #define MAX_FRAME_WIRE 9236 /* 9,216 bytes plus 20 of preamble and gap */
 #define MIN_INTERVAL (UINT64_C(64) << 16)
 #define MAX_INTERVAL (UINT64_C(12800000) << 16)
 #define MAX_BURST (UINT32_C(1) << 24)
+#define FINE_SLOT 2048 /* 32 byte-times */
+
+/* Internal times are unbounded ticks, with bucket points in 1/65536 ticks.
+   A full bucket after reset is minus infinity, far below any reachable time. */
+#define MINUS_INF (-((i128)1 << 100))
+#define MINUS_INF_FRAC (MINUS_INF * FRAC_ONE)
 
 /* Cycles after a departure or an activation in which the block may not yet
    have formed the next entry, taken from the 16-cycle turnaround figure. */
 #define FORMATION_CYCLES 16
 
+/* The 2 L bound takes formation no later than 20 cycles (the latency target)
+   after both the enqueue handshake and the previous departure handshake. */
+#define BOUND_ALLOWANCE_CYCLES 20
+
 /* Order check slack on top of the lookahead: 20 cycles enqueue to TVALID,
    16 cycles turnaround, one fine wheel slot and one cycle of rounding. */
 #define ORDER_BASE_CYCLES 38
+#define ORDER_WALK_LIMIT 1024
+
+/* Counters */
+#define COUNTER_BYTES 0
+#define COUNTER_DROPS 1
+#define COUNTER_LATE 2
+#define COUNTER_READ_DELAY 64
 
 typedef struct {
   uint64_t sustain;
@@ -46,26 +64,43 @@ typedef struct {
 
 typedef struct {
   int valid;
-  uint64_t eligible;
-  uint64_t due;
+  i128 eligible;
+  i128 due;
   int gen;
   int cls;
   int group;
   int wire;
-  uint64_t prod_sustain;
-  uint64_t prod_peak;
-  uint64_t tau;
+  i128 prod_sustain; /* 1/65536 ticks */
+  i128 prod_peak;
+  i128 tau;
+  i128 debt;
 } entry_t;
 
 typedef struct {
   uint32_t handle;
   int len;
-  uint64_t arrival;
+  i128 arrival;
   uint64_t cycle;
   int maybe;
   int64_t record;
   int next;
 } packet_t;
+
+typedef struct {
+  uint64_t cycle;
+  uint64_t total;
+} count_event_t;
+
+typedef struct {
+  count_event_t *events;
+  int64_t size;
+  int64_t cap;
+} count_log_t;
+
+typedef struct {
+  uint64_t first;
+  uint64_t response;
+} clear_t;
 
 typedef struct {
   contract_t act;
@@ -78,15 +113,15 @@ typedef struct {
   uint64_t pend_cycle;
   int pend_ambiguous;
 
-  uint64_t s_point; /* 48.16 */
-  uint64_t e_stored;
-  uint64_t d_slack;
+  i128 s_point; /* 1/65536 ticks */
+  i128 e_stored;
+  i128 d_slack;
 
   int head;
   int tail;
   int count;
   int presented;
-  uint64_t stamp;
+  i128 stamp;
   uint64_t present_cycle;
   entry_t entry;
 
@@ -96,28 +131,29 @@ typedef struct {
   uint64_t clamp_hi;
   uint64_t clamp_used;
   uint64_t clamp_tau;
-  uint64_t snap_s_point;
-  uint64_t snap_e_stored;
-  uint64_t snap_d_slack;
-
-  /* S and E_st still hold the floor of the init sweep or the scrubber. Its
-     value depends on when the sweep or scrubber last visited the queue,
-     which the ports do not show. It matters only when a commit converts it
-     with tau' above 2^45 - 2^43, because S' = floor - tau' is then not a
-     full bucket. */
-  int at_floor;
-  int floor_open;
-  uint64_t floor_hi;
+  i128 snap_s_point;
+  i128 snap_e_stored;
+  i128 snap_d_slack;
 
   uint64_t last_event_cycle;
   uint64_t last_hs_cycle;
   int had_hs;
   int seq;
+  int wait_key; /* group * 16 + class of the waiting entry, or -1 */
 
   uint64_t n_def;
   uint64_t n_pres;
   uint64_t n_hs;
   int n_maybe;
+
+  count_log_t bytes;
+  count_log_t late;
+  int64_t *records;
+  int64_t n_records;
+  int64_t cap_records;
+  clear_t *clears;
+  int n_clears;
+  int cap_clears;
 } queue_t;
 
 typedef struct {
@@ -128,8 +164,9 @@ typedef struct {
 typedef struct {
   contract_t act;
   int gen;
-  uint64_t s_point;
-  uint64_t eligible;
+  i128 s_point;
+  i128 eligible;
+  int64_t clear_adj; /* stall-adjusted cycle from which the group is known eligible */
   group_commit_t *queued;
   int n_queued;
   int cap_queued;
@@ -155,6 +192,7 @@ typedef struct {
 
 typedef struct {
   int64_t key;
+  int64_t ready; /* latest cycle of insertion, before stalls */
   int queue;
   int seq;
 } heap_item_t;
@@ -164,6 +202,14 @@ typedef struct {
   int size;
   int cap;
 } heap_t;
+
+typedef struct {
+  int queue;
+  int which;
+  uint64_t value;
+  uint64_t addr_cycle;
+  uint64_t data_cycle;
+} counter_read_t;
 
 /* STATE */
 static int g_num_queues, g_num_groups, g_num_classes, g_num_desc;
@@ -176,10 +222,10 @@ static packet_t *g_packets;
 static int g_packet_cap, g_packet_free;
 static record_t *g_records;
 static int64_t g_n_records, g_cap_records, g_first_open;
-static int g_wire_free_valid;
-static uint64_t g_wire_free;
+static i128 g_wire_free;
 static int g_presented_queue = -1;
 static uint64_t g_errors, g_departures, g_late, g_order_checks, g_wire_bytes;
+static uint64_t g_bound_errors, g_counter_checks;
 static uint64_t g_rejects[8];
 static uint64_t g_total_def, g_total_pres, g_total_hs;
 static int64_t g_total_maybe;
@@ -190,6 +236,9 @@ static int g_class_masked_ever[16];
 static uint64_t g_stop_cycle;
 static int g_stop_ever;
 static heap_t g_ready_heap[16], g_due_heap[16];
+static int *g_class_waiting;         /* waiting entries per group and class */
+static counter_read_t *g_reads;
+static int64_t g_n_reads, g_cap_reads;
 static int g_quiet;
 static int g_trace = -1;
 static uint64_t g_commit_issued;
@@ -224,34 +273,49 @@ static void model_note(const char *fmt, ...) {
   fflush(stdout);
 }
 
-/* MODULAR TIME */
-static i128 rel(uint64_t x, uint64_t ref) {
-  uint64_t d = (x - ref) & TIME_MASK;
-  return d < WINDOW ? (i128)d : (i128)d - (i128)TIME_RANGE;
+static void *grow(void *array, int64_t *cap, size_t item) {
+  int64_t size = *cap ? 2 * *cap : 64;
+  void *grown = realloc(array, (size_t)size * item);
+  if (!grown) {
+    fprintf(stderr, "cbtm_model: out of memory\n");
+    abort();
+  }
+  *cap = size;
+  return grown;
 }
 
-/* Position of a 48.16 bucket point relative to a whole tick, in 1/65536 ticks */
-static i128 rel_frac(uint64_t s, uint64_t ref) {
-  uint64_t d = s - (ref << 16);
-  return d < (WINDOW << 16) ? (i128)d : (i128)d - ((i128)1 << 64);
+/* TIME */
+static i128 max_time(i128 x, i128 y) { return x > y ? x : y; }
+static i128 min_time(i128 x, i128 y) { return x < y ? x : y; }
+static i128 ceil_ticks(i128 frac) { return (frac + FRAC_ONE - 1) >> 16; }
+static i128 whole(i128 ticks) { return ticks * FRAC_ONE; }
+static int is_minus_inf(i128 frac) { return frac < MINUS_INF_FRAC / 2; }
+static uint64_t ceil_duration(uint64_t frac) { return (frac + 0xFFFF) >> 16; }
+
+static i128 now_abs(uint64_t cycle) { return (i128)g_now_at_reset + (i128)cycle * TICKS_PER_CYCLE; }
+static uint64_t port_time(i128 t) { return (uint64_t)t & TIME_MASK; }
+
+uint64_t cbtm_model_now(uint64_t cycle) { return port_time(now_abs(cycle)); }
+
+/* A 48-bit time read against now with the 2^43 ahead window */
+static i128 unwrap(uint64_t t, uint64_t cycle) {
+  i128 now = now_abs(cycle);
+  uint64_t d = (t - port_time(now)) & TIME_MASK;
+  return now + (d < WINDOW ? (i128)d : (i128)d - (i128)TIME_RANGE);
 }
 
-static uint64_t ceil_frac(uint64_t s) { return (uint64_t)((((u128)s + 0xFFFF) >> 16) & TIME_MASK); }
-
-static uint64_t ceil_duration(uint64_t x) { return (x + 0xFFFF) >> 16; }
-
-static uint64_t tmax(uint64_t x, uint64_t y, uint64_t ref) { return rel(x, ref) >= rel(y, ref) ? x : y; }
-
-static uint64_t add_time(uint64_t t, i128 d) { return (uint64_t)((i128)t + d) & TIME_MASK; }
-
-/* max(a - tau, s) without wrapping */
-static uint64_t bucket_floor(uint64_t s, uint64_t a, uint64_t tau) {
-  i128 r = rel_frac(s, a);
-  if (r >= 0 || -r <= ((i128)tau << 16)) return s;
-  return (uint64_t)(((u128)a << 16) - ((u128)tau << 16));
+/* First cycle whose now is at or after t */
+static int64_t cycle_at(i128 t) {
+  i128 d = t - (i128)g_now_at_reset;
+  if (d <= 0) return 0;
+  return (int64_t)((d + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
 }
 
-uint64_t cbtm_model_now(uint64_t cycle) { return (g_now_at_reset + cycle * TICKS_PER_CYCLE) & TIME_MASK; }
+static int64_t adjusted(uint64_t cycle) { return (int64_t)cycle - (int64_t)g_stall_cycles; }
+
+static int64_t order_window(void) {
+  return ORDER_BASE_CYCLES + 16 + (int64_t)((g_lookahead + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
+}
 
 uint64_t cbtm_model_tau(uint64_t sustain, uint32_t burst) { return (uint64_t)(((u128)burst * sustain) >> 16); }
 
@@ -260,20 +324,8 @@ uint64_t cbtm_model_debt(uint64_t sustain) {
   return (uint64_t)((p + 0xFFFF) >> 16);
 }
 
-static i128 abs_ticks(uint64_t t, uint64_t cycle) {
-  return (i128)cycle * TICKS_PER_CYCLE + rel(t, cbtm_model_now(cycle));
-}
-
-/* Due dates lie up to H = 2^45 past E and are compared as signed 48-bit
-   differences, not with the 2^43 window */
-static i128 due_ticks(uint64_t t, uint64_t cycle) {
-  uint64_t d = (t - cbtm_model_now(cycle)) & TIME_MASK;
-  i128 s = d < (TIME_RANGE >> 1) ? (i128)d : (i128)d - (i128)TIME_RANGE;
-  return (i128)cycle * TICKS_PER_CYCLE + s;
-}
-
 /* HEAPS */
-static void heap_push(heap_t *h, int64_t key, int queue, int seq) {
+static void heap_push(heap_t *h, const heap_item_t *item) {
   int i;
   if (h->size == h->cap) {
     h->cap = h->cap ? 2 * h->cap : 256;
@@ -282,13 +334,11 @@ static void heap_push(heap_t *h, int64_t key, int queue, int seq) {
   i = h->size++;
   while (i > 0) {
     int parent = (i - 1) / 2;
-    if (h->items[parent].key <= key) break;
+    if (h->items[parent].key <= item->key) break;
     h->items[i] = h->items[parent];
     i = parent;
   }
-  h->items[i].key = key;
-  h->items[i].queue = queue;
-  h->items[i].seq = seq;
+  h->items[i] = *item;
 }
 
 static void heap_pop(heap_t *h) {
@@ -334,25 +384,27 @@ static contract_t make_contract(uint64_t sustain, uint64_t peak, uint32_t burst,
   return c;
 }
 
-/* S' = min(S + tau - tau', now + L'), E raised to ceil(S'), slack limited to tau'.
-   Returns 1 when the debt limit clamped the bucket point. */
-static int convert_bucket(uint64_t *s_point, uint64_t *eligible, uint64_t *slack, uint64_t tau_old,
-                          const contract_t *c, uint64_t now, int quiet) {
-  i128 s_rel = rel_frac(*s_point, now) + ((i128)tau_old << 16) - ((i128)c->tau << 16);
-  i128 limit = (i128)c->debt << 16;
-  uint64_t s_ceil;
+/* S' = min(S + tau - tau', now + L'), E raised to ceil(S'), slack limited to
+   tau'. A full bucket (S = minus infinity) stays full. Returns 1 when the
+   debt limit clamped the bucket point. */
+static int convert_bucket(i128 *s_point, i128 *eligible, i128 *slack, uint64_t tau_old, const contract_t *c,
+                          i128 now, int quiet) {
+  i128 limit = whole(now + (i128)c->debt);
+  i128 converted;
   int clamped = 0;
-  if (s_rel > limit) {
-    if (!quiet)
-      model_note("commit clamps the bucket point by %lld ticks; the apply time is not visible at the ports",
-                 (long long)((s_rel - limit) >> 16));
-    s_rel = limit;
-    clamped = 1;
+  if (!is_minus_inf(*s_point)) {
+    converted = *s_point + whole((i128)tau_old - (i128)c->tau);
+    if (converted > limit) {
+      if (!quiet)
+        model_note("commit clamps the bucket point by %lld ticks; the apply time is not visible at the ports",
+                   (long long)((converted - limit) >> 16));
+      converted = limit;
+      clamped = 1;
+    }
+    *s_point = converted;
+    *eligible = max_time(*eligible, ceil_ticks(converted));
   }
-  *s_point = (uint64_t)(((u128)now << 16) + (u128)s_rel);
-  s_ceil = ceil_frac(*s_point);
-  if (rel(*eligible, now) < rel(s_ceil, now)) *eligible = s_ceil;
-  if (slack && *slack > c->tau) *slack = c->tau;
+  if (slack && *slack > (i128)c->tau) *slack = (i128)c->tau;
   return clamped;
 }
 
@@ -367,22 +419,19 @@ static void apply_queue_contract(int qn, const contract_t *c, uint64_t cycle, ui
   q->snap_e_stored = q->e_stored;
   q->snap_d_slack = q->d_slack;
   q->clamp_tau = q->act.tau;
-  q->floor_open = q->at_floor && c->tau > FLOOR_LEAD - WINDOW;
-  q->floor_hi = cycle;
-  q->at_floor = 0;
-  q->clamp_open = convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->act.tau, c, cbtm_model_now(cycle), 0);
+  q->clamp_open = convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->act.tau, c, now_abs(cycle), 0);
   q->clamp_lo = lo_cycle;
   q->clamp_hi = hi_cycle;
   q->clamp_used = cycle;
   q->act = *c;
   q->gen = (q->gen + 1) & 0xFF;
-  cbtm_policer_queue_contract(qn, q->gen, c->sustain, c->peak, c->burst, cbtm_model_now(lo_cycle));
+  cbtm_policer_queue_contract(qn, q->gen, c->sustain, c->peak, c->burst, (int64_t)now_abs(lo_cycle));
 }
+
+static void form_entry(int qn);
 
 /* Redo a clamped conversion at the first cycle of its window that gives the
    presented E and D. Returns 1 when one was found. */
-static void form_entry(int qn, uint64_t ref);
-
 static int resolve_clamp(int qn, uint64_t eligible, uint64_t due, uint64_t cycle) {
   queue_t *q = &g_queues[qn];
   uint64_t c, hi = q->clamp_hi < cycle ? q->clamp_hi : cycle;
@@ -390,9 +439,9 @@ static int resolve_clamp(int qn, uint64_t eligible, uint64_t due, uint64_t cycle
     q->s_point = q->snap_s_point;
     q->e_stored = q->snap_e_stored;
     q->d_slack = q->snap_d_slack;
-    convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->clamp_tau, &q->act, cbtm_model_now(c), 1);
-    form_entry(qn, cbtm_model_now(cycle));
-    if (q->entry.eligible == eligible && q->entry.due == due) {
+    convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->clamp_tau, &q->act, now_abs(c), 1);
+    form_entry(qn);
+    if (port_time(q->entry.eligible) == eligible && port_time(q->entry.due) == due) {
       if (c != q->clamp_used)
         model_note("queue %d: the clamping commit matches TUSER when applied in cycle %llu (window %llu to %llu)",
                    qn, (unsigned long long)c, (unsigned long long)q->clamp_lo, (unsigned long long)hi);
@@ -402,42 +451,36 @@ static int resolve_clamp(int qn, uint64_t eligible, uint64_t due, uint64_t cycle
   q->s_point = q->snap_s_point;
   q->e_stored = q->snap_e_stored;
   q->d_slack = q->snap_d_slack;
-  convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->clamp_tau, &q->act, cbtm_model_now(q->clamp_used), 1);
-  form_entry(qn, cbtm_model_now(cycle));
+  convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->clamp_tau, &q->act, now_abs(q->clamp_used), 1);
+  form_entry(qn);
   return 0;
 }
 
-/* Redo the conversion of a floor value for the latest visit of the sweep or
-   scrubber, at or before the commit, that gives the presented E and D. */
-static int resolve_floor(int qn, uint64_t eligible, uint64_t due, uint64_t cycle) {
-  queue_t *q = &g_queues[qn];
-  uint64_t c = q->floor_hi + 1;
-  while (c-- > 0) {
-    uint64_t floor = (cbtm_model_now(c) + FLOOR_LEAD) & TIME_MASK;
-    q->s_point = floor << 16;
-    q->e_stored = floor;
-    q->d_slack = q->snap_d_slack;
-    convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->clamp_tau, &q->act, cbtm_model_now(q->clamp_used), 1);
-    form_entry(qn, cbtm_model_now(cycle));
-    if (q->entry.eligible == eligible && q->entry.due == due) {
-      model_note("queue %d: TUSER matches a reset or scrub floor set in cycle %llu", qn, (unsigned long long)c);
-      return 1;
-    }
-  }
-  q->s_point = q->snap_s_point;
-  q->e_stored = q->snap_e_stored;
-  q->d_slack = q->snap_d_slack;
-  convert_bucket(&q->s_point, &q->e_stored, &q->d_slack, q->clamp_tau, &q->act, cbtm_model_now(q->clamp_used), 1);
-  form_entry(qn, cbtm_model_now(cycle));
+static int group_may_limit(const group_t *g) {
+  int i;
+  if (g->act.enable) return 1;
+  for (i = 0; i < g->n_queued; i++)
+    if (g->queued[i].contract.enable) return 1;
   return 0;
+}
+
+/* The group counts as eligible for the order check from one order window
+   after it last changed, and only while its E_g lies within R of now. */
+static void group_touch(int gn, uint64_t cycle) {
+  group_t *g = &g_groups[gn];
+  int64_t ready = cycle_at(g->eligible - (i128)g_release_lead);
+  int64_t clear;
+  if (ready < (int64_t)cycle) ready = (int64_t)cycle;
+  clear = ready - (int64_t)g_stall_cycles + order_window();
+  if (clear > g->clear_adj) g->clear_adj = clear;
 }
 
 static void apply_group_contract(int gn, const group_commit_t *gc, uint64_t cycle) {
   group_t *g = &g_groups[gn];
-  uint64_t now = cbtm_model_now(cycle);
-  if (gc->contract.enable) convert_bucket(&g->s_point, &g->eligible, NULL, g->act.tau, &gc->contract, now, 0);
+  if (gc->contract.enable) convert_bucket(&g->s_point, &g->eligible, NULL, g->act.tau, &gc->contract, now_abs(cycle), 0);
   g->act = gc->contract;
   g->gen = gc->gen;
+  group_touch(gn, cycle);
 }
 
 /* PACKET POOL */
@@ -461,63 +504,89 @@ static void packet_release(int i) {
   g_packet_free = i;
 }
 
+
 /* ENTRY FORMATION */
-static void form_entry(int qn, uint64_t ref) {
+static void form_entry(int qn) {
   queue_t *q = &g_queues[qn];
   packet_t *p;
   entry_t *e = &q->entry;
-  uint64_t arrival, raised, eligible;
-  i128 diff, slack;
-  (void)ref;
+  i128 arrival, raised, eligible, slack;
   if (q->count == 0 || q->presented) return;
   p = &g_packets[q->head];
   arrival = p->arrival;
   memset(e, 0, sizeof *e);
-  eligible = tmax(q->e_stored, arrival, arrival);
-  raised = bucket_floor(q->s_point, arrival, q->act.tau);
-  diff = rel(ceil_frac(raised), arrival) + (i128)q->act.tau - rel(eligible, arrival);
-  slack = diff > (i128)q->d_slack ? diff : (i128)q->d_slack;
+  eligible = max_time(q->e_stored, arrival);
+  raised = max_time(q->s_point, whole(arrival - (i128)q->act.tau));
+  slack = max_time(ceil_ticks(raised) + (i128)q->act.tau - eligible, q->d_slack);
   if (slack > (i128)HORIZON) slack = HORIZON;
   e->valid = 1;
   e->eligible = eligible;
-  e->due = add_time(eligible, slack);
+  e->due = eligible + slack;
   e->gen = q->gen;
   e->cls = q->act.cls;
   e->group = q->act.group;
   e->wire = p->len + 20 + (int)g_overhead;
-  e->prod_sustain = (uint64_t)e->wire * q->act.sustain;
-  e->prod_peak = (uint64_t)e->wire * q->act.peak;
+  e->prod_sustain = (i128)e->wire * q->act.sustain;
+  e->prod_peak = (i128)e->wire * q->act.peak;
   e->tau = q->act.tau;
+  e->debt = q->act.debt;
+}
+
+/* Waiting entries per group and class. While another entry of the same
+   group and class waits, an entry may sit in the parked list behind it. The
+   departure of that other entry restarts the group's order window, which
+   covers the return of the parked head. */
+static void waiting_update(int qn) {
+  queue_t *q = &g_queues[qn];
+  int key = -1;
+  if (q->entry.valid && !q->presented && q->count > 0 && q->entry.group < g_num_groups)
+    key = q->entry.group * 16 + q->entry.cls;
+  if (key == q->wait_key) return;
+  if (q->wait_key >= 0) g_class_waiting[q->wait_key]--;
+  if (key >= 0) g_class_waiting[key]++;
+  q->wait_key = key;
 }
 
 static void schedule_order_check(int qn) {
   queue_t *q = &g_queues[qn];
   packet_t *p;
+  heap_item_t item;
   int64_t ready;
-  i128 e_abs;
   q->seq++;
+  waiting_update(qn);
   if (!q->entry.valid || q->presented || q->count == 0) return;
   p = &g_packets[q->head];
   if (p->maybe) return;
-  if (q->floor_open) return;
-  if (q->entry.group < g_num_groups && g_groups[q->entry.group].act.enable) return;
-  e_abs = abs_ticks(q->entry.eligible, g_cycle) - (i128)g_release_lead;
-  ready = e_abs <= 0 ? 0 : (int64_t)((e_abs + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
+  ready = cycle_at(q->entry.eligible - (i128)g_release_lead);
   if ((int64_t)p->cycle > ready) ready = (int64_t)p->cycle;
   if (q->had_hs && (int64_t)q->last_hs_cycle > ready) ready = (int64_t)q->last_hs_cycle;
   ready += ORDER_BASE_CYCLES + (int64_t)((g_lookahead + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
-  heap_push(&g_ready_heap[q->entry.cls], ready - (int64_t)g_stall_cycles, qn, q->seq);
+  item.key = ready - (int64_t)g_stall_cycles;
+  item.ready = item.key;
+  item.queue = qn;
+  item.seq = q->seq;
+  heap_push(&g_ready_heap[q->entry.cls], &item);
 }
 
-static void refresh_head(int qn, uint64_t ref) {
-  form_entry(qn, ref);
+static void refresh_head(int qn) {
+  form_entry(qn);
   schedule_order_check(qn);
 }
 
 /* INIT */
+static void free_queue(queue_t *q) {
+  free(q->bytes.events);
+  free(q->late.events);
+  free(q->records);
+  free(q->clears);
+}
+
 void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_descriptors,
                      uint64_t now_at_reset) {
   int i;
+  if (g_queues) {
+    for (i = 0; i < g_num_queues; i++) free_queue(&g_queues[i]);
+  }
   free(g_queues);
   if (g_groups) {
     for (i = 0; i < g_num_groups; i++) free(g_groups[i].queued);
@@ -525,6 +594,10 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   free(g_groups);
   free(g_packets);
   free(g_records);
+  free(g_class_waiting);
+  free(g_reads);
+  g_reads = NULL;
+  g_n_reads = g_cap_reads = 0;
   for (i = 0; i < 16; i++) {
     free(g_ready_heap[i].items);
     free(g_due_heap[i].items);
@@ -545,25 +618,27 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   for (i = 0; i < 8; i++) g_pause_map |= (uint32_t)(i * num_classes / 8) << (3 * i);
   g_queues = calloc((size_t)num_queues, sizeof(queue_t));
   g_groups = calloc((size_t)num_groups, sizeof(group_t));
-  /* Reset leaves buckets full: times at the scrubber floor, read as behind */
+  g_class_waiting = calloc((size_t)num_groups * 16, sizeof(int));
+
+  /* Full buckets, as if idle forever */
   for (i = 0; i < num_queues; i++) {
     g_queues[i].head = g_queues[i].tail = -1;
+    g_queues[i].wait_key = -1;
     g_queues[i].act = make_contract(0, 0, 0, 0, 0, 0, 0);
-    g_queues[i].e_stored = (g_now_at_reset + FLOOR_LEAD) & TIME_MASK;
-    g_queues[i].s_point = g_queues[i].e_stored << 16;
-    g_queues[i].at_floor = 1;
+    g_queues[i].s_point = MINUS_INF_FRAC;
+    g_queues[i].e_stored = MINUS_INF;
   }
   for (i = 0; i < num_groups; i++) {
-    g_groups[i].eligible = (g_now_at_reset + FLOOR_LEAD) & TIME_MASK;
-    g_groups[i].s_point = g_groups[i].eligible << 16;
+    g_groups[i].s_point = MINUS_INF_FRAC;
+    g_groups[i].eligible = MINUS_INF;
   }
+
   g_packets = NULL;
   g_packet_cap = 0;
   g_packet_free = -1;
   g_records = NULL;
   g_n_records = g_cap_records = g_first_open = 0;
-  g_wire_free_valid = 0;
-  g_wire_free = 0;
+  g_wire_free = (i128)g_now_at_reset;
   g_presented_queue = -1;
   g_total_def = g_total_pres = g_total_hs = 0;
   g_total_maybe = 0;
@@ -571,10 +646,13 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   g_cycle = 0;
   g_stall_cycles = 0;
   g_late = 0;
+  g_bound_errors = 0;
+  g_counter_checks = 0;
   memset(g_rejects, 0, sizeof g_rejects);
   g_stop_ever = 0;
+  g_commit_issued_valid = 0;
   cbtm_policer_reset(num_queues, num_groups);
-  for (i = 0; i < num_groups; i++) cbtm_policer_group_contract(i, 0, 0, 0, 0, 0, g_now_at_reset);
+  for (i = 0; i < num_groups; i++) cbtm_policer_group_contract(i, 0, 0, 0, 0, 0, (int64_t)g_now_at_reset);
 }
 
 /* REGISTERS */
@@ -604,6 +682,7 @@ int cbtm_model_queue_commit_refused(uint64_t sustain, uint64_t peak, uint32_t bu
          group >= g_num_groups || limit > (uint32_t)g_num_desc;
 }
 
+
 void cbtm_model_queue_commit(int qn, uint64_t sustain, uint64_t peak, uint32_t burst, uint32_t control,
                              uint32_t limit, uint64_t cycle) {
   queue_t *q = &g_queues[qn];
@@ -623,6 +702,9 @@ void cbtm_model_queue_commit(int qn, uint64_t sustain, uint64_t peak, uint32_t b
     g_commit_issued_valid = 0;
     return;
   }
+
+  /* An entry is out, so it keeps its own contract and the commit waits for
+     its departure. */
   g_commit_issued_valid = 0;
   q->pend = c;
   q->pend_cycle = cycle;
@@ -644,7 +726,8 @@ void cbtm_model_group_commit(int gn, uint64_t sustain, uint64_t peak, uint32_t b
   gc = &g->queued[g->n_queued++];
   gc->contract = make_contract(sustain, peak, burst, 0, gn, enable, 0);
   gc->gen = gen;
-  cbtm_policer_group_contract(gn, gen, sustain, peak, burst, enable, cbtm_model_now(cycle));
+  group_touch(gn, cycle);
+  cbtm_policer_group_contract(gn, gen, sustain, peak, burst, enable, (int64_t)now_abs(cycle));
 }
 
 void cbtm_model_commit_issued(uint64_t cycle) {
@@ -653,8 +736,12 @@ void cbtm_model_commit_issued(uint64_t cycle) {
 }
 
 int cbtm_model_queue_gen(int queue) { return g_queues[queue].gen; }
-uint64_t cbtm_model_queue_eligible(int queue) { return g_queues[queue].e_stored; }
 int cbtm_model_last_gen(int queue) { return g_queues[queue].gen; }
+
+/* A full bucket has no stored eligible time, so now stands for it */
+uint64_t cbtm_model_queue_eligible(int queue) {
+  return port_time(max_time(g_queues[queue].e_stored, now_abs(g_cycle)));
+}
 
 /* CYCLE */
 void cbtm_model_cycle(uint64_t cycle, int pause, int stop, int stalled) {
@@ -705,6 +792,11 @@ void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64
   r->handle = handle;
   r->cycle = cycle;
   r->packet = -1;
+  if (queue < (uint32_t)g_num_queues) {
+    q = &g_queues[queue];
+    if (q->n_records == q->cap_records) q->records = grow(q->records, &q->cap_records, sizeof(int64_t));
+    q->records[q->n_records++] = g_n_records - 1;
+  }
   if (queue >= (uint32_t)g_num_queues) {
     r->fixed_reason = CBTM_REJ_QUEUE;
     return;
@@ -734,7 +826,7 @@ void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64
   pk = packet_alloc();
   g_packets[pk].handle = handle;
   g_packets[pk].len = (int)length;
-  g_packets[pk].arrival = cbtm_model_now(cycle);
+  g_packets[pk].arrival = now_abs(cycle) + ARRIVAL_OFFSET;
   g_packets[pk].cycle = cycle;
   g_packets[pk].record = g_n_records - 1;
   g_packets[pk].maybe = r->depth_can_fail || r->shared_can_fail;
@@ -757,7 +849,7 @@ void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64
   count_unpresented(q, was_unpres);
   if (q->count == 1) {
     q->last_event_cycle = cycle;
-    refresh_head((int)queue, cbtm_model_now(cycle));
+    refresh_head((int)queue);
   }
 }
 
@@ -860,7 +952,7 @@ static void resolve_rejected(int64_t idx) {
   packet_release(r->packet);
   r->packet = -1;
   count_unpresented(q, was_unpres);
-  if (was_head) refresh_head((int)r->queue, cbtm_model_now(g_cycle));
+  if (was_head) refresh_head((int)r->queue);
 }
 
 static void advance_first_open(void) {
@@ -907,41 +999,245 @@ void cbtm_model_reject(uint64_t tdata, uint64_t cycle) {
   model_error("unexpected reject: handle %08x queue %u reason %d", handle, queue, reason);
 }
 
+
 /* ORDER CHECKS */
 static int class_masked_recently(int c, uint64_t cycle, uint64_t window) {
   if (g_stop_ever && g_stop_cycle + window >= cycle) return 1;
   return g_class_masked_ever[c] && g_class_masked_cycle[c] + window >= cycle;
 }
 
-static void check_order(int qn, int cls, uint64_t due, uint64_t cycle) {
-  int64_t threshold = (int64_t)cycle - (int64_t)g_stall_cycles;
-  uint64_t window = ORDER_BASE_CYCLES + 16 + (g_lookahead + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE;
-  i128 due_abs = due_ticks(due, cycle);
+/* An entry of a group that can limit may be parked, legally, while the group
+   is not eligible within R, for an order window after any change of the
+   group, and while another entry of its group and class waits. Past 2^46
+   ticks in a heap the due-date order is not kept. */
+static int judgeable(const heap_item_t *it, uint64_t cycle) {
+  const queue_t *q = &g_queues[it->queue];
+  const group_t *g;
+  int key;
+  int64_t adj = adjusted(cycle);
+  if ((i128)(adj - it->ready) * TICKS_PER_CYCLE > (i128)HEAP_WAIT_LIMIT) return 0;
+  if (q->entry.group >= g_num_groups) return 1;
+  g = &g_groups[q->entry.group];
+  if (!group_may_limit(g)) return 1;
+  if (g->n_queued > 0 || g->clear_adj > adj) return 0;
+  key = q->entry.group * 16 + q->entry.cls;
+  return g_class_waiting[key] == 1;
+}
+
+/* Earliest cycle in which the presented entry can have joined its heap */
+static int64_t earliest_insert(const queue_t *q, const packet_t *p) {
+  int64_t earliest = cycle_at(q->entry.eligible - (i128)g_release_lead - 2 * FINE_SLOT);
+  if ((int64_t)p->cycle > earliest) earliest = (int64_t)p->cycle;
+  if (q->had_hs && (int64_t)q->last_hs_cycle > earliest) earliest = (int64_t)q->last_hs_cycle;
+  return earliest;
+}
+
+static void check_order(int qn, int cls, i128 due, int64_t earliest, uint64_t cycle) {
+  int64_t threshold = adjusted(cycle);
+  uint64_t window = (uint64_t)order_window();
+  static heap_item_t *held;
+  static int held_cap;
   int k;
   g_order_checks++;
   for (k = 0; k <= cls && k < g_num_classes; k++) {
     heap_item_t *top;
+    int n_held = 0, i;
     while ((top = heap_top_live(&g_ready_heap[k])) != NULL && top->key < threshold) {
-      const queue_t *other = &g_queues[top->queue];
-      i128 other_due = due_ticks(other->entry.due, cycle);
-      int q = top->queue, seq = top->seq;
+      heap_item_t item = *top;
       heap_pop(&g_ready_heap[k]);
-      heap_push(&g_due_heap[k], (int64_t)other_due, q, seq);
+      item.key = (int64_t)g_queues[item.queue].entry.due;
+      heap_push(&g_due_heap[k], &item);
     }
     if (class_masked_recently(k, cycle, window)) continue;
-    top = heap_top_live(&g_due_heap[k]);
-    if (!top || top->queue == qn) continue;
-    if (k < cls) {
-      model_error("priority: queue %d of class %d presented while queue %d of class %d had been ready for too long",
-                  qn, cls, top->queue, k);
-      heap_pop(&g_due_heap[k]);
-    } else if ((i128)top->key < due_abs) {
-      model_error("EDD: queue %d with due %012llx presented while queue %d with due %012llx had been ready for too long",
-                  qn, (unsigned long long)due, top->queue,
-                  (unsigned long long)g_queues[top->queue].entry.due);
+
+    /* Walk past entries that may legally wait, and return them afterwards.
+       The walk stops after ORDER_WALK_LIMIT of them to bound the run time,
+       so an entry behind that many is not judged in this check. */
+    while (n_held < ORDER_WALK_LIMIT && (top = heap_top_live(&g_due_heap[k])) != NULL) {
+      const queue_t *other = &g_queues[top->queue];
+      if (top->queue == qn) {
+        heap_pop(&g_due_heap[k]);
+        continue;
+      }
+      if (k == cls && (i128)top->key > due) break;
+      if (judgeable(top, cycle)) {
+        if (k < cls) {
+          model_error("priority: queue %d of class %d presented while queue %d of class %d had been ready for too long",
+                      qn, cls, top->queue, k);
+          heap_pop(&g_due_heap[k]);
+          continue;
+        }
+        if ((i128)top->key < due) {
+          model_error("EDD: queue %d with due %012llx presented while queue %d with due %012llx had been ready for too long",
+                      qn, (unsigned long long)port_time(due), top->queue,
+                      (unsigned long long)port_time(other->entry.due));
+          heap_pop(&g_due_heap[k]);
+          continue;
+        }
+        if (top->ready + (int64_t)g_stall_cycles < earliest) {
+          model_error("FIFO: queue %d presented ahead of queue %d with the same due %012llx, which joined its heap first",
+                      qn, top->queue, (unsigned long long)port_time(due));
+          heap_pop(&g_due_heap[k]);
+          continue;
+        }
+      }
+      if (n_held == held_cap) {
+        held_cap = held_cap ? 2 * held_cap : 64;
+        held = realloc(held, sizeof(heap_item_t) * (size_t)held_cap);
+      }
+      held[n_held++] = *top;
       heap_pop(&g_due_heap[k]);
     }
+    for (i = 0; i < n_held; i++) heap_push(&g_due_heap[k], &held[i]);
   }
+}
+
+/* COUNTERS */
+static void count_add(count_log_t *log, uint64_t cycle, uint64_t amount) {
+  uint64_t total = log->size ? log->events[log->size - 1].total : 0;
+  if (log->size == log->cap) log->events = grow(log->events, &log->cap, sizeof(count_event_t));
+  log->events[log->size].cycle = cycle;
+  log->events[log->size].total = total + amount;
+  log->size++;
+}
+
+/* Sum of the events in cycles up to and including cycle */
+static uint64_t count_upto(const count_log_t *log, int64_t cycle) {
+  int64_t lo = 0, hi = log->size;
+  if (cycle < 0) return 0;
+  while (lo < hi) {
+    int64_t mid = (lo + hi) / 2;
+    if (log->events[mid].cycle <= (uint64_t)cycle) lo = mid + 1;
+    else hi = mid;
+  }
+  return lo ? log->events[lo - 1].total : 0;
+}
+
+static int record_is_drop(const record_t *r, int possible) {
+  if (r->status == 2) return 1;
+  if (r->status == 1) return 0;
+  if (r->fixed_reason || r->must_reject) return 1;
+  return possible && r->packet >= 0 && g_packets[r->packet].maybe;
+}
+
+/* Drops whose enqueue handshake lies in cycles after lo and up to hi */
+static uint64_t drops_between(const queue_t *q, int64_t lo, int64_t hi, int possible) {
+  int64_t i;
+  uint64_t n = 0;
+  for (i = 0; i < q->n_records; i++) {
+    const record_t *r = &g_records[q->records[i]];
+    if ((int64_t)r->cycle <= lo) continue;
+    if ((int64_t)r->cycle > hi) break;
+    n += (uint64_t)record_is_drop(r, possible);
+  }
+  return n;
+}
+
+static uint64_t events_between(const queue_t *q, int which, int64_t lo, int64_t hi, int possible) {
+  if (hi <= lo) return 0;
+  if (which == COUNTER_DROPS) return drops_between(q, lo, hi, possible);
+  if (which == COUNTER_LATE) return count_upto(&q->late, hi) - count_upto(&q->late, lo);
+  return count_upto(&q->bytes, hi) - count_upto(&q->bytes, lo);
+}
+
+/* Interval of values allowed for a read, widened over every placement of
+   the clears that may touch it */
+static void counter_bounds(const queue_t *q, int which, uint64_t addr_cycle, uint64_t data_cycle, int exact,
+                           uint64_t *low, uint64_t *high) {
+  int64_t cut = -1, base = -1;
+  int64_t sure = (int64_t)addr_cycle - COUNTER_READ_DELAY;
+  int i;
+  for (i = 0; i < q->n_clears; i++) {
+    const clear_t *c = &q->clears[i];
+    int64_t latest = (int64_t)(c->response < data_cycle ? c->response : data_cycle);
+    if (c->first > data_cycle) continue;
+    if (latest > cut) cut = latest;
+    if (c->response < addr_cycle && (int64_t)c->first - 1 > base) base = (int64_t)c->first - 1;
+  }
+  *low = events_between(q, which, cut, sure, 0);
+  *high = events_between(q, which, base, (int64_t)data_cycle, !exact);
+}
+
+static int counter_in_bounds(int which, uint64_t value, uint64_t low, uint64_t high) {
+  uint64_t mask = which == COUNTER_BYTES ? UINT64_MAX : UINT64_C(0xFFFFFFFF);
+  return ((value - low) & mask) <= ((high - low) & mask);
+}
+
+static const char *counter_name(int which) {
+  return which == COUNTER_BYTES ? "bytes" : which == COUNTER_DROPS ? "drops" : "late";
+}
+
+int cbtm_model_counter_check(int queue, int which, uint64_t value, uint64_t addr_cycle, uint64_t data_cycle) {
+  uint64_t low, high;
+  if (queue < 0 || queue >= g_num_queues || which < 0 || which > 2 || addr_cycle > data_cycle) {
+    model_error("counter check of queue %d counter %d with cycles %llu and %llu cannot be made", queue, which,
+                (unsigned long long)addr_cycle, (unsigned long long)data_cycle);
+    return 0;
+  }
+  g_counter_checks++;
+  counter_bounds(&g_queues[queue], which, addr_cycle, data_cycle, 0, &low, &high);
+  if (!counter_in_bounds(which, value, low, high)) {
+    model_error("queue %d %s counter read %llu, allowed %llu to %llu (read address cycle %llu, data cycle %llu)",
+                queue, counter_name(which), (unsigned long long)value, (unsigned long long)low,
+                (unsigned long long)high, (unsigned long long)addr_cycle, (unsigned long long)data_cycle);
+    return 0;
+  }
+
+  /* Drops still undecided are checked again once every reject is known */
+  if (which == COUNTER_DROPS) {
+    counter_read_t *r;
+    if (g_n_reads == g_cap_reads) g_reads = grow(g_reads, &g_cap_reads, sizeof(counter_read_t));
+    r = &g_reads[g_n_reads++];
+    r->queue = queue;
+    r->which = which;
+    r->value = value;
+    r->addr_cycle = addr_cycle;
+    r->data_cycle = data_cycle;
+  }
+  return 1;
+}
+
+void cbtm_model_counter_clear(int queue, uint64_t first_cycle, uint64_t response_cycle) {
+  queue_t *q;
+  int64_t cap;
+  if (queue < 0 || queue >= g_num_queues) {
+    model_error("counter clear of queue %d out of range", queue);
+    return;
+  }
+  q = &g_queues[queue];
+  if (q->n_clears == q->cap_clears) {
+    cap = q->cap_clears;
+    q->clears = grow(q->clears, &cap, sizeof(clear_t));
+    q->cap_clears = (int)cap;
+  }
+  q->clears[q->n_clears].first = first_cycle;
+  q->clears[q->n_clears].response = response_cycle;
+  q->n_clears++;
+}
+
+uint64_t cbtm_model_counter_expected(int queue, int which) {
+  const queue_t *q;
+  int64_t cut = -1;
+  int i;
+  if (queue < 0 || queue >= g_num_queues || which < 0 || which > 2) return 0;
+  q = &g_queues[queue];
+  for (i = 0; i < q->n_clears; i++)
+    if ((int64_t)q->clears[i].response > cut) cut = (int64_t)q->clears[i].response;
+  return events_between(q, which, cut, INT64_MAX, 0);
+}
+
+static void recheck_counter_reads(void) {
+  int64_t i;
+  for (i = 0; i < g_n_reads; i++) {
+    const counter_read_t *r = &g_reads[i];
+    uint64_t low, high;
+    counter_bounds(&g_queues[r->queue], r->which, r->addr_cycle, r->data_cycle, 1, &low, &high);
+    if (!counter_in_bounds(r->which, r->value, low, high))
+      model_error("queue %d %s counter read %llu in cycle %llu, allowed %llu to %llu once every reject is known",
+                  r->queue, counter_name(r->which), (unsigned long long)r->value,
+                  (unsigned long long)r->data_cycle, (unsigned long long)low, (unsigned long long)high);
+  }
+  g_n_reads = 0;
 }
 
 /* DISPATCH */
@@ -951,6 +1247,7 @@ static int find_handle_in_queue(const queue_t *q, uint32_t handle) {
     if (g_packets[i].handle == handle) return i;
   return -1;
 }
+
 
 void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, uint64_t user_hi,
                         uint64_t cycle) {
@@ -965,12 +1262,13 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   int gen = (int)((user_hi >> 32) & 0xFF);
   int group_gen = (int)((user_hi >> 40) & 0xFF);
   int group = (int)(user_hi >> 48);
-  uint64_t now = cbtm_model_now(cycle);
+  i128 now = now_abs(cycle);
   queue_t *q;
   group_t *g;
   entry_t *e;
   int pk, was_unpres;
-  uint64_t expect_stamp;
+  int64_t earliest;
+  i128 expect_stamp, formed, seen_eligible;
 
   g_cycle = cycle;
   if (tracing())
@@ -991,7 +1289,7 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
     return;
   }
 
-  /* identify the head, settling undecided descriptors ahead of it */
+  /* Identify the head, settling undecided descriptors ahead of it */
   pk = find_handle_in_queue(q, handle);
   if (pk < 0) {
     model_error("command handle %08x is not a descriptor of queue %d (duplicate or unknown)", handle, qn);
@@ -1011,32 +1309,43 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   }
   if (g_packets[pk].maybe) resolve_accepted(g_packets[pk].record);
 
-  /* an ambiguous pending commit is resolved by the generation */
+  /* An ambiguous pending commit is resolved by the generation */
   if (q->pending && q->pend_ambiguous && gen == ((q->gen + 1) & 0xFF) && gen != q->gen) {
     apply_queue_contract(qn, &q->pend, q->pend_cycle, q->pend_cycle, UINT64_MAX);
     q->pending = 0;
   }
-  form_entry(qn, now);
+  form_entry(qn);
   e = &q->entry;
-  if (q->floor_open && (eligible != e->eligible || due != e->due)) resolve_floor(qn, eligible, due, cycle);
-  else if (q->clamp_open && (eligible != e->eligible || due != e->due)) resolve_clamp(qn, eligible, due, cycle);
+  if (q->clamp_open && (eligible != port_time(e->eligible) || due != port_time(e->due)))
+    resolve_clamp(qn, eligible, due, cycle);
   q->clamp_open = 0;
-  q->floor_open = 0;
 
+  /* Entry fields */
   if (len != g_packets[pk].len)
     model_error("queue %d handle %08x: length %d, expected %d", qn, handle, len, g_packets[pk].len);
   if (cls != e->cls) model_error("queue %d handle %08x: class %d, expected %d", qn, handle, cls, e->cls);
   if (group != e->group) model_error("queue %d handle %08x: group %d, expected %d", qn, handle, group, e->group);
   if (gen != e->gen) model_error("queue %d handle %08x: generation %d, expected %d", qn, handle, gen, e->gen);
-  if (eligible != e->eligible)
+  if (eligible != port_time(e->eligible))
     model_error("queue %d handle %08x: E %012llx, expected %012llx", qn, handle, (unsigned long long)eligible,
-                (unsigned long long)e->eligible);
-  if (due != e->due)
+                (unsigned long long)port_time(e->eligible));
+  if (due != port_time(e->due))
     model_error("queue %d handle %08x: D %012llx, expected %012llx", qn, handle, (unsigned long long)due,
-                (unsigned long long)e->due);
+                (unsigned long long)port_time(e->due));
 
-  /* group generation and eligible time */
-  expect_stamp = now;
+  /* 2 L bound from formation */
+  seen_eligible = eligible == port_time(e->eligible) ? e->eligible : unwrap(eligible, cycle);
+  formed = now_abs(g_packets[pk].cycle);
+  if (q->had_hs) formed = max_time(formed, now_abs(q->last_hs_cycle));
+  formed += (i128)BOUND_ALLOWANCE_CYCLES * TICKS_PER_CYCLE;
+  if (seen_eligible - formed > 2 * e->debt) {
+    g_bound_errors++;
+    model_error("queue %d handle %08x: E %012llx lies %lld ticks after formation, beyond 2 L = %lld", qn, handle,
+                (unsigned long long)eligible, (long long)(seen_eligible - formed), (long long)(2 * e->debt));
+  }
+
+  /* Group generation and eligible time */
+  expect_stamp = max_time(now, g_wire_free);
   if (e->group < g_num_groups) {
     int i, found = group_gen == g_groups[e->group].gen;
     g = &g_groups[e->group];
@@ -1052,34 +1361,33 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
     if (!found)
       model_error("queue %d handle %08x: group %d generation %d, applied %d", qn, handle, e->group, group_gen,
                   g->gen);
-    if (g->act.enable) expect_stamp = tmax(expect_stamp, g->eligible, now);
+    if (g->act.enable) expect_stamp = max_time(expect_stamp, g->eligible);
   }
-  expect_stamp = tmax(expect_stamp, e->eligible, now);
-  if (g_wire_free_valid) expect_stamp = tmax(expect_stamp, g_wire_free, now);
-  if (stamp != expect_stamp)
+  expect_stamp = max_time(expect_stamp, e->eligible);
+  if (stamp != port_time(expect_stamp))
     model_error("queue %d handle %08x: stamp %012llx, expected %012llx", qn, handle, (unsigned long long)stamp,
-                (unsigned long long)expect_stamp);
+                (unsigned long long)port_time(expect_stamp));
 
   was_unpres = unpresented(q) > 0;
   q->presented = 1;
-  q->stamp = stamp;
+  q->stamp = unwrap(stamp, cycle);
   q->present_cycle = cycle;
   q->n_pres++;
   g_total_pres++;
   count_unpresented(q, was_unpres);
+  earliest = earliest_insert(q, &g_packets[pk]);
   q->seq++;
+  waiting_update(qn);
   g_presented_queue = qn;
-  check_order(qn, cls, due, cycle);
+  check_order(qn, cls, e->due, earliest, cycle);
 }
 
 void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
-  uint64_t now = cbtm_model_now(cycle);
+  i128 now = now_abs(cycle);
   queue_t *q;
   entry_t *e;
   group_t *g = NULL;
-  packet_t *p;
-  uint64_t a, s_before;
-  i128 threshold, tdt_rel, e_rel;
+  i128 a, expected, threshold;
   int pk, verdict;
 
   g_cycle = cycle;
@@ -1091,55 +1399,46 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   }
   q = &g_queues[qn];
   e = &q->entry;
-  a = tmax(q->stamp, now, now);
-  if (dep_time != a)
+  expected = max_time(q->stamp, now);
+  if (dep_time != port_time(expected))
     model_error("queue %d: dep_time %012llx, expected max(p, now) = %012llx", qn, (unsigned long long)dep_time,
-                (unsigned long long)a);
-  a = dep_time;
-  if (g_wire_free_valid && rel(a, g_wire_free) < 0)
-    model_error("queue %d departs at %012llx before the wire is free at %012llx", qn, (unsigned long long)a,
-                (unsigned long long)g_wire_free);
-  g_wire_free = add_time(a, (i128)64 * e->wire);
-  g_wire_free_valid = 1;
+                (unsigned long long)port_time(expected));
+  a = unwrap(dep_time, cycle);
+  if (a < g_wire_free)
+    model_error("queue %d departs at %012llx before the wire is free at %012llx", qn, (unsigned long long)dep_time,
+                (unsigned long long)port_time(g_wire_free));
+  g_wire_free = a + (i128)64 * e->wire;
   g_wire_bytes += (uint64_t)e->wire;
+  count_add(&q->bytes, cycle, (uint64_t)e->wire);
 
-  /* lateness against the stored bucket point before the update */
-  s_before = q->s_point;
-  tdt_rel = rel(ceil_frac(s_before), a) + (i128)e->tau;
-  e_rel = rel(e->eligible, a);
-  threshold = (tdt_rel > e_rel ? tdt_rel : e_rel) + (i128)64 * (MAX_FRAME_WIRE + (int)g_overhead);
-  if (threshold < 0) {
+  /* Lateness against the stored bucket point before the update */
+  threshold = max_time(ceil_ticks(q->s_point) + e->tau, e->eligible) + (i128)64 * (MAX_FRAME_WIRE + (int)g_overhead);
+  if (a > threshold) {
     g_late++;
-    if (g_late <= 10) model_note("queue %d departure at %012llx is late", qn, (unsigned long long)a);
+    count_add(&q->late, cycle, 1);
+    if (g_late <= 10) model_note("queue %d departure at %012llx is late", qn, (unsigned long long)dep_time);
   }
 
-  /* queue recurrence */
-  {
-    uint64_t s_next = bucket_floor(q->s_point, a, e->tau) + e->prod_sustain;
-    uint64_t peak_end = add_time(a, (i128)ceil_duration(e->prod_peak));
-    uint64_t slack = ceil_duration(e->prod_sustain - e->prod_peak);
-    q->s_point = s_next;
-    q->e_stored = tmax(peak_end, ceil_frac(s_next), a);
-    q->d_slack = slack < e->tau ? slack : e->tau;
-  }
+  /* Queue recurrence */
+  q->s_point = max_time(whole(a - e->tau), q->s_point) + e->prod_sustain;
+  q->e_stored = max_time(a + ceil_ticks(e->prod_peak), ceil_ticks(q->s_point));
+  q->d_slack = min_time(ceil_ticks(e->prod_sustain - e->prod_peak), e->tau);
 
-  /* group recurrence under the contract in force at presentation */
+  /* Group recurrence under the contract in force at presentation */
   if (e->group < g_num_groups) g = &g_groups[e->group];
   if (g && g->act.enable) {
-    uint64_t sg = bucket_floor(g->s_point, a, g->act.tau) + (uint64_t)e->wire * g->act.sustain;
-    g->s_point = sg;
-    g->eligible = tmax(add_time(a, (i128)ceil_duration((uint64_t)e->wire * g->act.peak)), ceil_frac(sg), a);
+    g->s_point = max_time(whole(a - (i128)g->act.tau), g->s_point) + (i128)e->wire * g->act.sustain;
+    g->eligible = max_time(a + ceil_ticks((i128)e->wire * g->act.peak), ceil_ticks(g->s_point));
+    group_touch(e->group, cycle);
   }
 
-  verdict = cbtm_policer_departure(qn, e->group, e->gen, g ? g->gen : 0, a, e->wire);
+  verdict = cbtm_policer_departure(qn, e->group, e->gen, g ? g->gen : 0, (int64_t)a, e->wire);
   if (verdict != CBTM_POLICER_OK)
     model_error("policer: queue %d group %d departure at %012llx violates its contract (code %d)", qn, e->group,
-                (unsigned long long)a, verdict);
+                (unsigned long long)dep_time, verdict);
 
-  /* retire the packet */
+  /* Retire the packet */
   pk = q->head;
-  p = &g_packets[pk];
-  (void)p;
   q->head = g_packets[pk].next;
   if (q->head < 0) q->tail = -1;
   q->count--;
@@ -1153,15 +1452,14 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   g_presented_queue = -1;
   g_departures++;
 
+  /* A pending commit shapes the next entry only */
   q->clamp_open = 0;
-  q->floor_open = 0;
-  q->at_floor = 0;
   if (q->pending) {
     apply_queue_contract(qn, &q->pend, cycle, cycle, UINT64_MAX);
     q->pending = 0;
   }
   e->valid = 0;
-  refresh_head(qn, now);
+  refresh_head(qn);
 }
 
 void cbtm_model_final(uint64_t cycle) {
@@ -1180,10 +1478,11 @@ void cbtm_model_final(uint64_t cycle) {
       int pk = q->head;
       model_error("queue %d still holds %d descriptors, first handle %08x%s, its entry E %012llx is %lld cycles from now",
                   i, q->count, g_packets[pk].handle, g_packets[pk].maybe ? " (possibly rejected, no reject seen)" : "",
-                  (unsigned long long)q->entry.eligible,
-                  (long long)(rel(q->entry.eligible, cbtm_model_now(cycle)) / TICKS_PER_CYCLE));
+                  (unsigned long long)port_time(q->entry.eligible),
+                  (long long)((q->entry.eligible - now_abs(cycle)) / TICKS_PER_CYCLE));
     }
   }
+  recheck_counter_reads();
 }
 
 /* RESULTS */
@@ -1193,6 +1492,8 @@ uint64_t cbtm_model_rejects(int reason) { return reason >= 0 && reason < 8 ? g_r
 uint64_t cbtm_model_late(void) { return g_late; }
 uint64_t cbtm_model_order_checks(void) { return g_order_checks; }
 uint64_t cbtm_model_wire_bytes(void) { return g_wire_bytes; }
+uint64_t cbtm_model_bound_errors(void) { return g_bound_errors; }
+uint64_t cbtm_model_counter_checks(void) { return g_counter_checks; }
 void cbtm_model_quiet(int quiet) { g_quiet = quiet; }
 
 /* ADMISSION TEST AND DELAY BOUND */

@@ -52,7 +52,16 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
                         uint64_t cycle);
 void cbtm_model_departure(int queue, uint64_t dep_time, uint64_t cycle);
 
-/* End of test: every accepted descriptor departed, every reject seen. */
+/* Counters: which is 0 bytes, 1 drops, 2 late. The check returns 1 when the
+   value is allowed for a read whose address handshake was in addr_cycle and
+   data handshake in data_cycle. A clear runs from first_cycle, the later of
+   its AW and W handshakes, to response_cycle, its write response. */
+uint64_t cbtm_model_counter_expected(int queue, int which);
+int cbtm_model_counter_check(int queue, int which, uint64_t value, uint64_t addr_cycle, uint64_t data_cycle);
+void cbtm_model_counter_clear(int queue, uint64_t first_cycle, uint64_t response_cycle);
+
+/* End of test: every accepted descriptor departed, every reject seen, and
+   drop counter reads checked again with every reject known. */
 void cbtm_model_final(uint64_t cycle);
 
 /* Results */
@@ -63,6 +72,8 @@ uint64_t cbtm_model_late(void);
 uint64_t cbtm_model_order_checks(void);
 int cbtm_model_last_gen(int queue);
 uint64_t cbtm_model_wire_bytes(void);
+uint64_t cbtm_model_bound_errors(void);
+uint64_t cbtm_model_counter_checks(void);
 void cbtm_model_quiet(int quiet);
 
 /* Admission test and delay bound, in wire bytes. A flow stands for count

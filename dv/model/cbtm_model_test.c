@@ -37,41 +37,39 @@ static void reject(uint32_t queue, int reason, uint32_t handle, uint64_t cycle) 
 }
 
 /* PEAK-LIMITED QUEUE
-   I_s = I_p = 64.0, B = 0, so tau = 0 and delta = 0. The commit at cycle 1
-   leaves S = 0. Packet 0x100 (64 bytes, w = 84) arrives at cycle 10, A = 50,000:
-   E = max(0, 50,000) = 50,000, S* = 50,000, D = E. It is presented at cycle 20
-   (now 100,000) with p = 100,000 and departs there. Feedback:
-   S = 100,000 + 84 * 64 = 105,376 = E_st. Packet 0x101 (1,500 bytes) arrived at
-   cycle 15: E = max(105,376, 75,000) = 105,376 = D. At cycle 21 (now 105,000)
-   wire_free = 105,376, so p = a = 105,376. */
+   I_s = I_p = 64.0, B = 0, so tau = 0 and delta = 0. Reset leaves the bucket
+   full, and the commit at cycle 1 keeps it so. Packet 0x100 (64 bytes,
+   w = 84) arrives at cycle 10, A = 50,000 + 95,000 = 145,000: E = D = A. It
+   is presented at cycle 25 (now 125,000) with p = 145,000 and departs there.
+   Feedback: S = 145,000 + 84 * 64 = 150,376 = E_st. Packet 0x101 (1,500
+   bytes) arrived at cycle 11, A = 150,000: E = max(150,376, 150,000) =
+   150,376 = D. At cycle 26 wire_free = 150,376, so p = a = 150,376. */
 static void test_peak_limited(void) {
   cbtm_model_init(256, 64, 4, 4096, 0);
   cbtm_model_queue_commit(1, RATE(64), RATE(64), 0, 0x1, 16, 1);
   cbtm_model_enqueue(1, 64, 0x100, 10);
-  cbtm_model_enqueue(1, 1500, 0x101, 15);
-  present(1, 0x100, 64, 0, 100000, 50000, 50000, 1, 0, 0, 20);
-  cbtm_model_departure(1, 100000, 20);
-  present(1, 0x101, 1500, 0, 105376, 105376, 105376, 1, 0, 0, 21);
-  cbtm_model_departure(1, 105376, 21);
+  cbtm_model_enqueue(1, 1500, 0x101, 11);
+  present(1, 0x100, 64, 0, 145000, 145000, 145000, 1, 0, 0, 25);
+  cbtm_model_departure(1, 145000, 25);
+  present(1, 0x101, 1500, 0, 150376, 150376, 150376, 1, 0, 0, 26);
+  cbtm_model_departure(1, 150376, 26);
 
   /* BURST AND PEAK
      Queue 2: I_s = 640.0, I_p = 64.0, B = 3,000, class 1.
-     tau = 3,000 * 640 = 1,920,000. The commit at cycle 1 (now 5,000) keeps
-     TDT = 0, so S' = 0 - tau = -1,920,000 (no clamp, L' = 378,306,560).
-     Packet 0x200 (w = 1,520) at cycle 100, A = 500,000: E = 500,000,
-     S* = max(-1,920,000, A - tau = -1,420,000) = -1,420,000,
-     D = E + max(-1,420,000 + tau - E, 0) = E + 0 = 500,000.
-     P_s = 972,800 and P_p = 97,280. It departs at cycle 120, a = 600,000
-     (wire_free 202,656 is behind). Feedback: a - S = 2,520,000 > tau, so
-     S = a - tau + P_s = -347,200, F = max(a + 97,280, -347,200) = 697,280,
-     delta = min(875,520, tau) = 875,520. Packet 0x201 arrived at cycle 110:
-     E = max(697,280, 550,000) = 697,280, S* = S = -347,200,
+     tau = 3,000 * 640 = 1,920,000, and the bucket is full. Packet 0x200
+     (w = 1,520) at cycle 100, A = 595,000: E = 595,000, S* = A - tau,
+     D = E + max(A - tau + tau - E, 0) = E. P_s = 972,800 and P_p = 97,280.
+     It departs at cycle 120, a = 600,000 (wire_free 247,656 is behind).
+     Feedback: S = a - tau + P_s = -347,200, F = max(a + 97,280, -347,200) =
+     697,280, delta = min(875,520, tau) = 875,520. Packet 0x201 arrived at
+     cycle 110, A = 645,000: E = max(697,280, 645,000) = 697,280,
+     S* = max(-347,200, A - tau) = -347,200,
      D = E + max(-347,200 + 1,920,000 - 697,280, 875,520) = E + 875,520
      = 1,572,800. At cycle 121 wire_free = 697,280 = p = a. */
   cbtm_model_queue_commit(2, RATE(640), RATE(64), 3000, 0x11, 16, 1);
   cbtm_model_enqueue(2, 1500, 0x200, 100);
   cbtm_model_enqueue(2, 1500, 0x201, 110);
-  present(2, 0x200, 1500, 1, 600000, 500000, 500000, 1, 0, 0, 120);
+  present(2, 0x200, 1500, 1, 600000, 595000, 595000, 1, 0, 0, 120);
   cbtm_model_departure(2, 600000, 120);
   present(2, 0x201, 1500, 1, 697280, 697280, 1572800, 1, 0, 0, 121);
   cbtm_model_departure(2, 697280, 121);
@@ -84,39 +82,41 @@ static void test_peak_limited(void) {
 }
 
 /* WRAP
-   NOW_AT_RESET = 2^48 - 100,000. Reset leaves S and E_st at the scrubber
-   floor, which reads as behind. Packet 0x300 arrives at cycle 4
-   (A = 2^48 - 80,000), so E = D = A. It is presented at cycle 6 (now
-   2^48 - 70,000) with p = now and departs at a = 2^48 - 70,000. Feedback:
-   S = E_st = a + 5,376 = 2^48 - 64,624. Packet 0x301 arrives at cycle 30
-   (A = 50,000, after the wrap): E = D = 50,000, p = a = 50,000. */
+   NOW_AT_RESET = 2^48 - 300,000. Packet 0x300 arrives at cycle 4 (now
+   2^48 - 280,000, A = 2^48 - 185,000), so E = D = A. It is presented at
+   cycle 6 (now 2^48 - 270,000) with p = A and departs there. Feedback:
+   S = E_st = A + 5,376. Packet 0x301 arrives at cycle 60, when now has
+   wrapped to 0, so A = 95,000 = E = D = p = a. */
 static void test_wrap(void) {
-  cbtm_model_init(256, 64, 4, 4096, T48 - 100000);
+  uint64_t before = cbtm_model_errors();
+  cbtm_model_init(256, 64, 4, 4096, T48 - 300000);
   cbtm_model_queue_commit(3, RATE(64), RATE(64), 0, 0x1, 16, 0);
   cbtm_model_enqueue(3, 64, 0x300, 4);
-  present(3, 0x300, 64, 0, T48 - 70000, T48 - 80000, T48 - 80000, 1, 0, 0, 6);
-  cbtm_model_departure(3, T48 - 70000, 6);
-  cbtm_model_enqueue(3, 64, 0x301, 30);
-  present(3, 0x301, 64, 0, 50000, 50000, 50000, 1, 0, 0, 30);
-  cbtm_model_departure(3, 50000, 30);
-  cbtm_model_final(40);
-  expect_u64("wrap errors", cbtm_model_errors(), 0);
+  present(3, 0x300, 64, 0, T48 - 185000, T48 - 185000, T48 - 185000, 1, 0, 0, 6);
+  cbtm_model_departure(3, T48 - 185000, 6);
+  cbtm_model_enqueue(3, 64, 0x301, 60);
+  present(3, 0x301, 64, 0, 95000, 95000, 95000, 1, 0, 0, 60);
+  cbtm_model_departure(3, 95000, 60);
+  cbtm_model_final(70);
+  expect_u64("wrap errors", cbtm_model_errors() - before, 0);
   expect_u64("wrap late", cbtm_model_late(), 0);
 }
 
 /* PENDING COMMIT
-   Queue 5 at 64.0 holds 0x500 and 0x501 (A = 50,000 and 55,000). 0x500 is
-   presented at cycle 40 (p = 200,000), then 128.0 is committed at cycle 41 and
-   stays pending. The departure at cycle 42 has a = max(200,000, 210,000) =
-   210,000 and is charged under generation 1: S = E_st = 215,376. The commit
-   then applies (tau unchanged at 0, no clamp) and 0x501 is formed under
-   generation 2 with E = D = 215,376. At cycle 43 wire_free = 215,376. */
+   Queue 5 at 64.0 holds 0x500 and 0x501 (A = 145,000 and 150,000). 0x500 is
+   presented at cycle 40 (p = now = 200,000), then 128.0 is committed at
+   cycle 41 and stays pending. The departure at cycle 42 has a = max(200,000,
+   210,000) = 210,000 and is charged under generation 1: S = E_st = 215,376.
+   The commit then applies (tau unchanged at 0, no clamp) and 0x501 is
+   formed under generation 2 with E = D = 215,376. At cycle 43 wire_free =
+   215,376. */
 static void test_pending_commit(void) {
+  uint64_t before = cbtm_model_errors();
   cbtm_model_init(256, 64, 4, 4096, 0);
   cbtm_model_queue_commit(5, RATE(64), RATE(64), 0, 0x1, 16, 1);
   cbtm_model_enqueue(5, 64, 0x500, 10);
   cbtm_model_enqueue(5, 64, 0x501, 11);
-  present(5, 0x500, 64, 0, 200000, 50000, 50000, 1, 0, 0, 40);
+  present(5, 0x500, 64, 0, 200000, 145000, 145000, 1, 0, 0, 40);
   cbtm_model_queue_commit(5, RATE(128), RATE(128), 0, 0x1, 16, 41);
   expect_u64("generation while pending", (uint64_t)cbtm_model_queue_gen(5), 1);
   cbtm_model_departure(5, 210000, 42);
@@ -124,27 +124,27 @@ static void test_pending_commit(void) {
   present(5, 0x501, 64, 0, 215376, 215376, 215376, 2, 0, 0, 43);
   cbtm_model_departure(5, 215376, 43);
   cbtm_model_final(50);
-  expect_u64("pending commit errors", cbtm_model_errors(), 0);
+  expect_u64("pending commit errors", cbtm_model_errors() - before, 0);
 }
 
 /* LATENESS
-   At 64.0 with B = 0 a packet with E = 50,000 is late when
-   a > max(ceil(S) + tau, E) + 64 * 9,236 = 641,104. Departing at cycle 128
-   (640,000) is on time, at cycle 130 (650,000) late. */
+   At 64.0 with B = 0 and a full bucket, a packet with E = A = 145,000 is
+   late when a > max(ceil(S) + tau, E) + 64 * 9,236 = 736,104. Departing at
+   cycle 147 (735,000) is on time, at cycle 148 (740,000) late. */
 static void test_late(void) {
   cbtm_model_init(256, 64, 4, 4096, 0);
   cbtm_model_queue_commit(7, RATE(64), RATE(64), 0, 0x1, 16, 1);
   cbtm_model_enqueue(7, 64, 0x700, 10);
-  present(7, 0x700, 64, 0, 640000, 50000, 50000, 1, 0, 0, 128);
-  cbtm_model_departure(7, 640000, 128);
+  present(7, 0x700, 64, 0, 735000, 145000, 145000, 1, 0, 0, 147);
+  cbtm_model_departure(7, 735000, 147);
   expect_u64("on time", cbtm_model_late(), 0);
 
   cbtm_model_init(256, 64, 4, 4096, 0);
   cbtm_model_quiet(1);
   cbtm_model_queue_commit(6, RATE(64), RATE(64), 0, 0x1, 16, 1);
   cbtm_model_enqueue(6, 64, 0x600, 10);
-  present(6, 0x600, 64, 0, 650000, 50000, 50000, 1, 0, 0, 130);
-  cbtm_model_departure(6, 650000, 130);
+  present(6, 0x600, 64, 0, 740000, 145000, 145000, 1, 0, 0, 148);
+  cbtm_model_departure(6, 740000, 148);
   cbtm_model_quiet(0);
   expect_u64("late", cbtm_model_late(), 1);
 }
@@ -184,7 +184,7 @@ static void test_rejects(void) {
 
 /* WRONG DUE DATE AND PRIORITY
    Queue 10 (class 0) and queue 11 (class 1) both arrive at cycle 10 with
-   E = 50,000. Presenting queue 11 at cycle 300 while queue 10 has waited
+   E = 145,000. Presenting queue 11 at cycle 300 while queue 10 has waited
    since cycle 10 breaks strict priority (slack 38 + 48 cycles). */
 static void test_negative(void) {
   uint64_t before = cbtm_model_errors();
@@ -194,10 +194,10 @@ static void test_negative(void) {
   cbtm_model_queue_commit(11, RATE(64), RATE(64), 0, 0x11, 16, 1);
   cbtm_model_enqueue(10, 64, 0xA00, 10);
   cbtm_model_enqueue(11, 64, 0xB00, 10);
-  present(11, 0xB00, 64, 1, 1500000, 50000, 50000, 1, 0, 0, 300);
+  present(11, 0xB00, 64, 1, 1500000, 145000, 145000, 1, 0, 0, 300);
   expect_u64("priority violation caught", cbtm_model_errors() - before, 1);
   cbtm_model_departure(11, 1500000, 300);
-  present(10, 0xA00, 64, 0, 1505376, 50000, 50001, 1, 0, 0, 301);
+  present(10, 0xA00, 64, 0, 1505376, 145000, 145001, 1, 0, 0, 301);
   expect_u64("wrong D caught", cbtm_model_errors() - before, 2);
   cbtm_model_quiet(0);
 }
@@ -237,6 +237,341 @@ static void test_admission(void) {
   expect_u64("small bursts timely", (uint64_t)cbtm_model_adm_timely(0), 1);
 }
 
+/* SPARSE PACKET BEHIND A JUMBO FRAME
+   Queue 30 (class 0, 64.0) takes a jumbo frame (w = 9,236, 591,104 ticks of
+   wire) at cycle 1,020, A = 5,100,000 + 95,000 = 5,195,000, presented and
+   departing at cycle 1,039 with a = 5,195,000. Queue 31 (class 1, 1,280.0)
+   takes a 64-byte packet one cycle later, A = 5,200,000 = E = D. It waits
+   for the wire and departs at cycle 1,040 with a = 5,195,000 + 591,104 =
+   5,786,104. The late threshold is E + 64 * 9,236 = 5,791,104, so it is on
+   time by 5,000 ticks. Taking A at the handshake (5,105,000) would put the
+   threshold at 5,696,104 and make it late. */
+static void test_arrival_offset(void) {
+  uint64_t before = cbtm_model_errors();
+  const uint64_t jumbo_a = 1020 * 5000 + 95000;
+  const uint64_t sparse_a = 1021 * 5000 + 95000;
+  const uint64_t sparse_dep = jumbo_a + 64 * 9236;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(30, RATE(64), RATE(64), 0, 0x01, 16, 1);
+  cbtm_model_queue_commit(31, RATE(1280), RATE(64), 0, 0x11, 16, 1);
+  cbtm_model_enqueue(30, 9216, 0x3000, 1020);
+  cbtm_model_enqueue(31, 64, 0x3100, 1021);
+  present(30, 0x3000, 9216, 0, jumbo_a, jumbo_a, jumbo_a, 1, 0, 0, 1039);
+  cbtm_model_departure(30, jumbo_a, 1039);
+  present(31, 0x3100, 64, 1, sparse_dep, sparse_a, sparse_a, 1, 0, 0, 1040);
+  cbtm_model_departure(31, sparse_dep, 1040);
+  cbtm_model_final(1100);
+  expect_true("threshold with the offset", sparse_dep <= sparse_a + 64 * 9236);
+  expect_true("threshold without the offset", sparse_dep > sparse_a - 95000 + 64 * 9236);
+  expect_u64("sparse after jumbo errors", cbtm_model_errors() - before, 0);
+  expect_u64("sparse after jumbo late", cbtm_model_late(), 0);
+}
+
+/* FULL BUCKET
+   1 Mb/s (I_s = 12,800,000.0), B = 2^24 bytes, I_p = 64.0, jumbo frames
+   (w = 9,236): tau = 2^24 * 12,800,000, P_s = 9,236 * 12,800,000 and
+   P_p = 591,104, which is also the wire time. From a full bucket the burst
+   runs at line rate, a_k = a_0 + k P_p, while the bucket point
+   S_k = a_0 - tau + k P_s stays at or behind a_k, that is for
+   k <= tau / (P_s - P_p), 1,817 packets and more than 2^24 wire bytes.
+   Packet 1,817 waits for E = S_1817. Due dates follow
+   D_k = E_k + min(max(a_0 + k P_s - E_k, delta), H) with delta = P_s - P_p,
+   and the first packet has max(0, delta_st): 0 after reset, P_s - P_p
+   after an earlier burst. */
+typedef __int128 wide;
+
+#define SUSTAIN_1M UINT64_C(12800000)
+#define JUMBO 9216
+#define JUMBO_WIRE 9236
+#define BURST_PACKETS 1818
+#define HORIZON ((wide)1 << 45)
+
+static uint64_t port(wide t) { return (uint64_t)t & (T48 - 1); }
+
+static void run_full_burst(int queue, uint32_t handle, uint64_t now_at_reset, uint64_t first_cycle,
+                           int after_reset, uint64_t *last_cycle, wide *last_a) {
+  const wide tau = (wide)(UINT64_C(1) << 24) * SUSTAIN_1M;
+  const wide prod_s = (wide)JUMBO_WIRE * SUSTAIN_1M;
+  const wide prod_p = (wide)JUMBO_WIRE * 64;
+  const wide a0 = (wide)now_at_reset + (wide)first_cycle * 5000 + 95000;
+  const wide line_count = 1 + tau / (prod_s - prod_p);
+  uint64_t hs = 0;
+  int enq = 0, k;
+  expect_u64("packets at line rate", (uint64_t)line_count, 1817);
+  expect_true("burst covers 16 MiB", line_count * JUMBO_WIRE >= (wide)1 << 24);
+  expect_true("burst within 16 MiB plus one packet", (line_count - 1) * JUMBO_WIRE < (wide)1 << 24);
+
+  for (k = 0; k < BURST_PACKETS; k++) {
+    wide eligible = k < line_count ? a0 + k * prod_p : a0 - tau + k * prod_s;
+    wide slack = k == 0 ? (after_reset ? 0 : prod_s - prod_p) : a0 + k * prod_s - eligible;
+    wide due;
+    uint64_t cycle = (uint64_t)((eligible - (wide)now_at_reset) / 5000);
+    if (k > 0 && slack < prod_s - prod_p) slack = prod_s - prod_p;
+    due = eligible + (slack < HORIZON ? slack : HORIZON);
+    if (cycle < hs) cycle = hs;
+    while (enq < BURST_PACKETS && first_cycle + (uint64_t)enq <= cycle) {
+      cbtm_model_enqueue((uint32_t)queue, JUMBO, handle + (uint32_t)enq, first_cycle + (uint64_t)enq);
+      enq++;
+    }
+    present(queue, handle + (uint32_t)k, JUMBO, 0, port(eligible), port(eligible), port(due), 1, 0, 0, cycle);
+    cbtm_model_departure(queue, port(eligible), cycle);
+    hs = cycle;
+    *last_a = eligible;
+  }
+  *last_cycle = hs;
+}
+
+static void test_full_bucket(void) {
+  const uint64_t now_at_reset = 0;
+  const wide prod_s = (wide)JUMBO_WIRE * SUSTAIN_1M;
+  uint64_t before = cbtm_model_errors();
+  uint64_t last_cycle, second;
+  wide last_a;
+  cbtm_model_init(256, 64, 4, 4096, now_at_reset);
+  cbtm_model_queue_commit(20, RATE(SUSTAIN_1M), RATE(64), UINT32_C(1) << 24, 0x1, 4096, 1);
+  run_full_burst(20, 0x20000, now_at_reset, 10, 1, &last_cycle, &last_a);
+  expect_u64("burst after reset errors", cbtm_model_errors() - before, 0);
+
+  /* Long idle: the second burst starts 300,000,000 ticks before 2^49, more
+     than a whole 48-bit range after the first, and crosses the wrap at
+     about its 507th packet. */
+  second = ((UINT64_C(1) << 49) - 300000000 - now_at_reset) / 5000;
+  expect_true("idle refills the bucket", (wide)second * 5000 + 95000 >= last_a + 2 * prod_s +
+                                                                      ((wide)1 << 24) * SUSTAIN_1M);
+  expect_true("idle longer than the time range", (wide)second * 5000 - last_a > (wide)T48);
+  run_full_burst(20, 0x30000, now_at_reset, second, 0, &last_cycle, &last_a);
+  cbtm_model_final(last_cycle + 10);
+  expect_u64("burst after idle and wrap errors", cbtm_model_errors() - before, 0);
+  expect_u64("full bucket late", cbtm_model_late(), 0);
+  expect_u64("full bucket bound", cbtm_model_bound_errors(), 0);
+}
+
+/* COUNTERS
+   Queue 40 at 64.0: three 64-byte packets (w = 84) depart in cycles 29, 30
+   and 31, and a 63-byte descriptor enqueued in cycle 13 is dropped. A read
+   counts every event at least 64 cycles before its address handshake and
+   none after its data handshake. Clears run from cycles 300 to 302 and 600
+   to 610, and a fourth packet departs in cycle 469. */
+static void counter_expect(const char *what, int which, uint64_t value, uint64_t addr, uint64_t data, int allowed) {
+  uint64_t before = cbtm_model_errors();
+  int seen;
+  cbtm_model_quiet(!allowed);
+  seen = cbtm_model_counter_check(40, which, value, addr, data);
+  cbtm_model_quiet(0);
+  expect_u64(what, (uint64_t)seen, (uint64_t)allowed);
+  expect_u64(what, cbtm_model_errors() - before, allowed ? 0 : 1);
+}
+
+static void test_counters(void) {
+  uint64_t before;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(40, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(40, 64, 0x4000, 10);
+  cbtm_model_enqueue(40, 64, 0x4001, 11);
+  cbtm_model_enqueue(40, 64, 0x4002, 12);
+  cbtm_model_enqueue(40, 63, 0x4003, 13);
+  reject(40, 3, 0x4003, 15);
+  present(40, 0x4000, 64, 0, 145000, 145000, 145000, 1, 0, 0, 29);
+  cbtm_model_departure(40, 145000, 29);
+  present(40, 0x4001, 64, 0, 150376, 150376, 150376, 1, 0, 0, 30);
+  cbtm_model_departure(40, 150376, 30);
+  present(40, 0x4002, 64, 0, 155752, 155752, 155752, 1, 0, 0, 31);
+  cbtm_model_departure(40, 155752, 31);
+  before = cbtm_model_errors();
+
+  /* Read at 94 and 96: cycles 29 and 30 are in, 31 may be */
+  counter_expect("bytes 168 in flight", 0, 168, 94, 96, 1);
+  counter_expect("bytes 252 in flight", 0, 252, 94, 96, 1);
+  counter_expect("bytes 84 too low", 0, 84, 94, 96, 0);
+  counter_expect("bytes 336 too high", 0, 336, 94, 96, 0);
+  counter_expect("drops 0 near the event", 1, 0, 60, 61, 1);
+  counter_expect("drops 1 near the event", 1, 1, 60, 61, 1);
+  counter_expect("drops 2 too high", 1, 2, 60, 61, 0);
+  counter_expect("drops 1 settled", 1, 1, 100, 101, 1);
+  counter_expect("drops 0 settled", 1, 0, 100, 101, 0);
+  counter_expect("late 0", 2, 0, 100, 101, 1);
+  counter_expect("late 1", 2, 1, 100, 101, 0);
+  expect_u64("expected bytes", cbtm_model_counter_expected(40, 0), 252);
+  expect_u64("expected drops", cbtm_model_counter_expected(40, 1), 1);
+
+  cbtm_model_counter_clear(40, 300, 302);
+  counter_expect("bytes after clear", 0, 0, 400, 401, 1);
+  counter_expect("bytes not cleared", 0, 252, 400, 401, 0);
+  counter_expect("drops after clear", 1, 0, 400, 401, 1);
+
+  cbtm_model_enqueue(40, 64, 0x4004, 450);
+  present(40, 0x4004, 64, 0, 2345000, 2345000, 2345000, 1, 0, 0, 469);
+  cbtm_model_departure(40, 2345000, 469);
+  expect_u64("expected bytes after clear", cbtm_model_counter_expected(40, 0), 84);
+
+  /* A read inside a clear may see the count before or after it */
+  cbtm_model_counter_clear(40, 600, 610);
+  counter_expect("bytes cleared during read", 0, 0, 605, 606, 1);
+  counter_expect("bytes kept during read", 0, 84, 605, 606, 1);
+  counter_expect("bytes doubled during read", 0, 168, 605, 606, 0);
+  counter_expect("bytes wrapped below", 0, UINT64_MAX, 605, 606, 0);
+  expect_u64("expected bytes after second clear", cbtm_model_counter_expected(40, 0), 0);
+  expect_u64("counter checks", cbtm_model_counter_checks(), 18);
+  cbtm_model_final(700);
+  expect_u64("counter reads refused", cbtm_model_errors() - before, 8);
+}
+
+/* LATE COUNTER
+   Queue 6 departs late in cycle 148 (see LATENESS). */
+static void test_late_counter(void) {
+  uint64_t before;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_quiet(1);
+  cbtm_model_queue_commit(6, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(6, 64, 0x600, 10);
+  present(6, 0x600, 64, 0, 740000, 145000, 145000, 1, 0, 0, 148);
+  cbtm_model_departure(6, 740000, 148);
+  before = cbtm_model_errors();
+  expect_u64("late read 1", (uint64_t)cbtm_model_counter_check(6, 2, 1, 300, 301), 1);
+  expect_u64("late read 0", (uint64_t)cbtm_model_counter_check(6, 2, 0, 300, 301), 0);
+  expect_u64("late read 1 in flight", (uint64_t)cbtm_model_counter_check(6, 2, 1, 200, 201), 1);
+  expect_u64("late read 0 in flight", (uint64_t)cbtm_model_counter_check(6, 2, 0, 200, 201), 1);
+  expect_u64("bytes read", (uint64_t)cbtm_model_counter_check(6, 0, 84, 300, 301), 1);
+  cbtm_model_quiet(0);
+  expect_u64("late counter errors", cbtm_model_errors() - before, 1);
+}
+
+/* COMMIT AGAINST A WAITING ENTRY
+   Queue 50 at 640.0 (B = 0, w = 1,520, P = 972,800). 0x5000 departs in cycle
+   29 at 145,000: S = E_st = 1,117,800. The entry of 0x5001 (A = 150,000) is
+   then formed under generation 1 with E = D = 1,117,800. 64.0 is committed
+   in cycle 100 while it waits, so the commit is pending. 0x5001 is presented
+   in cycle 223 with generation 1 and its old E and D, and is charged under
+   640.0: S = E_st = 2,090,600. The commit then applies (no clamp, L' =
+   37,830,656), and 0x5002 is formed under generation 2 with E = D =
+   2,090,600, presented in cycle 418 after wire_free = 1,215,080. */
+static void test_commit_waiting(void) {
+  uint64_t before = cbtm_model_errors();
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(50, RATE(640), RATE(640), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(50, 1500, 0x5000, 10);
+  cbtm_model_enqueue(50, 1500, 0x5001, 11);
+  cbtm_model_enqueue(50, 1500, 0x5002, 12);
+  present(50, 0x5000, 1500, 0, 145000, 145000, 145000, 1, 0, 0, 29);
+  cbtm_model_departure(50, 145000, 29);
+  cbtm_model_queue_commit(50, RATE(64), RATE(64), 0, 0x1, 16, 100);
+  expect_u64("generation while waiting", (uint64_t)cbtm_model_queue_gen(50), 1);
+  present(50, 0x5001, 1500, 0, 1117800, 1117800, 1117800, 1, 0, 0, 223);
+  cbtm_model_departure(50, 1117800, 223);
+  expect_u64("generation after the departure", (uint64_t)cbtm_model_queue_gen(50), 2);
+  present(50, 0x5002, 1500, 0, 2090600, 2090600, 2090600, 2, 0, 0, 418);
+  cbtm_model_departure(50, 2090600, 418);
+  cbtm_model_final(500);
+  expect_u64("commit against a waiting entry", cbtm_model_errors() - before, 0);
+  expect_u64("waiting entry bound", cbtm_model_bound_errors(), 0);
+}
+
+/* 2 L BOUND
+   Queue 60 at 1 Mb/s (I_s = I_p = 12,800,000.0, B = 0) sends a jumbo frame
+   at 145,000, so E_st = 145,000 + 118,220,800,000 (peak term). 64.0 is
+   committed while the queue is idle (cycle 100): S' is clamped to
+   500,000 + L' with L' = 37,830,656, but E_st is only ever raised, so the
+   next packet (cycle 200) gets E = D = 118,220,945,000 under generation 2.
+   Its E lies 118,219,845,000 ticks after formation (taken as 20 cycles
+   after its enqueue), far beyond 2 L' = 75,661,312. The commit rules and
+   the 2 L bound disagree here, and the model reports the bound. */
+static void test_bound(void) {
+  const uint64_t eligible = 145000 + UINT64_C(118220800000);
+  uint64_t before = cbtm_model_errors();
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(60, RATE(SUSTAIN_1M), RATE(SUSTAIN_1M), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(60, 9216, 0x6000, 10);
+  present(60, 0x6000, 9216, 0, 145000, 145000, 145000, 1, 0, 0, 29);
+  cbtm_model_departure(60, 145000, 29);
+  cbtm_model_quiet(1);
+  cbtm_model_queue_commit(60, RATE(64), RATE(64), 0, 0x1, 16, 100);
+  cbtm_model_enqueue(60, 64, 0x6001, 200);
+  present(60, 0x6001, 64, 0, eligible, eligible, eligible, 2, 0, 0, eligible / 5000);
+  cbtm_model_departure(60, eligible, eligible / 5000);
+  cbtm_model_quiet(0);
+  expect_u64("bound reported", cbtm_model_bound_errors(), 1);
+  expect_u64("bound is the only error", cbtm_model_errors() - before, 1);
+  if (cbtm_model_bound_errors() == 1)
+    printf("NOTE a rate rise after a 1 Mb/s jumbo frame gives E beyond 2 L of formation\n");
+}
+
+/* ORDER AMONG QUEUES OF ENABLED GROUPS
+   Group 5 is enabled at 64.0 with a 16 MiB burst. Queue 72 (class 2) of the
+   group departs in cycle 24 at 120,000, which applies the group commit and
+   leaves E_g = 125,376. Queue 70 (class 0, group 5) arrives in cycle 10
+   with D = 145,000, and queue 71 (class 0, group 6, disabled) in cycle 11
+   with D = 150,000. Queue 71 is presented in cycle 300 while queue 70 has
+   waited since cycle 96 with the earlier due date, which breaks the order.
+   The same overtaking is legal when the group changed within the order
+   window (a group commit in cycle 250), when another entry of the group
+   and class waits (queue 74), and when the group is far from eligible
+   (1 Mb/s peak, E_g = 120,000 + 84 * 12,800,000). */
+static uint64_t group_order_case(int variant) {
+  uint64_t before;
+  uint64_t group_peak = variant == 3 ? RATE(SUSTAIN_1M) : RATE(64);
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_group_commit(5, group_peak, group_peak, UINT32_C(1) << 24, 1, 1);
+  cbtm_model_queue_commit(72, RATE(64), RATE(64), 0, 0x50021, 16, 1);
+  cbtm_model_queue_commit(70, RATE(64), RATE(64), 0, 0x50001, 16, 1);
+  cbtm_model_queue_commit(71, RATE(64), RATE(64), 0, 0x60001, 16, 1);
+  cbtm_model_queue_commit(74, RATE(64), RATE(64), 0, 0x50001, 16, 1);
+  cbtm_model_enqueue(72, 64, 0x7200, 5);
+  cbtm_model_enqueue(70, 64, 0x7000, 10);
+  cbtm_model_enqueue(71, 64, 0x7100, 11);
+  if (variant == 2) cbtm_model_enqueue(74, 64, 0x7400, 12);
+  present(72, 0x7200, 64, 2, 120000, 120000, 120000, 1, 1, 5, 24);
+  cbtm_model_departure(72, 120000, 24);
+  if (variant == 1) cbtm_model_group_commit(5, group_peak, group_peak, UINT32_C(1) << 24, 1, 250);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  present(71, 0x7100, 64, 0, 1500000, 150000, 150000, 1, 0, 6, 300);
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
+static void test_group_order(void) {
+  expect_u64("overtaking in an eligible group", group_order_case(0), 1);
+  expect_u64("overtaking after a group commit", group_order_case(1), 0);
+  expect_u64("overtaking behind a parked entry", group_order_case(2), 0);
+  expect_u64("overtaking under the group stamp floor", group_order_case(3), 0);
+}
+
+/* FIFO TIES
+   Queue 90 (640.0, peak 64.0, B = 3,000, tau = 1,920,000, frames of 1,230
+   bytes, w = 1,250, P_s = 800,000, P_p = 80,000) sends its first packet at
+   145,000: S = -975,000, E_st = 225,000, delta = 720,000. Its second packet
+   (A = 150,000) gets E = 225,000 and D = 945,000, and is in the heap by
+   cycle 115. Queue 91 (64.0) arrives in cycle 170 with E = D = 945,000 and
+   cannot join its heap before cycle 170. Presenting queue 91 first breaks
+   the FIFO order among equal due dates. */
+static uint64_t fifo_case(int in_order) {
+  uint64_t before;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(90, RATE(640), RATE(64), 3000, 0x1, 16, 1);
+  cbtm_model_queue_commit(91, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(90, 1230, 0x9000, 10);
+  cbtm_model_enqueue(90, 1230, 0x9001, 11);
+  present(90, 0x9000, 1230, 0, 145000, 145000, 145000, 1, 0, 0, 29);
+  cbtm_model_departure(90, 145000, 29);
+  cbtm_model_enqueue(91, 64, 0x9100, 170);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  if (in_order) {
+    present(90, 0x9001, 1230, 0, 945000, 225000, 945000, 1, 0, 0, 189);
+    cbtm_model_departure(90, 945000, 189);
+    present(91, 0x9100, 64, 0, 1025000, 945000, 945000, 1, 0, 0, 190);
+  } else {
+    present(91, 0x9100, 64, 0, 945000, 945000, 945000, 1, 0, 0, 189);
+  }
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
+static void test_fifo_ties(void) {
+  expect_u64("FIFO tie broken", fifo_case(0), 1);
+  expect_u64("FIFO tie kept", fifo_case(1), 0);
+}
+
 int main(void) {
   test_peak_limited();
   test_wrap();
@@ -245,6 +580,14 @@ int main(void) {
   test_rejects();
   test_negative();
   test_admission();
+  test_arrival_offset();
+  test_full_bucket();
+  test_counters();
+  test_late_counter();
+  test_commit_waiting();
+  test_bound();
+  test_group_order();
+  test_fifo_ties();
   if (failures) {
     printf("FAIL cbtm_model self-test: %d checks failed\n", failures);
     return 1;
