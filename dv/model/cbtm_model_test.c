@@ -237,6 +237,30 @@ static void test_admission(void) {
   expect_u64("small bursts timely", (uint64_t)cbtm_model_adm_timely(0), 1);
 }
 
+/* COMMIT ON AN IDLE QUEUE
+   Queue 2 at 640.0, peak 64.0, B = 3,000 (tau = 1,920,000) sends 0x200
+   (w = 1,520) at a = 600,000: S = -347,200, E_st = 697,280 and
+   delta = 875,520. B = 1,000 (tau' = 640,000) is committed in cycle 150
+   while the queue is idle: S' = S + tau - tau' = 932,800 (the debt limit
+   750,000 + 378,306,560 does not bind), E_st is raised to 932,800 and delta
+   is limited to 640,000. 0x201 arrives in cycle 200, A = 1,095,000:
+   E = A, S* = max(932,800, A - tau') = 932,800 and
+   D = E + max(932,800 + 640,000 - E, 640,000) = 1,735,000. */
+static void test_idle_commit(void) {
+  uint64_t before = cbtm_model_errors();
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(2, RATE(640), RATE(64), 3000, 0x1, 16, 1);
+  cbtm_model_enqueue(2, 1500, 0x200, 100);
+  present(2, 0x200, 1500, 0, 600000, 595000, 595000, 1, 0, 0, 120);
+  cbtm_model_departure(2, 600000, 120);
+  cbtm_model_queue_commit(2, RATE(640), RATE(64), 1000, 0x1, 16, 150);
+  cbtm_model_enqueue(2, 1500, 0x201, 200);
+  present(2, 0x201, 1500, 0, 1095000, 1095000, 1735000, 2, 0, 0, 219);
+  cbtm_model_departure(2, 1095000, 219);
+  cbtm_model_final(300);
+  expect_u64("idle commit errors", cbtm_model_errors() - before, 0);
+}
+
 /* SPARSE PACKET BEHIND A JUMBO FRAME
    Queue 30 (class 0, 64.0) takes a jumbo frame (w = 9,236, 591,104 ticks of
    wire) at cycle 1,020, A = 5,100,000 + 95,000 = 5,195,000, presented and
@@ -580,6 +604,7 @@ int main(void) {
   test_rejects();
   test_negative();
   test_admission();
+  test_idle_commit();
   test_arrival_offset();
   test_full_bucket();
   test_counters();
