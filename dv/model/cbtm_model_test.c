@@ -1,6 +1,7 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <string.h>
 
 #include "cbtm_model.h"
 
@@ -596,6 +597,210 @@ static void test_fifo_ties(void) {
   expect_u64("FIFO tie kept", fifo_case(1), 0);
 }
 
+/* RANDOM TRAFFIC THROUGH AN IDEAL BLOCK
+   A second, plain implementation of the recurrences drives the model as an
+   ideal block would: entries join the heap of their class when now reaches
+   E - R, the best entry by class, due date and join order is picked while
+   the projected wire end stays within the lookahead, and TREADY is always
+   high. The model must agree on every E, D, stamp, departure and late
+   count. With misorder set, the ideal block takes the worst entry of the
+   class instead, and the model must report it. */
+#define SIM_QUEUES 24
+#define SIM_DEPTH 64
+#define SIM_GROUPS 2
+
+typedef struct {
+  uint64_t sustain, peak;
+  wide tau;
+  int cls, group;
+  int fresh;
+  wide bucket; /* 1/65536 ticks */
+  wide stored_eligible, slack;
+  wide arrival[SIM_DEPTH];
+  int length[SIM_DEPTH];
+  uint32_t handle[SIM_DEPTH];
+  int head, count;
+  int formed, joined;
+  wide eligible, due;
+  long join_order;
+} sim_queue_t;
+
+typedef struct {
+  uint64_t sustain, peak;
+  wide tau;
+  int fresh;
+  wide bucket, eligible;
+} sim_group_t;
+
+static uint64_t sim_state;
+
+static uint64_t sim_random(uint64_t bound) {
+  sim_state = sim_state * UINT64_C(6364136223846793005) + UINT64_C(1442695040888963407);
+  return (sim_state >> 33) % bound;
+}
+
+static wide ceil_frac(wide x) {
+  wide q = x / 65536;
+  if (q * 65536 < x) q++;
+  return q;
+}
+
+static wide wmax(wide x, wide y) { return x > y ? x : y; }
+static wide wmin(wide x, wide y) { return x < y ? x : y; }
+
+static void sim_form(sim_queue_t *q) {
+  wide arrival = q->arrival[q->head];
+  wide raised, slack;
+  if (q->fresh) {
+    q->eligible = arrival;
+    raised = (arrival - q->tau) * 65536;
+    slack = wmax(ceil_frac(raised) + q->tau - q->eligible, 0);
+  } else {
+    q->eligible = wmax(q->stored_eligible, arrival);
+    raised = wmax(q->bucket, (arrival - q->tau) * 65536);
+    slack = wmax(ceil_frac(raised) + q->tau - q->eligible, q->slack);
+  }
+  q->due = q->eligible + wmin(slack, HORIZON);
+  q->formed = 1;
+  q->joined = 0;
+}
+
+static uint64_t run_ideal_block(uint64_t seed, int misorder, uint64_t *late_seen, uint64_t *late_expected) {
+  static sim_queue_t queues[SIM_QUEUES];
+  static sim_group_t groups[SIM_GROUPS];
+  const wide lead = 160000, lookahead = 240000;
+  const uint64_t cycles = 80000;
+  wide wire_free = 0;
+  uint64_t before, cycle, late = 0;
+  uint32_t next_handle = 1;
+  long join_count = 0;
+  int i;
+
+  sim_state = seed;
+  memset(queues, 0, sizeof queues);
+  memset(groups, 0, sizeof groups);
+  cbtm_model_init(256, 64, 4, 4096, T48 - 20000000);
+  before = cbtm_model_errors();
+  for (i = 0; i < SIM_GROUPS; i++) {
+    sim_group_t *g = &groups[i];
+    g->sustain = RATE(64 + sim_random(64));
+    g->peak = RATE(64);
+    g->tau = (wide)(((unsigned __int128)20000 * g->sustain) >> 16);
+    g->fresh = 1;
+    cbtm_model_group_commit(1 + i, g->sustain, g->peak, 20000, 1, 1);
+  }
+  for (i = 0; i < SIM_QUEUES; i++) {
+    sim_queue_t *q = &queues[i];
+    uint32_t burst = (uint32_t)sim_random(4) * 5000;
+    q->sustain = RATE(64 + sim_random(600)) + sim_random(65536);
+    q->peak = sim_random(2) ? RATE(64) : q->sustain;
+    q->tau = (wide)(((unsigned __int128)burst * q->sustain) >> 16);
+    q->cls = (int)sim_random(4);
+    q->group = (int)sim_random(SIM_GROUPS + 1);
+    q->fresh = 1;
+    cbtm_model_queue_commit(i, q->sustain, q->peak, burst, 1u | (uint32_t)(q->cls << 4) | (uint32_t)(q->group << 16),
+                            SIM_DEPTH, 1);
+  }
+
+  for (cycle = 10; cycle < cycles; cycle++) {
+    wide now = (wide)(T48 - 20000000) + (wide)cycle * 5000;
+    int best = -1;
+
+    /* Arrivals */
+    if (cycle < cycles - 30000 && sim_random(16) == 0) {
+      sim_queue_t *q = &queues[sim_random(SIM_QUEUES)];
+      int length = sim_random(3) ? 64 + (int)sim_random(200) : 64 + (int)sim_random(9153);
+      if (q->count < SIM_DEPTH) {
+        int slot = (q->head + q->count) % SIM_DEPTH;
+        q->arrival[slot] = now + 95000;
+        q->length[slot] = length;
+        q->handle[slot] = next_handle;
+        q->count++;
+        cbtm_model_enqueue((uint32_t)(q - queues), (uint32_t)length, next_handle++, cycle);
+        if (q->count == 1) sim_form(q);
+      }
+    }
+
+    /* Heap joins in queue order, then the pick */
+    for (i = 0; i < SIM_QUEUES; i++) {
+      sim_queue_t *q = &queues[i];
+      if (q->formed && !q->joined && now >= q->eligible - lead) {
+        q->joined = 1;
+        q->join_order = join_count++;
+      }
+    }
+    for (i = 0; i < SIM_QUEUES; i++) {
+      sim_queue_t *q = &queues[i], *b;
+      if (!q->formed || !q->joined) continue;
+      if (best < 0) {
+        best = i;
+        continue;
+      }
+      b = &queues[best];
+      if (q->cls != b->cls) {
+        if (q->cls < b->cls) best = i;
+        continue;
+      }
+      if (misorder ? (q->due > b->due || (q->due == b->due && q->join_order > b->join_order))
+                   : (q->due < b->due || (q->due == b->due && q->join_order < b->join_order)))
+        best = i;
+    }
+    if (best >= 0) {
+      sim_queue_t *q = &queues[best];
+      sim_group_t *g = q->group ? &groups[q->group - 1] : NULL;
+      int wire = q->length[q->head] + 20;
+      wide stamp = wmax(wmax(wire_free, now), q->eligible), threshold;
+      if (g && !g->fresh) stamp = wmax(stamp, g->eligible);
+      if (wire_free <= now + lookahead) {
+        present(best, q->handle[q->head], q->length[q->head], q->cls, port(stamp), port(q->eligible), port(q->due), 1,
+                g ? 1 : 0, q->group, cycle);
+        cbtm_model_departure(best, port(stamp), cycle);
+
+        threshold = q->fresh ? q->eligible : wmax(ceil_frac(q->bucket) + q->tau, q->eligible);
+        if (stamp > threshold + 64 * 9236) late++;
+        q->bucket = (q->fresh ? (stamp - q->tau) * 65536 : wmax((stamp - q->tau) * 65536, q->bucket)) +
+                    (wide)wire * q->sustain;
+        q->fresh = 0;
+        q->stored_eligible = wmax(stamp + ceil_frac((wide)wire * q->peak), ceil_frac(q->bucket));
+        q->slack = wmin(ceil_frac((wide)wire * q->sustain - (wide)wire * q->peak), q->tau);
+        if (g) {
+          g->bucket = (g->fresh ? (stamp - g->tau) * 65536 : wmax((stamp - g->tau) * 65536, g->bucket)) +
+                      (wide)wire * g->sustain;
+          g->fresh = 0;
+          g->eligible = wmax(stamp + ceil_frac((wide)wire * g->peak), ceil_frac(g->bucket));
+        }
+        wire_free = stamp + 64 * wire;
+        q->head = (q->head + 1) % SIM_DEPTH;
+        q->count--;
+        q->formed = 0;
+        if (q->count > 0) sim_form(q);
+      }
+    }
+    cbtm_model_cycle(cycle, 0, 0, 0);
+  }
+  cbtm_model_final(cycles);
+  *late_seen = cbtm_model_late();
+  *late_expected = late;
+  return cbtm_model_errors() - before;
+}
+
+static void test_ideal_block(void) {
+  uint64_t seed, late_seen, late_expected, errors, checks = 0;
+  for (seed = 1; seed <= 4; seed++) {
+    errors = run_ideal_block(seed, 0, &late_seen, &late_expected);
+    checks += cbtm_model_order_checks();
+    expect_u64("ideal block errors", errors, 0);
+    expect_u64("ideal block late count", late_seen, late_expected);
+  }
+  expect_true("ideal block order checks", checks > 10000);
+  cbtm_model_quiet(1);
+  errors = run_ideal_block(5, 1, &late_seen, &late_expected);
+  cbtm_model_quiet(0);
+  printf("ideal block: %llu order checks, %llu late departures in the last run, %llu errors with misordered picks\n",
+         (unsigned long long)checks, (unsigned long long)late_expected, (unsigned long long)errors);
+  expect_true("misordered block caught", errors > 0);
+}
+
 int main(void) {
   test_peak_limited();
   test_wrap();
@@ -613,6 +818,7 @@ int main(void) {
   test_bound();
   test_group_order();
   test_fifo_ties();
+  test_ideal_block();
   if (failures) {
     printf("FAIL cbtm_model self-test: %d checks failed\n", failures);
     return 1;
