@@ -260,7 +260,7 @@ blocks after reset, so a returned entry is always taken in the cycle it is
 offered. Nothing is parked yet.
 
 The limiter holds the active group contracts (enable, generation, *I_s*,
-*I_p*, τ) and the group state (*S_g*, *E_g*). Group contracts live here rather
+*I_p*, τ) and the group state (*S_g*, *E_g* and a full flag). Group contracts live here rather
 than beside the queue configuration, because only the pick-time lookup and
 the group commit read them. The group recurrence itself is
 evaluated in the dispatch stamp loop, because the next stamp of a group can
@@ -273,15 +273,31 @@ Cycle  Pick-time lookup
 0      pick, read contract RAM and state RAM (pick copy)
 1      forward the writes of this and the previous cycle, multiply halves of *w* · *I_s* and *w* · *I_p*
 2      forward the write of this cycle, sum the products (the peak product rounded up)
-3      response: enable, generation, τ, *w* · *I_s*, ⌈\ *w* · *I_p*\ ⌉, *S_g*, *E_g*
+3      response: enable, generation, τ, *w* · *I_s*, ⌈\ *w* · *I_p*\ ⌉, *S_g*, *E_g*, full
 =====  =============================================================================
 
 Dispatch writes the group state back two cycles after each handshake. A group
 commit is recorded at once, holds picks until dispatch is idle, then reads,
 converts with the debt clamp, raises *E_g* and writes (about five cycles after
-the drain). The group scrubber reads a second copy of the state so that it
-never takes a lookup cycle, and drops its write when any other write to the
-same group came in between.
+the drain). The group scrubber reads a second copy of the state, and a copy of τ written
+with the contract, so that it never takes a lookup cycle. It drops its write
+when any other write to the same group came in between.
+
+The full flag marks a bucket with *S_g* + τ\ *_g* behind ``now``. Then
+max(*a* − τ\ *_g*, *S_g*) is *a* − τ\ *_g* at any departure and *E_g* is
+behind ``now``, so neither stored time is used, whatever it reads as. The
+flag is handled as follows:
+
+- The init sweep sets it.
+- The scrubber sets it when ⌈\ *S_g*\ ⌉ + τ\ *_g* is behind ``now``.
+- A departure write clears it.
+- A commit keeps it, since the converted point never moves TDT later.
+
+In the stamp unit a full group contributes no *E_g* candidate, and the
+departure of its command takes the restart term *a* − τ\ *_g* + *w* · *I_s*
+without the compare. Waiting commands, the next stage and the chained
+departures clear their copy of the flag when they see a departure of the
+group.
 
 Scheduler
 ~~~~~~~~~
@@ -423,7 +439,8 @@ L2 heads                  ``cbtm_wheel_coarse``     4,096 × 38       1R1W   hea
 L2 links                  ``cbtm_wheel_coarse``     8,704 × 38       1R1W   next node and its *E* bits 34:11
 L1, L2 tail copies        ``cbtm_wheel_coarse``     4,096 × 14       1R1W   two per level (insert side, take side)
 group contract            ``cbtm_group``            512 × 137        1R1W   enable, generation, *I_s*, *I_p*, τ
-group state, 2 copies     ``cbtm_group``            512 × 112        1R1W   *S_g*, *E_g* (pick lookups, scrubber)
+group state, 2 copies     ``cbtm_group``            512 × 113        1R1W   *S_g*, *E_g*, full flag (pick lookups, scrubber)
+scrubber τ copy           ``cbtm_group``            512 × 48         1R1W   τ\ *_g* of the active contract, for the full test
 waiting commands          ``cbtm_dispatch``         8 × 533          1R1W   picked entry with tie stamp and carried descriptor, group contract terms
 scheduler payload         ``cbtm_sched``            8,192 × 251      1R1W   ``entry_t`` of every queue in a heap
 heap level 6 to 12        ``cbtm_sched_heap``       32–2,048 × 488   1R1W   sibling node pairs, 2\ :sup:`m−1` words at level *m*, 7 RAMs per class
@@ -433,7 +450,7 @@ We kept more copies than one RAM per structure would need, each to give a
 second pipeline its own read port: the two state copies (write path and
 activations), the two descriptor-store mirrors (enqueue and pop), the second
 tail copy at every wheel level (insert and release), and the second group
-state copy (lookups and scrubber). The occupancy bits of every wheel level and
+state copy with its τ copy (lookups and scrubber). The occupancy bits of every wheel level and
 the per-queue flags are flops.
 
 Ordering and hazards
@@ -474,7 +491,7 @@ Ordering and hazards
   free write-path cycle and take priority after 256 cycles of waiting.
 - **Group state.** Lookups forward the group writes of the two cycles before
   the response. The static part of a waiting command sits in the command RAM,
-  and its *S_g* and *E_g* sit beside it in flops (8 × 112 bits), which follow
+  and its *S_g*, *E_g* and full flag sit beside it in flops (8 × 113 bits), which follow
   the write port, so the command at the head always has its group's current
   state. The RAM is read one cycle ahead for the next head, and a word written
   in that cycle is forwarded. Departures one

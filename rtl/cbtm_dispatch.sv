@@ -49,6 +49,7 @@ module cbtm_dispatch
   typedef struct packed {
     spoint_t s_point;
     time_t   eligible;
+    logic    full;
   } group_state_t;
 
   logic handshake;
@@ -172,9 +173,9 @@ module cbtm_dispatch
       };
 
   always_comb begin
-    incoming_state = '{s_point: grp.rsp_s_point, eligible: grp.rsp_eligible};
+    incoming_state = '{s_point: grp.rsp_s_point, eligible: grp.rsp_eligible, full: grp.rsp_full};
     if (written_valid && written_group == incoming.pick.entry.group) begin
-      incoming_state = '{s_point: written_s_point, eligible: written_eligible};
+      incoming_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
     end
   end
 
@@ -214,7 +215,7 @@ module cbtm_dispatch
       command_head  = forward_valid ? forward_word : stored;
       command_state = slot_state[slot_head];
       if (written_valid && written_group == slot_group[slot_head]) begin
-        command_state = '{s_point: written_s_point, eligible: written_eligible};
+        command_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
       end
     end
     command_desc  = command_head.pick.desc.valid ? command_head.pick.desc.rsp : pop_head;
@@ -240,7 +241,7 @@ module cbtm_dispatch
   always_ff @(posedge clk) begin
     for (int i = 0; i < CAPACITY; i++) begin
       if (written_valid && written_group == slot_group[i]) begin
-        slot_state[i] <= '{s_point: written_s_point, eligible: written_eligible};
+        slot_state[i] <= '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
       end
     end
     if (grp.rsp_valid) begin
@@ -263,6 +264,7 @@ module cbtm_dispatch
   time_t   next_eligible;
   spoint_t next_s_point;
   time_t   next_group_eligible;
+  logic    next_full;
   time_t   next_wire;
   time_t   next_peak;
   spoint_t next_tail;
@@ -313,6 +315,7 @@ module cbtm_dispatch
       next_eligible <= command_head.pick.entry.eligible - now_next;
       next_s_point <= command_state.s_point - {now_next, FRAC_W'(0)};
       next_group_eligible <= command_state.eligible - now_next;
+      next_full <= command_state.full;
       next_wire <= TIME_W'(command_head.pick.entry.wire_len) * BYTE_TICKS;
       next_peak <= command_head.peak_ceil;
       next_tail <= SPOINT_W'(command_head.sustain) - {command_head.tau, FRAC_W'(0)};
@@ -329,6 +332,7 @@ module cbtm_dispatch
       next_eligible       <= next_eligible - STEP;
       next_s_point        <= (next_written ? written_s_offset : next_s_point) - STEP_POINT;
       next_group_eligible <= (next_written ? written_e_offset : next_group_eligible) - STEP;
+      next_full           <= next_full && !next_written;
     end
   end
 
@@ -459,6 +463,7 @@ module cbtm_dispatch
       .next_eligible       (next_eligible),
       .next_s_point        (next_s_point),
       .next_group_eligible (next_group_eligible),
+      .next_full           (next_full),
       .next_wire           (next_wire),
       .next_peak           (next_peak),
       .next_tail           (next_tail),

@@ -16,6 +16,7 @@ module cbtm_dispatch_stamp
     input time_t   next_eligible,
     input spoint_t next_s_point,
     input time_t   next_group_eligible,
+    input logic    next_full,  // group bucket full, S_g and E_g do not count
     input time_t   next_wire,  // 64 w
     input time_t   next_peak,  // ceil(w I_p)
     input spoint_t next_tail,  // w I_s - tau
@@ -66,6 +67,7 @@ module cbtm_dispatch_stamp
   typedef struct packed {
     group_t  group;
     logic    enable;
+    logic    full;  // the departure restarts the group bucket at a - tau
     time_t   stamp;
     time_t   wire_end;
     time_t   peak_end;
@@ -98,7 +100,7 @@ module cbtm_dispatch_stamp
   assign tail_ceil = cur_at_stamp ? cur.tail_ceil_end : cur.tail_ceil;
   assign peak_end = cur_at_stamp ? cur.peak_end : cur.peak;
   assign wire_end = cur_at_stamp ? cur.wire_end : cur.wire_time;
-  assign take_tail = point_not_before(tail_point, cur.s_sum);
+  assign take_tail = cur.full || point_not_before(tail_point, cur.s_sum);
   assign s_new = take_tail ? tail_point : cur.s_sum;
   assign s_new_ceil = take_tail ? tail_ceil : cur.s_sum_ceil;
   assign e_new = not_before(peak_end, s_new_ceil) ? peak_end : s_new_ceil;
@@ -120,12 +122,14 @@ module cbtm_dispatch_stamp
   logic    hit_2;
   time_t   group_eligible;
   spoint_t group_s_point;
+  logic    group_full;
 
   assign chain = cur.enable && next_enable && (next_group == cur.group);
   assign hit_1 = dep_1_valid && (next_group == dep_1_group);
   assign hit_2 = dep_2_valid && (next_group == dep_2_group);
   assign group_eligible = hit_1 ? dep_1_e : (hit_2 ? dep_2_e : next_group_eligible);
   assign group_s_point = hit_1 ? dep_1_s : (hit_2 ? dep_2_s : next_s_point);
+  assign group_full = !hit_1 && !hit_2 && next_full;
 
   // NEXT STAMP, BOTH OUTCOMES
   // The stamp is the latest of up to four candidates. Both outcomes are
@@ -141,7 +145,7 @@ module cbtm_dispatch_stamp
     candidate[IDLE][0] = wire_free;
     candidate_valid[IDLE][0] = 1'b1;
     candidate[IDLE][1] = group_eligible;
-    candidate_valid[IDLE][1] = next_enable;
+    candidate_valid[IDLE][1] = next_enable && !group_full;
     candidate[IDLE][2] = STEP;
     candidate_valid[IDLE][2] = 1'b1;
     candidate[IDLE][3] = next_eligible;
@@ -152,9 +156,9 @@ module cbtm_dispatch_stamp
     candidate[AFTER][0] = chain ? peak_end : wire_end;
     candidate_valid[AFTER][0] = 1'b1;
     candidate[AFTER][1] = chain ? tail_ceil : group_eligible;
-    candidate_valid[AFTER][1] = chain || next_enable;
+    candidate_valid[AFTER][1] = chain || (next_enable && !group_full);
     candidate[AFTER][2] = cur.s_sum_ceil;
-    candidate_valid[AFTER][2] = chain;
+    candidate_valid[AFTER][2] = chain && !cur.full;
     candidate[AFTER][3] = next_eligible;
     candidate_valid[AFTER][3] = 1'b1;
   end
@@ -221,6 +225,7 @@ module cbtm_dispatch_stamp
       loaded[o] = '{
           group: next_group,
           enable: next_enable,
+          full: group_full,
           stamp: '0,
           wire_end: '0,
           peak_end: '0,
@@ -246,6 +251,7 @@ module cbtm_dispatch_stamp
       end
     end
     if (chain) begin
+      loaded[AFTER].full       = 1'b0;
       loaded[AFTER].s_sum      = chain_s_sum;
       loaded[AFTER].s_sum_ceil = chain_s_up;
     end

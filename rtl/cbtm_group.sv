@@ -21,9 +21,12 @@ module cbtm_group
     time_t     tau;
   } group_contract_t;
 
+  // A full bucket has S_g + tau_g behind now, so the next departure restarts
+  // the bucket at a - tau_g and E_g is behind now.
   typedef struct packed {
     spoint_t s_point;
     time_t   eligible;
+    logic    full;
   } group_state_t;
 
   localparam int CONTRACT_W = $bits(group_contract_t);
@@ -115,14 +118,18 @@ module cbtm_group
   always_comb begin
     state_we          = 1'b0;
     state_wr_group    = grp.upd_group;
-    state_wr_data     = '{s_point: grp.upd_s_point, eligible: grp.upd_eligible};
+    state_wr_data     = '{s_point: grp.upd_s_point, eligible: grp.upd_eligible, full: 1'b0};
     contract_we       = 1'b0;
     contract_wr_group = commit_group;
     contract_wr_data  = commit_contract;
     if (!init_done) begin
       state_we          = 1'b1;
       state_wr_group    = init_group;
-      state_wr_data     = '{s_point: {tm.now + FLOOR_LEAD, FRAC_W'(0)}, eligible: tm.now + FLOOR_LEAD};
+      state_wr_data     = '{
+          s_point: {tm.now + FLOOR_LEAD, FRAC_W'(0)},
+          eligible: tm.now + FLOOR_LEAD,
+          full: 1'b1
+      };
       contract_we       = 1'b1;
       contract_wr_group = init_group;
       contract_wr_data  = '0;
@@ -188,6 +195,23 @@ module cbtm_group
       .rd_en  (side_rd_en),
       .rd_addr(side_rd_group),
       .rd_data(side_state_rd)
+  );
+
+  // The scrubber keeps its own copy of tau, so that it never takes the
+  // contract read port from a lookup.
+  time_t scrub_tau;
+
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(TIME_W)
+  ) u_scrub_tau_ram (
+      .clk    (clk),
+      .wr_en  (contract_we),
+      .wr_addr(contract_wr_group),
+      .wr_data(contract_wr_data.tau),
+      .rd_en  (side_rd_en),
+      .rd_addr(side_rd_group),
+      .rd_data(scrub_tau)
   );
 
   // PICK-TIME LOOKUP
@@ -308,6 +332,7 @@ module cbtm_group
   assign grp.rsp_peak_ceil = TIME_W'(peak_rounded >> FRAC_W);
   assign grp.rsp_s_point = lookup_state_3.s_point;
   assign grp.rsp_eligible = lookup_state_3.eligible;
+  assign grp.rsp_full = lookup_state_3.full;
 
   // COMMIT
   // A commit is recorded at once, then picks are held until dispatch has
@@ -415,6 +440,7 @@ module cbtm_group
 
   assign commit_group = commit_request.group;
   assign commit_state.s_point = commit_s_point;
+  assign commit_state.full = commit_old.full;
   assign commit_state.eligible = not_before(
       commit_old.eligible, s_ceil, commit_now
   ) ? commit_old.eligible : s_ceil;
@@ -441,12 +467,16 @@ module cbtm_group
   logic scrub_needed;
   time_t s_offset;
   time_t e_offset;
-
+  time_t tdt_offset;  // ceil(S_g) + tau_g - now
+  logic becomes_full;
 
   assign side_rd_en = (scrub_state_q == SCRUB_READ);
   assign side_rd_group = scrub_group;
   assign s_offset = side_state_rd.s_point[SPOINT_W-1:FRAC_W] - tm.now;
   assign e_offset = side_state_rd.eligible - tm.now;
+  assign tdt_offset = side_state_rd.s_point[SPOINT_W-1:FRAC_W]
+      + TIME_W'(side_state_rd.s_point[FRAC_W-1:0] != '0) + scrub_tau - tm.now;
+  assign becomes_full = !side_state_rd.full && (tdt_offset >= AHEAD_WINDOW);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -472,7 +502,7 @@ module cbtm_group
         SCRUB_CHECK: begin
           scrub_state_q <= SCRUB_WRITE;
           scrub_needed <= (s_offset >= AHEAD_WINDOW && s_offset < FLOOR_LEAD)
-              || (e_offset >= AHEAD_WINDOW && e_offset < FLOOR_LEAD);
+              || (e_offset >= AHEAD_WINDOW && e_offset < FLOOR_LEAD) || becomes_full;
         end
         SCRUB_WRITE: begin
           if (scrub_write || scrub_cancel || !scrub_needed) begin
@@ -493,6 +523,9 @@ module cbtm_group
       end
       if (e_offset >= AHEAD_WINDOW && e_offset < FLOOR_LEAD) begin
         scrub_state.eligible <= tm.now + FLOOR_LEAD;
+      end
+      if (becomes_full) begin
+        scrub_state.full <= 1'b1;
       end
     end
   end

@@ -135,6 +135,7 @@ module cbtm_dispatch_tb;
     gen_t            gen;
     longint unsigned s_point;   // 48.16, modulo 2^64
     time_t           eligible;
+    bit              full;  // S + tau behind now, so the next departure restarts at a - tau
   } group_model_t;
 
   group_model_t groups[NUM_GROUPS];
@@ -145,7 +146,7 @@ module cbtm_dispatch_tb;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       time_t floor_time;
       floor_time = time_t'(longint'(START) + 5000 * g + FLOOR_AHEAD);
-      groups[g] = '{0, 0, 0, 0, 1'b0, '0, {16'(0), floor_time} << 16, floor_time};
+      groups[g] = '{0, 0, 0, 0, 1'b0, '0, {16'(0), floor_time} << 16, floor_time, 1'b1};
     end
   end
 
@@ -166,7 +167,9 @@ module cbtm_dispatch_tb;
     prod_s = longint'(wire_bytes) * groups[g].sustain;
     prod_p = longint'(wire_bytes) * groups[g].peak;
     behind = a_point - s;
-    if (((s - a_point) >> 16) < WINDOW || behind <= (groups[g].tau << 16)) begin
+    if (groups[g].full) begin
+      s_new = a_point - (groups[g].tau << 16) + prod_s;
+    end else if (((s - a_point) >> 16) < WINDOW || behind <= (groups[g].tau << 16)) begin
       s_new = s + prod_s;
     end else begin
       s_new = a_point - (groups[g].tau << 16) + prod_s;
@@ -500,7 +503,7 @@ module cbtm_dispatch_tb;
           g = int'(c.entry.group);
           p = latest(wire_free, tm.now, tm.now);
           p = latest(p, c.entry.eligible, tm.now);
-          if (groups[g].enable) begin
+          if (groups[g].enable && !groups[g].full) begin
             p = latest(p, groups[g].eligible, tm.now);
           end
           stamp_expect = p;
@@ -626,6 +629,7 @@ module cbtm_dispatch_tb;
           group_step(g, a, w, s_new, e_new);
           groups[g].s_point  = s_new;
           groups[g].eligible = e_new;
+          groups[g].full     = 1'b0;
           expect_write.push_back('{g, s_new, e_new});
         end
         if (measuring) begin
@@ -691,9 +695,15 @@ module cbtm_dispatch_tb;
 
   time_t check_now;
   bit    check_next = 1'b0;
+  bit    visit_open = 1'b0;
+  bit    visit_needed;
+  bit    visit_written;
+  bit    visit_cancelled;
+  int    visit_group = 0;
   int    scrub_writes = 0;
   int    scrub_checked = 0;
   int    scrub_skipped = 0;
+  int    scrub_fills = 0;  // writes that found a full bucket not yet marked
   int    last_scrub_group = -1;
   int    last_scrub_cycle;
 
@@ -702,6 +712,13 @@ module cbtm_dispatch_tb;
     longint unsigned d;
     d = point - (longint'(reference) << 16);
     return d >= (WINDOW << 16) && -d >= (CLAMP_DISTANCE << 16);
+  endfunction
+
+  // TDT = S + tau behind now, with S rounded up to whole ticks
+  function automatic bit bucket_full(int g, time_t reference);
+    time_t tdt;
+    tdt = ceil_point(groups[g].s_point) + time_t'(groups[g].tau);
+    return view(tdt, reference) < 0;
   endfunction
 
   function automatic bit group_pending(int g);
@@ -715,9 +732,26 @@ module cbtm_dispatch_tb;
     if (!rst_n) begin
       check_next = 1'b0;
     end else begin
-      // The check cycle follows the side read
-      if (check_next) check_now = tm.now;
+      // The check cycle follows the side read. A visit that the model expects
+      // to write must write, unless another write to the group cancels it.
+      if (check_next) begin
+        int g;
+        g = int'(u_group.scrub_group);
+        check_now = tm.now;
+        if (visit_open && visit_needed && !visit_written && !visit_cancelled) begin
+          fail($sformatf("scrubber left group %0d unwritten", visit_group));
+        end
+        visit_open = !group_pending(g);
+        visit_group = g;
+        visit_written = 1'b0;
+        visit_cancelled = 1'b0;
+        visit_needed = far_behind(groups[g].s_point, check_now)
+            || far_behind(longint'(groups[g].eligible) << 16, check_now)
+            || (!groups[g].full && bucket_full(g, check_now));
+      end
       check_next = u_group.side_rd_en;
+      if (u_group.scrub_cancel || group_pending(visit_group)) visit_cancelled = 1'b1;
+      if (u_group.scrub_write) visit_written = 1'b1;
 
       if (u_group.scrub_write) begin
         int g;
@@ -754,30 +788,36 @@ module cbtm_dispatch_tb;
         end else begin
           longint unsigned s_expect;
           time_t e_expect;
+          bit full_expect;
           time_t floor_time;
-          floor_time = time_t'(longint'(check_now) + FLOOR_AHEAD);
-          s_expect   = groups[g].s_point;
-          e_expect   = groups[g].eligible;
+          floor_time  = time_t'(longint'(check_now) + FLOOR_AHEAD);
+          s_expect    = groups[g].s_point;
+          e_expect    = groups[g].eligible;
+          full_expect = groups[g].full || bucket_full(g, check_now);
           if (far_behind(s_expect, check_now)) begin
             s_expect = longint'(floor_time) << 16;
           end
           if (far_behind(longint'(e_expect) << 16, check_now)) begin
             e_expect = floor_time;
           end
-          if (u_group.scrub_state.s_point != s_expect || u_group.scrub_state.eligible != e_expect)
-          begin
+          if (u_group.scrub_state.s_point != s_expect || u_group.scrub_state.eligible != e_expect
+              || u_group.scrub_state.full != full_expect) begin
             fail($sformatf(
-                 "scrub of group %0d wrote S %0h E %0h, expected S %0h E %0h (now %0h)",
+                 "scrub of group %0d wrote S %0h E %0h full %0b, expected S %0h E %0h full %0b (now %0h)",
                  g,
                  u_group.scrub_state.s_point,
                  u_group.scrub_state.eligible,
+                 u_group.scrub_state.full,
                  s_expect,
                  e_expect,
+                 full_expect,
                  check_now
                  ));
           end
+          if (full_expect && !groups[g].full) scrub_fills++;
           groups[g].s_point  = s_expect;
           groups[g].eligible = e_expect;
+          groups[g].full     = full_expect;
           scrub_checked++;
         end
       end
@@ -836,14 +876,16 @@ module cbtm_dispatch_tb;
       groups[g].enable = enable;
       groups[g].gen = groups[g].gen + 1'b1;
       if (u_group.state_wr_data.s_point != s_new || u_group.state_wr_data.eligible
-          != groups[g].eligible) begin
+          != groups[g].eligible || u_group.state_wr_data.full != groups[g].full) begin
         fail($sformatf(
-             "commit of group %0d wrote S %0h E %0h, expected S %0h E %0h",
+             "commit of group %0d wrote S %0h E %0h full %0b, expected S %0h E %0h full %0b",
              g,
              u_group.state_wr_data.s_point,
              u_group.state_wr_data.eligible,
+             u_group.state_wr_data.full,
              s_new,
-             groups[g].eligible
+             groups[g].eligible,
+             groups[g].full
              ));
       end
     end
@@ -926,6 +968,25 @@ module cbtm_dispatch_tb;
     commit_group(3, 1280 << 16, 640 << 16, 4000, 1'b1);  // 10 Gb/s, peak 20 Gb/s
     commit_group(4, (200 << 16) + 12345, (90 << 16) + 777, 100000, 1'b1);
     commit_group(5, 512 << 16, 512 << 16, 0, 1'b0);
+
+    // Full group bucket
+    // The S and E of a full bucket must not count, whatever they hold. Group 6
+    // gets a full bucket whose S and E read far ahead, a state that only the
+    // flag overrides, so its first pick must leave at once and restart the
+    // bucket at a - tau.
+    commit_group(6, 640 << 16, 320 << 16, 50000, 1'b1);
+    repeat (10) @(posedge clk);
+    begin
+      time_t far_ahead;
+      far_ahead = tm.now + (time_t'(1) << 42);
+      u_group.u_state_check_ram.mem[6] = {far_ahead, 16'h0, far_ahead, 1'b1};
+      u_group.u_state_side_ram.mem[6] = {far_ahead, 16'h0, far_ahead, 1'b1};
+      groups[6].s_point = longint'(far_ahead) << 16;
+      groups[6].eligible = far_ahead;
+      groups[6].full = 1'b1;
+    end
+    for (int i = 0; i < 4; i++) add_pick(20, 1, 6, 500, 0);
+    drain(20000);
 
     // Directed group recurrence: back-to-back packets of one group
     for (int i = 0; i < 6; i++) add_pick(7, 1, 3, 1000, 0);
@@ -1049,8 +1110,8 @@ module cbtm_dispatch_tb;
     if (departed.size() != handle_count) begin
       fail($sformatf("%0d of %0d handles departed", departed.size(), handle_count));
     end
-    $display("%0d cycles, %0d scrub writes, %0d checked, %0d skipped", cycle, scrub_writes,
-             scrub_checked, scrub_skipped);
+    $display("%0d cycles, %0d scrub writes, %0d checked, %0d skipped, %0d marked full", cycle,
+             scrub_writes, scrub_checked, scrub_skipped, scrub_fills);
     if (scrub_checked < 8) fail($sformatf("only %0d scrub writes checked", scrub_checked));
     $display("command heads: %0d from the RAM, %0d forwarded, deepest backlog %0d", ram_heads,
              forwarded_heads, deepest_backlog);

@@ -15,6 +15,7 @@ interface cbtm_group_if;
   time_t    rsp_peak_ceil;  // ceil(w * I_p)
   spoint_t  rsp_s_point;  // includes every write up to the cycle before rsp_valid
   time_t    rsp_eligible;
+  logic     rsp_full;  // S_g + tau_g behind now, so S_g and E_g do not count
 
   // Group state after a departure, written two cycles after the handshake
   logic     upd_valid;
@@ -38,6 +39,7 @@ interface cbtm_group_if;
       input rsp_peak_ceil,
       input rsp_s_point,
       input rsp_eligible,
+      input rsp_full,
       output upd_valid,
       output upd_group,
       output upd_s_point,
@@ -57,6 +59,7 @@ interface cbtm_group_if;
       output rsp_peak_ceil,
       output rsp_s_point,
       output rsp_eligible,
+      output rsp_full,
       input upd_valid,
       input upd_group,
       input upd_s_point,
@@ -76,6 +79,7 @@ interface cbtm_group_if;
       input rsp_peak_ceil,
       input rsp_s_point,
       input rsp_eligible,
+      input rsp_full,
       input upd_valid,
       input upd_group,
       input upd_s_point,
