@@ -2,21 +2,21 @@
 module cbtm_dispatch
   import cbtm_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           cbtm_sched_entry_if.sink       picked,
-           cbtm_sched_entry_if.source     returned,
-           cbtm_pop_if.client             pop,
-           cbtm_axis_if.source            disp,
-    output logic                          dep_valid,
-    output logic                   [15:0] dep_queue,
-    output logic                   [47:0] dep_time,
-           cbtm_feedback_if.source        fb,
-           cbtm_count_if.dispatch         cnt,
-           cbtm_group_if.dispatch         grp,
-           cbtm_wire_if.dispatch          wire_link,
-           cbtm_cfg_if.user               cfg,
-           cbtm_time_if.user              tm
+    input  logic                             clk,
+    input  logic                             rst_n,
+           cbtm_sched_entry_if.sink          picked,
+           cbtm_sched_entry_if.source        returned,
+           cbtm_pop_if.client                pop,
+           cbtm_axis_if.source               disp,
+    output logic                             dep_valid,
+    output logic                      [15:0] dep_queue,
+    output logic                      [47:0] dep_time,
+           cbtm_feedback_if.source           fb,
+           cbtm_count_if.dispatch            cnt,
+           cbtm_group_if.dispatch            grp,
+           cbtm_wire_if.dispatch             wire_link,
+           cbtm_cfg_if.user                  cfg,
+           cbtm_time_if.user                 tm
 );
 
   localparam int CAPACITY = 8;  // picked and not yet presented
@@ -138,30 +138,30 @@ module cbtm_dispatch
   // Every lookup response is written, also one that passes straight through,
   // and the head of the next cycle is read in every cycle. A word written to
   // the slot being read is forwarded, because the RAM returns the old word.
-  logic                          written_valid;
-  group_t                        written_group;
-  spoint_t                       written_s_point;
-  time_t                         written_eligible;
-  spoint_t                       written_s_offset;
-  time_t                         written_e_offset;
+  logic                        written_valid;
+  group_t                      written_group;
+  spoint_t                     written_s_point;
+  time_t                       written_eligible;
+  spoint_t                     written_s_offset;
+  time_t                       written_e_offset;
 
-  command_t                      incoming;
-  group_state_t                  incoming_state;
-  group_t                        slot_group         [CAPACITY];
-  group_state_t                  slot_state         [CAPACITY];
-  logic         [    SLOT_W-1:0] slot_head;
-  logic         [    SLOT_W-1:0] slot_tail;
-  logic         [  FLIGHT_W-1:0] slot_count;
-  logic         [    SLOT_W-1:0] read_slot;
-  command_t                      stored;
-  logic                          forward_valid;
-  command_t                      forward_word;
-  logic                          command_valid;
-  command_t                      command_head;
-  group_state_t                  command_state;
-  pop_rsp_t                      command_desc;
-  logic                          command_ready;
-  logic                          command_take;
+  command_t                    incoming;
+  group_state_t                incoming_state;
+  group_t                      slot_group       [CAPACITY];
+  group_state_t                slot_state       [CAPACITY];
+  logic         [  SLOT_W-1:0] slot_head;
+  logic         [  SLOT_W-1:0] slot_tail;
+  logic         [FLIGHT_W-1:0] slot_count;
+  logic         [  SLOT_W-1:0] read_slot;
+  command_t                    stored;
+  logic                        forward_valid;
+  command_t                    forward_word;
+  logic                        command_valid;
+  command_t                    command_head;
+  group_state_t                command_state;
+  pop_rsp_t                    command_desc;
+  logic                        command_ready;
+  logic                        command_take;
 
   assign incoming = '{
           pick: lookup_pick[CHECK_LATENCY-1],
@@ -547,7 +547,7 @@ module cbtm_dispatch
       in_flight   <= '0;
       credit_used <= '0;
     end else begin
-      in_flight   <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load) - FLIGHT_W'(send_back);
+      in_flight <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load) - FLIGHT_W'(send_back);
       credit_used <= credit_used + CREDIT_W'(fire) - CREDIT_W'(fb.release_credit)
           - CREDIT_W'(send_back);
     end

@@ -8,7 +8,7 @@ module cbtm_dispatch_stamp
 
     input logic handshake,
     input logic load_after,  // the next command loads if the presented one departs
-    input logic load_idle,  // the next command loads with no departure
+    input logic load_idle,   // the next command loads with no departure
 
     // Next command, times relative to now
     input group_t  next_group,
@@ -137,9 +137,9 @@ module cbtm_dispatch_stamp
   // so TREADY sees one mux level before the flops. When the next command
   // belongs to the group that departs, the group's new E is taken apart into
   // its three terms so that no result of the departure feeds a compare.
-  time_t   candidate      [OUTCOMES][CANDIDATES];
-  logic    candidate_valid[OUTCOMES][CANDIDATES];
-  logic    win            [OUTCOMES][CANDIDATES];
+  time_t candidate      [OUTCOMES][CANDIDATES];
+  logic  candidate_valid[OUTCOMES][CANDIDATES];
+  logic  win            [OUTCOMES][CANDIDATES];
 
   always_comb begin
     candidate[IDLE][0] = wire_free;
@@ -203,10 +203,10 @@ module cbtm_dispatch_stamp
   assign chain_s_up = ({TIME_W{take_tail}} & tail_s_up) | ({TIME_W{!take_tail}} & kept_s_up);
 
   presented_t held;
-  presented_t loaded[OUTCOMES];
-  presented_t cur_next[OUTCOMES];
+  presented_t loaded       [OUTCOMES];
+  presented_t cur_next     [OUTCOMES];
   logic       at_stamp_next[OUTCOMES];
-  logic       load_outcome[OUTCOMES];
+  logic       load_outcome [OUTCOMES];
 
   assign load_outcome[IDLE]  = load_idle;
   assign load_outcome[AFTER] = load_after;
@@ -282,7 +282,7 @@ module cbtm_dispatch_stamp
   end
 
   always_ff @(posedge clk) begin
-    cur <= handshake ? cur_next[AFTER] : cur_next[IDLE];
+    cur         <= handshake ? cur_next[AFTER] : cur_next[IDLE];
 
     dep_1_group <= cur.group;
     dep_1_s     <= s_new - STEP_POINT;

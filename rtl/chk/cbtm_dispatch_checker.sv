@@ -2,33 +2,33 @@
 module cbtm_dispatch_checker
   import cbtm_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input time_t                    now,
-    input logic   [NUM_CLASSES-1:0] class_paused,
-    input logic                     stop,
-    input logic                     disp_valid,
-    input logic                     disp_ready,
-    input time_t                    stamp,
-    input time_t                    eligible,
-    input class_t                   cls,
-    input group_t                   group,
-    input logic                     group_enable,
-    input logic                     fb_valid,
-    input logic                     release_credit,
-    input logic                     upd_valid,
-    input group_t                   upd_group,
-    input time_t                    upd_eligible,
-    input queue_t                   pop_queue,
-    input queue_t                   entry_queue,
-    input logic                     pop_compare,
-    input logic                     picked_valid,
-    input logic                     picked_ready,
-    input sched_entry_t             picked_data,
-    input logic                     pop_valid,
-    input logic                     return_valid,
-    input logic                     return_ready,
-    input sched_entry_t             return_data
+    input logic                           clk,
+    input logic                           rst_n,
+    input time_t                          now,
+    input logic         [NUM_CLASSES-1:0] class_paused,
+    input logic                           stop,
+    input logic                           disp_valid,
+    input logic                           disp_ready,
+    input time_t                          stamp,
+    input time_t                          eligible,
+    input class_t                         cls,
+    input group_t                         group,
+    input logic                           group_enable,
+    input logic                           fb_valid,
+    input logic                           release_credit,
+    input logic                           upd_valid,
+    input group_t                         upd_group,
+    input time_t                          upd_eligible,
+    input queue_t                         pop_queue,
+    input queue_t                         entry_queue,
+    input logic                           pop_compare,
+    input logic                           picked_valid,
+    input logic                           picked_ready,
+    input sched_entry_t                   picked_data,
+    input logic                           pop_valid,
+    input logic                           return_valid,
+    input logic                           return_ready,
+    input sched_entry_t                   return_data
 );
 
   localparam int CUTOFF = 16;
@@ -153,8 +153,9 @@ module cbtm_dispatch_checker
   // The scheduler presents a peek at its current best entry, which can change
   // or be withdrawn until it is taken, so no hold rule applies here. Dispatch
   // samples it only in the handshake cycle.
-  assert property (@(posedge clk) disable iff (!rst_n)
-      picked_valid && picked_ready |-> !$isunknown(picked_data))
+  assert property (@(posedge clk) disable iff (!rst_n) picked_valid && picked_ready |-> !$isunknown(
+      picked_data
+  ))
   else $error("pick taken with unknown data");
   assert property (@(posedge clk) disable iff (!rst_n)
       picked_valid && picked_ready |-> !class_paused[picked_data.entry.cls])
