@@ -2,21 +2,21 @@
 module cbtm_dispatch
   import cbtm_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-           cbtm_sched_entry_if.sink       picked,
-           cbtm_sched_entry_if.source     returned,
-           cbtm_pop_if.client             pop,
-           cbtm_axis_if.source            disp,
-    output logic                          dep_valid,
-    output logic                   [15:0] dep_queue,
-    output logic                   [47:0] dep_time,
-           cbtm_feedback_if.source        fb,
-           cbtm_count_if.dispatch         cnt,
-           cbtm_group_if.dispatch         grp,
-           cbtm_wire_if.dispatch          wire_link,
-           cbtm_cfg_if.user               cfg,
-           cbtm_time_if.user              tm
+    input  logic                             clk,
+    input  logic                             rst_n,
+           cbtm_sched_entry_if.sink          picked,
+           cbtm_sched_entry_if.source        returned,
+           cbtm_pop_if.client                pop,
+           cbtm_axis_if.source               disp,
+    output logic                             dep_valid,
+    output logic                      [15:0] dep_queue,
+    output logic                      [47:0] dep_time,
+           cbtm_feedback_if.source           fb,
+           cbtm_count_if.dispatch            cnt,
+           cbtm_group_if.dispatch            grp,
+           cbtm_wire_if.dispatch             wire_link,
+           cbtm_cfg_if.user                  cfg,
+           cbtm_time_if.user                 tm
 );
 
   localparam int CAPACITY = 8;  // picked and not yet presented
@@ -49,6 +49,7 @@ module cbtm_dispatch
   typedef struct packed {
     spoint_t s_point;
     time_t   eligible;
+    logic    full;
   } group_state_t;
 
   logic handshake;
@@ -137,30 +138,30 @@ module cbtm_dispatch
   // Every lookup response is written, also one that passes straight through,
   // and the head of the next cycle is read in every cycle. A word written to
   // the slot being read is forwarded, because the RAM returns the old word.
-  logic                          written_valid;
-  group_t                        written_group;
-  spoint_t                       written_s_point;
-  time_t                         written_eligible;
-  spoint_t                       written_s_offset;
-  time_t                         written_e_offset;
+  logic                        written_valid;
+  group_t                      written_group;
+  spoint_t                     written_s_point;
+  time_t                       written_eligible;
+  spoint_t                     written_s_offset;
+  time_t                       written_e_offset;
 
-  command_t                      incoming;
-  group_state_t                  incoming_state;
-  group_t                        slot_group         [CAPACITY];
-  group_state_t                  slot_state         [CAPACITY];
-  logic         [    SLOT_W-1:0] slot_head;
-  logic         [    SLOT_W-1:0] slot_tail;
-  logic         [  FLIGHT_W-1:0] slot_count;
-  logic         [    SLOT_W-1:0] read_slot;
-  command_t                      stored;
-  logic                          forward_valid;
-  command_t                      forward_word;
-  logic                          command_valid;
-  command_t                      command_head;
-  group_state_t                  command_state;
-  pop_rsp_t                      command_desc;
-  logic                          command_ready;
-  logic                          command_take;
+  command_t                    incoming;
+  group_state_t                incoming_state;
+  group_t                      slot_group       [CAPACITY];
+  group_state_t                slot_state       [CAPACITY];
+  logic         [  SLOT_W-1:0] slot_head;
+  logic         [  SLOT_W-1:0] slot_tail;
+  logic         [FLIGHT_W-1:0] slot_count;
+  logic         [  SLOT_W-1:0] read_slot;
+  command_t                    stored;
+  logic                        forward_valid;
+  command_t                    forward_word;
+  logic                        command_valid;
+  command_t                    command_head;
+  group_state_t                command_state;
+  pop_rsp_t                    command_desc;
+  logic                        command_ready;
+  logic                        command_take;
 
   assign incoming = '{
           pick: lookup_pick[CHECK_LATENCY-1],
@@ -172,9 +173,9 @@ module cbtm_dispatch
       };
 
   always_comb begin
-    incoming_state = '{s_point: grp.rsp_s_point, eligible: grp.rsp_eligible};
+    incoming_state = '{s_point: grp.rsp_s_point, eligible: grp.rsp_eligible, full: grp.rsp_full};
     if (written_valid && written_group == incoming.pick.entry.group) begin
-      incoming_state = '{s_point: written_s_point, eligible: written_eligible};
+      incoming_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
     end
   end
 
@@ -214,7 +215,7 @@ module cbtm_dispatch
       command_head  = forward_valid ? forward_word : stored;
       command_state = slot_state[slot_head];
       if (written_valid && written_group == slot_group[slot_head]) begin
-        command_state = '{s_point: written_s_point, eligible: written_eligible};
+        command_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
       end
     end
     command_desc  = command_head.pick.desc.valid ? command_head.pick.desc.rsp : pop_head;
@@ -240,7 +241,7 @@ module cbtm_dispatch
   always_ff @(posedge clk) begin
     for (int i = 0; i < CAPACITY; i++) begin
       if (written_valid && written_group == slot_group[i]) begin
-        slot_state[i] <= '{s_point: written_s_point, eligible: written_eligible};
+        slot_state[i] <= '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
       end
     end
     if (grp.rsp_valid) begin
@@ -263,6 +264,7 @@ module cbtm_dispatch
   time_t   next_eligible;
   spoint_t next_s_point;
   time_t   next_group_eligible;
+  logic    next_full;
   time_t   next_wire;
   time_t   next_peak;
   spoint_t next_tail;
@@ -313,6 +315,7 @@ module cbtm_dispatch
       next_eligible <= command_head.pick.entry.eligible - now_next;
       next_s_point <= command_state.s_point - {now_next, FRAC_W'(0)};
       next_group_eligible <= command_state.eligible - now_next;
+      next_full <= command_state.full;
       next_wire <= TIME_W'(command_head.pick.entry.wire_len) * BYTE_TICKS;
       next_peak <= command_head.peak_ceil;
       next_tail <= SPOINT_W'(command_head.sustain) - {command_head.tau, FRAC_W'(0)};
@@ -329,6 +332,7 @@ module cbtm_dispatch
       next_eligible       <= next_eligible - STEP;
       next_s_point        <= (next_written ? written_s_offset : next_s_point) - STEP_POINT;
       next_group_eligible <= (next_written ? written_e_offset : next_group_eligible) - STEP;
+      next_full           <= next_full && !next_written;
     end
   end
 
@@ -459,6 +463,7 @@ module cbtm_dispatch
       .next_eligible       (next_eligible),
       .next_s_point        (next_s_point),
       .next_group_eligible (next_group_eligible),
+      .next_full           (next_full),
       .next_wire           (next_wire),
       .next_peak           (next_peak),
       .next_tail           (next_tail),
@@ -542,7 +547,7 @@ module cbtm_dispatch
       in_flight   <= '0;
       credit_used <= '0;
     end else begin
-      in_flight   <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load) - FLIGHT_W'(send_back);
+      in_flight <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load) - FLIGHT_W'(send_back);
       credit_used <= credit_used + CREDIT_W'(fire) - CREDIT_W'(fb.release_credit)
           - CREDIT_W'(send_back);
     end
