@@ -2,11 +2,11 @@
 module cbtm_sched
   import cbtm_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
+    input logic                      clk,
+    input logic                      rst_n,
           cbtm_sched_entry_if.sink   ins,
           cbtm_sched_entry_if.source picked,
-          cbtm_time_if.user    tm
+          cbtm_time_if.user          tm
 );
 
   // Keys are a due date above a tie stamp.

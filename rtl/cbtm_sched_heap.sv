@@ -85,29 +85,29 @@ module cbtm_sched_heap
   // STAGE STATE
   // Index 0 is the root stage, which keeps its items in registers and has
   // no storage of its own.
-  op_t    stage_op   [LEVELS]  /* verilator split_var */;
-  index_t stage_index[LEVELS];
-  item_t  stage_item [LEVELS];
-  held_t  stage_held [LEVELS];
-  word_t  stage_word [LEVELS];
+  op_t                         stage_op         [LEVELS]  /* verilator split_var */;
+  index_t                      stage_index      [LEVELS];
+  item_t                       stage_item       [LEVELS];
+  held_t                       stage_held       [LEVELS];
+  word_t                       stage_word       [LEVELS];
 
-  op_t    next_op    [LEVELS];
-  index_t next_index [LEVELS];
-  item_t  next_item  [LEVELS];
-  held_t  next_held  [LEVELS];
-  word_t  next_word  [LEVELS];
+  op_t                         next_op          [LEVELS];
+  index_t                      next_index       [LEVELS];
+  item_t                       next_item        [LEVELS];
+  held_t                       next_held        [LEVELS];
+  word_t                       next_word        [LEVELS];
 
-  logic   write_en   [LEVELS];
-  word_t  write_word [LEVELS];
-  node_t  write_node [LEVELS];
+  logic                        write_en         [LEVELS];
+  word_t                       write_word       [LEVELS];
+  node_t                       write_node       [LEVELS];
 
-  logic   read_en    [LEVELS];
-  index_t read_addr  [LEVELS];
-  word_t  read_data  [LEVELS];
+  logic                        read_en          [LEVELS];
+  index_t                      read_addr        [LEVELS];
+  word_t                       read_data        [LEVELS];
 
-  logic   last_valid [LEVELS];
-  index_t last_addr  [LEVELS];
-  word_t  last_word  [LEVELS];
+  logic                        last_valid       [LEVELS];
+  index_t                      last_addr        [LEVELS];
+  word_t                       last_word        [LEVELS];
 
   item_t      [ROOT_ITEMS-1:0] root_item;
   root_held_t                  root_held;

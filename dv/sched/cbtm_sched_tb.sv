@@ -167,12 +167,12 @@ module cbtm_sched_tb;
 
   function automatic held_desc_t random_desc();
     held_desc_t d;
-    d.valid           = 1'($urandom);
-    d.rsp.queue       = queue_t'($urandom);
-    d.rsp.handle      = handle_t'($urandom);
-    d.rsp.len         = len_t'($urandom);
-    d.rsp.last        = 1'($urandom);
-    d.rsp.next_len    = len_t'($urandom);
+    d.valid        = 1'($urandom);
+    d.rsp.queue    = queue_t'($urandom);
+    d.rsp.handle   = handle_t'($urandom);
+    d.rsp.len      = len_t'($urandom);
+    d.rsp.last     = 1'($urandom);
+    d.rsp.next_len = len_t'($urandom);
     return d;
   endfunction
 
@@ -828,8 +828,9 @@ module cbtm_sched_tb;
     $display(
         "inserts %0d  extracts %0d  same-class back-to-back %0d  replaces %0d  bubbles %0d  ties %0d",
         stat_inserts, stat_handshakes, stat_back_to_back, stat_replaces, stat_bubbles, stat_ties);
-    $display("returns %0d  same-class swaps %0d  returns leaving the slot empty %0d  insert stalls %0d",
-             stat_returns, stat_swaps, stat_empties, stat_blocked);
+    $display(
+        "returns %0d  same-class swaps %0d  returns leaving the slot empty %0d  insert stalls %0d",
+        stat_returns, stat_swaps, stat_empties, stat_blocked);
     if (stat_back_to_back == 0 || stat_replaces == 0 || stat_ties == 0 || stat_returns == 0
         || stat_swaps == 0 || stat_empties == 0 || stat_blocked == 0) begin
       fail($sformatf("a directed case was not reached"));

@@ -24,12 +24,12 @@ bind cbtm_sched cbtm_sched_checker u_sched_checker (
 bind cbtm_sched_heap cbtm_sched_heap_checker #(
     .LEVELS(LEVELS)
 ) u_heap_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .extract        (extract),
-    .root_valid     (root_valid),
-    .leaf_insert    (stage_op[LEVELS-1] == OP_INSERT),
-    .leaf_full      (stage_held[LEVELS-1] == 2'd2),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .extract         (extract),
+    .root_valid      (root_valid),
+    .leaf_insert     (stage_op[LEVELS-1] == OP_INSERT),
+    .leaf_full       (stage_held[LEVELS-1] == 2'd2),
     .root_held       (root_held),
     .root_keys       ({root_item[3].key, root_item[2].key, root_item[1].key, root_item[0].key}),
     .root_delete     (stage_op[0] == OP_DELETE),
@@ -37,10 +37,10 @@ bind cbtm_sched_heap cbtm_sched_heap_checker #(
     .root_last_key   (root_write_item[3].key),
     .root_next_op    (next_op[0]),
     .root_carried_key(next_item[0].key),
-    .write_en       (write_en),
-    .stage_op       (stage_op),
-    .stage_held     (stage_held),
-    .write_node     (write_node),
-    .next_op        (next_op),
-    .next_item      (next_item)
+    .write_en        (write_en),
+    .stage_op        (stage_op),
+    .stage_held      (stage_held),
+    .write_node      (write_node),
+    .next_op         (next_op),
+    .next_item       (next_item)
 );

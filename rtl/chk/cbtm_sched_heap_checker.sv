@@ -8,25 +8,25 @@ module cbtm_sched_heap_checker
     localparam int ITEM_W    = 2 * TIME_W + QUEUE_W,
     localparam int NODE_W    = 2 * ITEM_W + 2 * SUBTREE_W
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                extract,
-    input logic                root_valid,
-    input logic                leaf_insert,
-    input logic                leaf_full,
-    input logic [         2:0] root_held,
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           extract,
+    input logic                           root_valid,
+    input logic                           leaf_insert,
+    input logic                           leaf_full,
+    input logic [                    2:0] root_held,
     input logic [ROOT_ITEMS*2*TIME_W-1:0] root_keys,
-    input logic                root_delete,
-    input logic [2*TIME_W-1:0] next_root_key,
-    input logic [2*TIME_W-1:0] root_last_key,
-    input logic [         1:0] root_next_op,
-    input logic [2*TIME_W-1:0] root_carried_key,
-    input logic                write_en       [LEVELS],
-    input logic [         1:0] stage_op       [LEVELS],
-    input logic [         1:0] stage_held     [LEVELS],
-    input logic [  NODE_W-1:0] write_node     [LEVELS],
-    input logic [         1:0] next_op        [LEVELS],
-    input logic [  ITEM_W-1:0] next_item      [LEVELS]
+    input logic                           root_delete,
+    input logic [           2*TIME_W-1:0] next_root_key,
+    input logic [           2*TIME_W-1:0] root_last_key,
+    input logic [                    1:0] root_next_op,
+    input logic [           2*TIME_W-1:0] root_carried_key,
+    input logic                           write_en        [LEVELS],
+    input logic [                    1:0] stage_op        [LEVELS],
+    input logic [                    1:0] stage_held      [LEVELS],
+    input logic [             NODE_W-1:0] write_node      [LEVELS],
+    input logic [                    1:0] next_op         [LEVELS],
+    input logic [             ITEM_W-1:0] next_item       [LEVELS]
 );
 
   // Node layout: item 1, item 0, then the two subtree counts. An item is its
@@ -65,8 +65,7 @@ module cbtm_sched_heap_checker
   end
 
   for (genvar i = 0; i + 1 < ROOT_ITEMS; i++) begin : g_root
-    assert property (@(posedge clk) disable iff (!rst_n)
-        int'(root_held) > i + 1 |-> key_precedes(
+    assert property (@(posedge clk) disable iff (!rst_n) int'(root_held) > i + 1 |-> key_precedes(
         root_key[i], root_key[i+1]
     ))
     else $error("root items %0d and %0d out of order", i, i + 1);
