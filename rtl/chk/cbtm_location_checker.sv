@@ -13,6 +13,9 @@ module cbtm_location_checker
     input logic   pick_valid,
     input logic   pick_ready,
     input queue_t pick_queue,
+    input logic   return_valid,
+    input logic   return_ready,
+    input queue_t return_queue,
     input logic   feedback_valid,
     input queue_t feedback_queue
 );
@@ -27,10 +30,12 @@ module cbtm_location_checker
   logic form_wheel;
   logic form_group;
   logic pick;
+  logic give_back;
 
   assign form_wheel = form_wheel_valid && form_wheel_ready;
   assign form_group = form_group_valid && form_group_ready;
   assign pick = pick_valid && pick_ready;
+  assign give_back = return_valid && return_ready;
 
   // SHADOW
   always_ff @(posedge clk) begin
@@ -44,6 +49,9 @@ module cbtm_location_checker
       end
       if (pick) begin
         location[pick_queue] <= AT_DISPATCH;
+      end
+      if (give_back) begin
+        location[return_queue] <= AT_ENTRY;
       end
       if (form_wheel) begin
         location[form_wheel_queue] <= AT_ENTRY;
@@ -72,6 +80,10 @@ module cbtm_location_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pick |-> location[pick_queue] == AT_ENTRY)
   else $error("queue %0d picked without an entry", pick_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      give_back |-> location[return_queue] == AT_DISPATCH)
+  else $error("queue %0d returned to its heap without a packet at dispatch", return_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       feedback_valid |-> location[feedback_queue] == AT_DISPATCH)
