@@ -383,6 +383,16 @@ evaluated without wrapping (*S* + τ − τ' can lie beyond the ahead window). A
 below ⌈*S'*⌉ is raised to it, and δ\ :sub:`st` is limited to τ'. The same rule
 holds for groups. A commit that is refused changes nothing.
 
+A commit never changes an entry that has already been formed. An entry that
+waits in the wheel or a heap, or has been picked, keeps its *E*, *D*,
+products and generation, its departure is charged under that generation, and
+the commit shapes the next entry. The wait is bounded: the *E* of an entry
+lies at most 2 *L* after its formation, where *L* is the larger of the debt
+limits of the contract that formed it and of the contract before the last
+commit. A queue whose burst was cut by a commit can therefore wait up to
+about 9.8 s (2 *L* at 1 Mb/s) for its next packet even after a later commit
+to a faster rate.
+
 Release lead and lookahead
 --------------------------
 
@@ -531,8 +541,8 @@ until the sweep ends.
 A reset in mid-traffic discards every descriptor and entry. The host must
 treat handles in flight at reset as lost.
 
-After reset every queue is disabled, has depth limit 0 and generation 0, and
-every group is disabled.
+After reset every queue is disabled, has depth limit 0 and generation 0,
+every group is disabled, and every counter is zero.
 
 Registers
 ---------

@@ -131,6 +131,7 @@ typedef struct {
   uint64_t clamp_hi;
   uint64_t clamp_used;
   uint64_t clamp_tau;
+  uint64_t prev_debt; /* debt limit of the contract before the last commit */
   i128 snap_s_point;
   i128 snap_e_stored;
   i128 snap_d_slack;
@@ -423,6 +424,7 @@ static void apply_queue_contract(int qn, const contract_t *c, uint64_t cycle, ui
   q->clamp_lo = lo_cycle;
   q->clamp_hi = hi_cycle;
   q->clamp_used = cycle;
+  q->prev_debt = q->act.debt;
   q->act = *c;
   q->gen = (q->gen + 1) & 0xFF;
   cbtm_policer_queue_contract(qn, q->gen, c->sustain, c->peak, c->burst, (int64_t)now_abs(lo_cycle));
@@ -529,7 +531,9 @@ static void form_entry(int qn) {
   e->prod_sustain = (i128)e->wire * q->act.sustain;
   e->prod_peak = (i128)e->wire * q->act.peak;
   e->tau = q->act.tau;
-  e->debt = q->act.debt;
+  /* The stored eligible time can still hold the peak term of the contract
+     before the last commit. */
+  e->debt = q->act.debt > q->prev_debt ? q->act.debt : q->prev_debt;
 }
 
 /* Waiting entries per group and class. While another entry of the same

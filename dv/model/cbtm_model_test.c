@@ -498,10 +498,12 @@ static void test_commit_waiting(void) {
    500,000 + L' with L' = 37,830,656, but E_st is only ever raised, so the
    next packet (cycle 200) gets E = D = 118,220,945,000 under generation 2.
    Its E lies 118,219,845,000 ticks after formation (taken as 20 cycles
-   after its enqueue), far beyond 2 L' = 75,661,312. The commit rules and
-   the 2 L bound disagree here, and the model reports the bound. */
+   after its enqueue), far beyond 2 L' = 75,661,312 but within 2 L of the
+   earlier 1 Mb/s contract (15,132,262,400,000), which the bound takes as
+   its L. */
 static void test_bound(void) {
   const uint64_t eligible = 145000 + UINT64_C(118220800000);
+  uint64_t far;
   uint64_t before = cbtm_model_errors();
   cbtm_model_init(256, 64, 4, 4096, 0);
   cbtm_model_queue_commit(60, RATE(SUSTAIN_1M), RATE(SUSTAIN_1M), 0, 0x1, 16, 1);
@@ -514,10 +516,18 @@ static void test_bound(void) {
   present(60, 0x6001, 64, 0, eligible, eligible, eligible, 2, 0, 0, eligible / 5000);
   cbtm_model_departure(60, eligible, eligible / 5000);
   cbtm_model_quiet(0);
+  expect_u64("bound under the earlier contract", cbtm_model_bound_errors(), 0);
+  expect_u64("no error after a rate rise", cbtm_model_errors() - before, 0);
+
+  /* An E three debt limits of 64.0 past formation breaks the bound. */
+  far = 145000 + 3 * UINT64_C(37830656);
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(61, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(61, 64, 0x6100, 10);
+  cbtm_model_quiet(1);
+  present(61, 0x6100, 64, 0, far, far, far, 1, 0, 0, 29);
+  cbtm_model_quiet(0);
   expect_u64("bound reported", cbtm_model_bound_errors(), 1);
-  expect_u64("bound is the only error", cbtm_model_errors() - before, 1);
-  if (cbtm_model_bound_errors() == 1)
-    printf("NOTE a rate rise after a 1 Mb/s jumbo frame gives E beyond 2 L of formation\n");
 }
 
 /* ORDER AMONG QUEUES OF ENABLED GROUPS
