@@ -388,8 +388,8 @@ waits in the wheel or a heap, or has been picked, keeps its *E*, *D*,
 products and generation, its departure is charged under that generation, and
 the commit shapes the next entry. The wait is bounded: the *E* of an entry
 lies at most 2 *L* after its formation, where *L* is the larger of the debt
-limits of the contract that formed it and of the contract before the last
-commit. A queue whose burst was cut by a commit can therefore wait up to
+limits of the contract that formed it and of the contract that charged the
+queue's previous departure. A queue whose burst was cut by a commit can therefore wait up to
 about 9.8 s (2 *L* at 1 Mb/s) for its next packet even after a later commit
 to a faster rate.
 

@@ -73,7 +73,8 @@ typedef struct {
   i128 prod_sustain; /* 1/65536 ticks */
   i128 prod_peak;
   i128 tau;
-  i128 debt;
+  i128 own_debt; /* debt limit of the forming contract */
+  i128 debt;     /* the larger one that bounds E */
 } entry_t;
 
 typedef struct {
@@ -131,7 +132,7 @@ typedef struct {
   uint64_t clamp_hi;
   uint64_t clamp_used;
   uint64_t clamp_tau;
-  uint64_t prev_debt; /* debt limit of the contract before the last commit */
+  uint64_t charged_debt; /* debt limit of the contract that charged the last departure */
   i128 snap_s_point;
   i128 snap_e_stored;
   i128 snap_d_slack;
@@ -424,7 +425,6 @@ static void apply_queue_contract(int qn, const contract_t *c, uint64_t cycle, ui
   q->clamp_lo = lo_cycle;
   q->clamp_hi = hi_cycle;
   q->clamp_used = cycle;
-  q->prev_debt = q->act.debt;
   q->act = *c;
   q->gen = (q->gen + 1) & 0xFF;
   cbtm_policer_queue_contract(qn, q->gen, c->sustain, c->peak, c->burst, (int64_t)now_abs(lo_cycle));
@@ -532,8 +532,9 @@ static void form_entry(int qn) {
   e->prod_peak = (i128)e->wire * q->act.peak;
   e->tau = q->act.tau;
   /* The stored eligible time can still hold the peak term of the contract
-     before the last commit. */
-  e->debt = q->act.debt > q->prev_debt ? q->act.debt : q->prev_debt;
+     that charged the last departure. */
+  e->own_debt = q->act.debt;
+  e->debt = q->act.debt > q->charged_debt ? q->act.debt : q->charged_debt;
 }
 
 /* Waiting entries per group and class. While another entry of the same
@@ -1424,6 +1425,7 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   }
 
   /* Queue recurrence */
+  q->charged_debt = e->own_debt;
   q->s_point = max_time(whole(a - e->tau), q->s_point) + e->prod_sustain;
   q->e_stored = max_time(a + ceil_ticks(e->prod_peak), ceil_ticks(q->s_point));
   q->d_slack = min_time(ceil_ticks(e->prod_sustain - e->prod_peak), e->tau);

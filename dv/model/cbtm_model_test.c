@@ -499,8 +499,8 @@ static void test_commit_waiting(void) {
    next packet (cycle 200) gets E = D = 118,220,945,000 under generation 2.
    Its E lies 118,219,845,000 ticks after formation (taken as 20 cycles
    after its enqueue), far beyond 2 L' = 75,661,312 but within 2 L of the
-   earlier 1 Mb/s contract (15,132,262,400,000), which the bound takes as
-   its L. */
+   1 Mb/s contract that charged the last departure (15,132,262,400,000),
+   which the bound takes as its L. */
 static void test_bound(void) {
   const uint64_t eligible = 145000 + UINT64_C(118220800000);
   uint64_t far;
