@@ -23,6 +23,8 @@ module cbtm_tb #(
   localparam longint unsigned RATE_FASTEST = 64'd64 << 16;
   localparam longint unsigned RATE_SLOWEST = 64'd12800000 << 16;
   localparam int PAUSE_REACTION = 16;
+  localparam longint unsigned ARRIVAL_OFFSET = 95000;
+  localparam longint unsigned MAX_WIRE_TICKS = 64 * 9236;
 
   // MODEL
   import "DPI-C" function void cbtm_model_init(
@@ -117,6 +119,24 @@ module cbtm_tb #(
   );
   import "DPI-C" function int cbtm_model_adm_admitted();
   import "DPI-C" function int cbtm_model_adm_timely(int overhead);
+  import "DPI-C" function longint unsigned cbtm_model_counter_expected(
+    int queue_number,
+    int which
+  );
+  import "DPI-C" function int cbtm_model_counter_check(
+    int queue_number,
+    int which,
+    longint unsigned value,
+    longint unsigned ar_cycle,
+    longint unsigned r_cycle
+  );
+  import "DPI-C" function void cbtm_model_counter_clear(
+    int queue_number,
+    longint unsigned w_cycle,
+    longint unsigned b_cycle
+  );
+  import "DPI-C" function longint unsigned cbtm_model_bound_errors();
+  import "DPI-C" function longint unsigned cbtm_model_counter_checks();
   import "DPI-C" function longint unsigned cbtm_policer_checked();
   import "DPI-C" function longint unsigned cbtm_policer_violations();
 
@@ -236,6 +256,12 @@ module cbtm_tb #(
   localparam logic [15:0] REG_GROUP_BURST = 16'h0214;
   localparam logic [15:0] REG_GROUP_CONTROL = 16'h0218;
   localparam logic [15:0] REG_GROUP_COMMIT = 16'h0220;
+  localparam logic [15:0] REG_COUNTER_SELECT = 16'h0300;
+  localparam logic [15:0] REG_COUNTER_BYTES_LO = 16'h0304;
+  localparam logic [15:0] REG_COUNTER_BYTES_HI = 16'h0308;
+  localparam logic [15:0] REG_COUNTER_DROPS = 16'h030C;
+  localparam logic [15:0] REG_COUNTER_LATE = 16'h0310;
+  localparam logic [15:0] REG_COUNTER_CLEAR = 16'h0314;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -252,6 +278,13 @@ module cbtm_tb #(
   localparam int ACT_GLOBAL = 1;
   localparam int ACT_QUEUE_COMMIT = 2;
   localparam int ACT_GROUP_COMMIT = 3;
+  localparam int ACT_COUNTER_SELECT = 4;
+  localparam int ACT_COUNTER_CLEAR = 5;
+
+  // Counter selectors of the model
+  localparam int COUNT_BYTES = 0;
+  localparam int COUNT_DROPS = 1;
+  localparam int COUNT_LATE = 2;
 
   typedef struct {
     logic [15:0] addr;
@@ -274,6 +307,27 @@ module cbtm_tb #(
     int len;
     longint unsigned not_before;
   } desc_t;
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] data;
+  } field_t;
+
+  typedef struct {
+    int queue;
+    logic [47:0] time_a;
+    longint unsigned cycle;
+  } departure_t;
+
+  typedef struct {
+    int queue;
+    longint unsigned cycle;
+    longint signed time_a;  // absolute ticks, no wrap
+    longint signed eligible;
+    longint signed wire_free;
+    int wire_bytes;
+    int gen;
+  } trace_t;
 
   // KNOBS
   int enq_idle_pct = 0;
@@ -324,6 +378,10 @@ module cbtm_tb #(
   logic [15:0] rd_addr;
   logic [31:0] rd_data;
   logic [1:0] rd_resp;
+  longint unsigned rd_ar_cycle;
+  longint unsigned rd_r_cycle;
+  int counter_select_tb = 0;
+  bit touched[NQ];
   bit refused_seen = 0;
 
   // stream monitors
@@ -342,6 +400,11 @@ module cbtm_tb #(
   longint unsigned present_cycle = 0;
   logic [47:0] wire_end;
   bit wire_end_valid = 0;
+
+  // departure reports, matched in order to the handshakes
+  departure_t dep_expected[$];
+  longint unsigned dep_delay_seen[2] = '{0, 0};
+  int dep_delay_first = -1;
 
   // pause and stop
   longint unsigned pause_rise[8];
@@ -370,6 +433,10 @@ module cbtm_tb #(
   // per-command records for the directed cases
   int present_gen[NQ];
   logic [47:0] present_eligible;
+  logic [47:0] present_due;
+  bit traced[NQ];
+  trace_t trace_log[$];
+  longint unsigned class_departures[8];
   logic [47:0] last_dep_time[NQ];
   longint unsigned dep_count[NQ];
   longint signed late_max[NQ];
@@ -569,6 +636,8 @@ module cbtm_tb #(
       ACT_GROUP_COMMIT: begin
         cbtm_model_group_commit(w.target, w.sustain, w.peak, w.burst, int'(w.control & 1), cycle);
       end
+      ACT_COUNTER_SELECT: counter_select_tb = int'(w.data[15:0]);
+      ACT_COUNTER_CLEAR: cbtm_model_counter_clear(counter_select_tb, w.issued, cycle);
       default: ;
     endcase
   endfunction
@@ -593,6 +662,7 @@ module cbtm_tb #(
       disp_valid_cycles = 0;
       present_queue = -1;
       wire_end_valid = 0;
+      dep_expected.delete();
       aw_done = 0;
       w_done = 0;
       ar_done = 0;
@@ -628,9 +698,6 @@ module cbtm_tb #(
       if (stalled) cov_stall.sample(2);
 
       // departures before enqueues, so a pop meets an empty queue first
-      if (dep_valid && !(m_axis_disp_tvalid && m_axis_disp_tready))
-        tb_error($sformatf("dep_valid without a dispatch handshake (queue %0d)", dep_queue));
-
       // dispatch stream
       if (disp_prev_valid && !disp_prev_hs) begin
         if (!m_axis_disp_tvalid) tb_error("dispatch TVALID dropped before the handshake");
@@ -644,6 +711,7 @@ module cbtm_tb #(
         progress = 1;
         disp_valid_cycles = 0;
       end
+      check_departure_report();
       disp_prev_valid = m_axis_disp_tvalid;
       disp_prev_hs = m_axis_disp_tvalid && m_axis_disp_tready;
       disp_prev_data = m_axis_disp_tdata;
@@ -660,6 +728,7 @@ module cbtm_tb #(
         if (q < NQ) begin
           outstanding[q]++;
           enq_cycle_of_queue[q] = cycle;
+          touched[q] = 1;
         end else out_of_range_outstanding++;
         progress = 1;
         if (q == latency_queue) latency_start = cycle;
@@ -697,11 +766,15 @@ module cbtm_tb #(
         aw_done = 0;
         w_done = 0;
       end
-      if (s_axil_arvalid && s_axil_arready) ar_done = 1;
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_done = 1;
+        rd_ar_cycle = cycle;
+      end
       if (s_axil_rvalid && s_axil_rready) begin
         if (!rd_busy || !ar_done) tb_error("read data without a read");
         rd_data = s_axil_rdata;
         rd_resp = s_axil_rresp;
+        rd_r_cycle = cycle;
         rd_done = 1;
         ar_done = 0;
       end
@@ -731,6 +804,7 @@ module cbtm_tb #(
     present_len = len;
     present_cycle = cycle;
     present_eligible = m_axis_disp_tuser[47:0];
+    present_due = m_axis_disp_tuser[95:48];
     near_stamp_now = 0;
     if (near_stamp_on) begin
       longint signed lead = time_diff(m_axis_disp_tdata[127:80], 48'(cbtm_model_now(cycle)));
@@ -753,6 +827,7 @@ module cbtm_tb #(
     end
     if (q < NQ) begin
       cov_dispatch.sample(cls, len, rate_kind(q));
+      one_slot_presented(q, m_axis_disp_tuser[47:0]);
       if (q == turn_queue && last_hs_cycle[q] != 0 && outstanding[q] > 0)
         turn_samples.push_back(int'(cycle - last_hs_cycle[q]));
       if (q == latency_queue) begin
@@ -789,19 +864,21 @@ module cbtm_tb #(
     int len = int'(m_axis_disp_tdata[47:32]);
     logic [47:0] stamp = m_axis_disp_tdata[127:80];
     logic [47:0] now = 48'(cbtm_model_now(cycle));
-    logic [47:0] a = time_diff(stamp, now) >= 0 ? stamp : now;
+    logic [47:0] dep_time = time_diff(stamp, now) >= 0 ? stamp : now;
     int w = wire_of(len);
-    if (!dep_valid) tb_error($sformatf("no dep_valid at the handshake of queue %0d", q));
-    else begin
-      if (int'(dep_queue) != q) tb_error($sformatf("dep_queue %0d, command queue %0d", dep_queue, q));
-      if (dep_time !== a) tb_error($sformatf("dep_time %012x, expected max(p, now) = %012x", dep_time, a));
-    end
+    logic [47:0] wire_before = wire_end;
+    bit wire_before_valid = wire_end_valid;
+    departure_t d;
+    d.queue = q;
+    d.time_a = dep_time;
+    d.cycle = cycle;
+    dep_expected.push_back(d);
     if (wire_end_valid && time_diff(dep_time, wire_end) < 0)
       tb_error($sformatf("frame of queue %0d starts at %012x before the previous frame ends at %012x", q,
                          dep_time, wire_end));
     wire_end = dep_time + 48'(64 * w);
     wire_end_valid = 1;
-    cbtm_model_departure(int'(dep_queue), {16'd0, dep_time}, cycle);
+    cbtm_model_departure(q, {16'd0, dep_time}, cycle);
     total_departed++;
     if (near_stamp_now) begin
       if (disp_valid_cycles < 11)
@@ -828,6 +905,18 @@ module cbtm_tb #(
           tb_error($sformatf("queue %0d: first departure under generation %0d at %012x, before the old peak interval allows (%012x)",
                              q, present_gen[q], dep_time, switch_gap_earliest[q]));
       end
+    end
+    if (present_class < 8) class_departures[present_class]++;
+    if (q < NQ && traced[q]) begin
+      trace_t t;
+      t.queue = q;
+      t.cycle = cycle;
+      t.wire_free = wire_before_valid ? longint'(abs_of(wire_before)) : 0;
+      t.time_a = longint'(abs_of(dep_time));
+      t.eligible = longint'(abs_of(present_eligible));
+      t.wire_bytes = w;
+      t.gen = present_gen[q];
+      trace_log.push_back(t);
     end
     if (q < NQ) begin
       longint signed lateness = time_diff(dep_time, present_eligible);
@@ -856,6 +945,31 @@ module cbtm_tb #(
     end
   endfunction
 
+  // The report of a handshake is accepted in the handshake cycle or in the
+  // next one, and the delay seen is counted. Both delays in one run fail.
+  function automatic void check_departure_report();
+    while (dep_expected.size() > 0 && dep_expected[0].cycle + 1 < cycle) begin
+      departure_t d = dep_expected.pop_front();
+      tb_error($sformatf("no departure report for the handshake of queue %0d in cycle %0d", d.queue, d.cycle));
+    end
+    if (dep_valid) begin
+      if (dep_expected.size() == 0)
+        tb_error($sformatf("dep_valid without a dispatch handshake (queue %0d)", dep_queue));
+      else begin
+        departure_t d = dep_expected.pop_front();
+        int delay = int'(cycle - d.cycle);
+        dep_delay_seen[delay]++;
+        if (int'(dep_queue) != d.queue || dep_time !== d.time_a)
+          tb_error($sformatf("departure report queue %0d at %012x, handshake of cycle %0d was queue %0d at max(p, now) = %012x",
+                             dep_queue, dep_time, d.cycle, d.queue, d.time_a));
+        if (dep_delay_first < 0) dep_delay_first = delay;
+        else if (delay != dep_delay_first)
+          tb_error($sformatf("departure report %0d cycles after the handshake, the first one came after %0d",
+                             delay, dep_delay_first));
+      end
+    end
+  endfunction
+
   // TEST SUPPORT
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -879,7 +993,9 @@ module cbtm_tb #(
         return RESP_OKAY;
       end
       REG_SHARED_LIMIT: return data > ND ? RESP_SLVERR : RESP_OKAY;
-      REG_QUEUE_SELECT: return data >= NQ ? RESP_SLVERR : RESP_OKAY;
+      REG_QUEUE_SELECT, REG_COUNTER_SELECT: return data >= NQ ? RESP_SLVERR : RESP_OKAY;
+      REG_COUNTER_BYTES_LO, REG_COUNTER_BYTES_HI, REG_COUNTER_DROPS, REG_COUNTER_LATE, REG_COUNTER_CLEAR:
+      return RESP_OKAY;
       REG_GROUP_SELECT: return data >= NG ? RESP_SLVERR : RESP_OKAY;
       default: return RESP_SLVERR;
     endcase
@@ -921,6 +1037,8 @@ module cbtm_tb #(
           w.action = ACT_GLOBAL;
           w.which = MODEL_PAUSE_MAP;
         end
+        REG_COUNTER_SELECT: w.action = ACT_COUNTER_SELECT;
+        REG_COUNTER_CLEAR: w.action = ACT_COUNTER_CLEAR;
         default: ;
       endcase
     end
@@ -958,16 +1076,19 @@ module cbtm_tb #(
                               int group, bit enable, int unsigned limit);
     write_t w;
     int unsigned control = {7'd0, 9'(group), 9'd0, 3'(cls), 3'd0, enable};
+    field_t fields[$] = '{
+        '{REG_QUEUE_SELECT, 32'(q)},
+        '{REG_QUEUE_SUSTAIN_LO, sustain[31:0]},
+        '{REG_QUEUE_SUSTAIN_HI, {24'd0, sustain[39:32]}},
+        '{REG_QUEUE_PEAK_LO, peak[31:0]},
+        '{REG_QUEUE_PEAK_HI, {24'd0, peak[39:32]}},
+        '{REG_QUEUE_BURST, burst},
+        '{REG_QUEUE_CONTROL, control},
+        '{REG_QUEUE_LIMIT, limit}
+    };
     queue_busy[q] = 1;
     while (s_axis_enq_tvalid && int'(s_axis_enq_tdata[15:0]) == q) @(posedge clk);
-    push_write(REG_QUEUE_SELECT, 32'(q));
-    push_write(REG_QUEUE_SUSTAIN_LO, sustain[31:0]);
-    push_write(REG_QUEUE_SUSTAIN_HI, {24'd0, sustain[39:32]});
-    push_write(REG_QUEUE_PEAK_LO, peak[31:0]);
-    push_write(REG_QUEUE_PEAK_HI, {24'd0, peak[39:32]});
-    push_write(REG_QUEUE_BURST, burst);
-    push_write(REG_QUEUE_CONTROL, control);
-    push_write(REG_QUEUE_LIMIT, limit);
+    foreach (fields[i]) push_write(fields[i].addr, fields[i].data);
     w.addr = REG_QUEUE_COMMIT;
     w.data = 32'd1;
     w.strb = 4'hF;
@@ -988,13 +1109,16 @@ module cbtm_tb #(
   task automatic commit_group(int g, longint unsigned sustain, longint unsigned peak, int unsigned burst,
                               bit enable);
     write_t w;
-    push_write(REG_GROUP_SELECT, 32'(g));
-    push_write(REG_GROUP_SUSTAIN_LO, sustain[31:0]);
-    push_write(REG_GROUP_SUSTAIN_HI, {24'd0, sustain[39:32]});
-    push_write(REG_GROUP_PEAK_LO, peak[31:0]);
-    push_write(REG_GROUP_PEAK_HI, {24'd0, peak[39:32]});
-    push_write(REG_GROUP_BURST, burst);
-    push_write(REG_GROUP_CONTROL, {31'd0, enable});
+    field_t fields[$] = '{
+        '{REG_GROUP_SELECT, 32'(g)},
+        '{REG_GROUP_SUSTAIN_LO, sustain[31:0]},
+        '{REG_GROUP_SUSTAIN_HI, {24'd0, sustain[39:32]}},
+        '{REG_GROUP_PEAK_LO, peak[31:0]},
+        '{REG_GROUP_PEAK_HI, {24'd0, peak[39:32]}},
+        '{REG_GROUP_BURST, burst},
+        '{REG_GROUP_CONTROL, {31'd0, enable}}
+    };
+    foreach (fields[i]) push_write(fields[i].addr, fields[i].data);
     w.addr = REG_GROUP_COMMIT;
     w.data = 32'd1;
     w.strb = 4'hF;
@@ -1029,7 +1153,11 @@ module cbtm_tb #(
       far_next_queued[q] = 0;
       present_gen[q] = 0;
       switch_watch[q] = 0;
+      touched[q] = 0;
+      traced[q] = 0;
     end
+    trace_log.delete();
+    counter_select_tb = 0;
     for (int g = 0; g < NG; g++) begin
       group_gen_seen[g] = 0;
       group_gen_changes[g] = 0;
@@ -1054,11 +1182,14 @@ module cbtm_tb #(
   endtask
 
   task automatic check_build();
-    expect_read(REG_ID, 32'h4342_0100, "ID");
-    expect_read(REG_NUM_QUEUES, 32'(NQ), "NUM_QUEUES");
-    expect_read(REG_NUM_GROUPS, 32'(NG), "NUM_GROUPS");
-    expect_read(REG_NUM_CLASSES, 32'(NC), "NUM_CLASSES");
-    expect_read(REG_NUM_DESCRIPTORS, 32'(ND), "NUM_DESCRIPTORS");
+    field_t fields[$] = '{
+        '{REG_ID, 32'h4342_0100},
+        '{REG_NUM_QUEUES, 32'(NQ)},
+        '{REG_NUM_GROUPS, 32'(NG)},
+        '{REG_NUM_CLASSES, 32'(NC)},
+        '{REG_NUM_DESCRIPTORS, 32'(ND)}
+    };
+    foreach (fields[i]) expect_read(fields[i].addr, fields[i].data, "build register");
   endtask
 
   // Wait stop_at every accepted descriptor departed and every reject arrived.
@@ -1072,6 +1203,82 @@ module cbtm_tb #(
                          limit_cycles));
     wait_writes();
     wait_cycles(4);
+  endtask
+
+  // COUNTERS
+  int counter_queues_read = 0;
+  int counter_mismatches = 0;
+
+  function automatic string counter_name(int which);
+    case (which)
+      COUNT_BYTES: return "bytes";
+      COUNT_DROPS: return "drops";
+      default: return "late";
+    endcase
+  endfunction
+
+  // The byte counter is read low word first, and the read of the low word
+  // decides which events the 64-bit value may hold.
+  task automatic read_counter(int which, output longint unsigned value, output longint unsigned ar_cycle,
+                              output longint unsigned r_cycle, output bit ok);
+    logic [31:0] data, high;
+    logic [1:0] resp, resp_high;
+    logic [15:0] address = which == COUNT_BYTES ? REG_COUNTER_BYTES_LO :
+        which == COUNT_DROPS ? REG_COUNTER_DROPS : REG_COUNTER_LATE;
+    reg_read(address, data, resp);
+    ar_cycle = rd_ar_cycle;
+    r_cycle = rd_r_cycle;
+    value = {32'd0, data};
+    ok = resp === RESP_OKAY;
+    if (which == COUNT_BYTES) begin
+      reg_read(REG_COUNTER_BYTES_HI, high, resp_high);
+      value = {high, data};
+      ok = ok && resp_high === RESP_OKAY;
+    end
+  endtask
+
+  // exact: the queue has been quiet for more than the 64-cycle window, so the
+  // model's count must be read. Otherwise the model's ordering interval
+  // applies.
+  task automatic check_counters(int q, bit exact, string what);
+    reg_write(REG_COUNTER_SELECT, 32'(q));
+    check_selected_counters(q, exact, what);
+  endtask
+
+  task automatic check_selected_counters(int q, bit exact, string what);
+    for (int which = COUNT_BYTES; which <= COUNT_LATE; which++) begin
+      longint unsigned value, ar_cycle, r_cycle;
+      bit ok;
+      read_counter(which, value, ar_cycle, r_cycle, ok);
+      if (!ok) begin
+        counter_mismatches++;
+        tb_error($sformatf("%s: %s counter of queue %0d answered SLVERR", what, counter_name(which), q));
+      end else if (exact) begin
+        longint unsigned expected = cbtm_model_counter_expected(q, which);
+        if (value != expected) begin
+          counter_mismatches++;
+          tb_error($sformatf("%s: %s counter of queue %0d reads %0d, model expects %0d", what, counter_name(which),
+                             q, value, expected));
+        end
+      end else if (cbtm_model_counter_check(q, which, value, ar_cycle, r_cycle) == 0) begin
+        counter_mismatches++;
+        tb_error($sformatf("%s: %s counter of queue %0d reads %0d, outside the model's interval for a read in cycles %0d to %0d",
+                           what, counter_name(which), q, value, ar_cycle, r_cycle));
+      end
+    end
+  endtask
+
+  // Every queue that saw an enqueue handshake, after a quiet spell. The scan
+  // stops after 20 mismatches, which already fail the test.
+  task automatic check_all_counters();
+    int mismatches_before = counter_mismatches;
+    wait_cycles(70);
+    for (int q = 0; q < NQ && counter_mismatches - mismatches_before < 20; q++)
+      if (touched[q]) begin
+        check_counters(q, 1, "end of test");
+        counter_queues_read++;
+      end
+    $display("SUMMARY counters: %0d queues read, %0d mismatches", counter_queues_read, counter_mismatches - mismatches_before);
   endtask
 
   // Compare the sticky interrupt bits with what the model and the bench saw.
@@ -1168,6 +1375,14 @@ module cbtm_tb #(
     $display("SUMMARY checks: order %0d, policer %0d departures, %0d violations; errors: bench %0d, model %0d, measurements missed %0d",
              cbtm_model_order_checks(), cbtm_policer_checked(), cbtm_policer_violations(), tb_errors, model_errors,
              measure_failures);
+    $display("SUMMARY counter reads checked by the model %0d, entries beyond the 2 L bound %0d",
+             cbtm_model_counter_checks(), cbtm_model_bound_errors());
+    $display("SUMMARY departure reports: %0d in the handshake cycle, %0d one cycle later", dep_delay_seen[0],
+             dep_delay_seen[1]);
+    if (dep_expected.size() > 0) begin
+      $display("TB ERROR %0d dispatch handshakes have no departure report", dep_expected.size());
+      failures++;
+    end
     if (cbtm_policer_checked() != total_departed) begin
       $display("TB ERROR the policer checked %0d of %0d departures", cbtm_policer_checked(), total_departed);
       failures++;

@@ -62,6 +62,7 @@ task automatic end_of_test(int drain_cycles = 400000);
   release_all();
   drain(drain_cycles);
   check_irq_status();
+  check_all_counters();
   feed_stop = 0;
 endtask
 
@@ -88,12 +89,16 @@ task automatic test_smoke();
 endtask
 
 // RANDOM TRAFFIC
-task automatic test_random(int queues, int run_cycles, bit with_groups);
+// Limits lie between 6 and 12. A feed depth of 6 keeps rejects to the bad
+// descriptors and commits, while a depth of 12 with a shared limit below
+// the backlog makes most descriptors fail for reasons 4 and 5.
+task automatic test_random(int queues, int run_cycles, bit with_groups, int depth = 6, int shared_limit = ND);
   longint unsigned stop_at;
   int first_group_queue = queues / 2;
+  real reject_share;
   bring_up();
   push_write(REG_OVERHEAD, 32'd4);
-  push_write(REG_SHARED_LIMIT, 32'(ND));
+  push_write(REG_SHARED_LIMIT, 32'(shared_limit));
   wait_writes();
   if (with_groups) begin
     for (int g = 1; g < 5; g++) commit_group(g, interval_for_mbps(20000.0 * g), interval_for_mbps(100000.0), 30000, 1'b1);
@@ -120,7 +125,7 @@ task automatic test_random(int queues, int run_cycles, bit with_groups);
   set_backpressure(75, 60);
   stop_at = cycle + longint'(run_cycles);
   fork
-    feed_backlog(0, queues - 1, 8, 1, stop_at);
+    feed_backlog(0, queues - 1, depth, 1, stop_at);
     random_pauses(stop_at, 400, 200, 1'b1);
   join_none
 
@@ -139,6 +144,14 @@ task automatic test_random(int queues, int run_cycles, bit with_groups);
   // feed stops, and a slow queue's contract adds its own tail. A stall is
   // caught by the progress watchdog, not by this bound.
   end_of_test(1_000_000);
+  reject_share = 100.0 * real'(total_rejected) / real'(total_sent);
+  $display("MEASURE random_rejects %0d of %0d descriptors (%0.2f %%), by reason %0d %0d %0d %0d %0d", total_rejected,
+           total_sent, reject_share, cbtm_model_rejects(1), cbtm_model_rejects(2), cbtm_model_rejects(3),
+           cbtm_model_rejects(4), cbtm_model_rejects(5));
+  if (depth <= 6 && reject_share >= 10.0)
+    tb_error($sformatf("random: %0.2f %% of descriptors rejected, so shaping is barely exercised", reject_share));
+  if (depth > 6 && (cbtm_model_rejects(4) == 0 || cbtm_model_rejects(5) == 0 || reject_share < 50.0))
+    tb_error("random: the reject-heavy run did not fill queues and the shared pool");
 endtask
 
 // EVERY REJECT REASON, REJECT STREAM STALLED
@@ -615,6 +628,7 @@ task automatic test_r9_debt_clamp(int frames);
   while (outstanding_total() > outstanding[4] + outstanding[5] || enq_list.size() > 0 || s_axis_enq_tvalid)
     @(posedge clk);
   check_irq_status();
+  check_all_counters();
   $display("INFO before the final reset: departed %0d, policer checked %0d, violations %0d, model errors %0d",
            total_departed, cbtm_policer_checked(), cbtm_policer_violations(), cbtm_model_errors());
   if (cbtm_policer_checked() != total_departed || cbtm_policer_violations() != 0)
@@ -893,11 +907,619 @@ task automatic test_slow_wheel_wrap();
   if (cbtm_model_late() != 0) tb_error($sformatf("%0d late departures of slow queues", cbtm_model_late()));
 endtask
 
+// COUNTERS UNDER TRAFFIC
+// Long pauses make late departures, and a disabled queue, short frames and a
+// two-descriptor limit make drops of reasons 2 to 4.
+task automatic push_drops(int disabled_queue, int short_queue, int full_queue);
+  push_desc(disabled_queue, 256);
+  push_desc(short_queue, 63);
+  for (int i = 0; i < 4; i++) push_desc(full_queue, 64);
+endtask
+
+task automatic counters_traffic(int run_cycles, int clear_every);
+  longint unsigned stop_at = cycle + longint'(run_cycles);
+  int reads = 0;
+  fork
+    feed_backlog(0, 12, 6, 1, stop_at);
+    random_pauses(stop_at, 500, 600, 1'b0);
+    while (cycle < stop_at) begin
+      wait_cycles(200 + $urandom_range(200));
+      push_drops(12, $urandom_range(11), 13);
+    end
+  join_none
+  while (cycle < stop_at) begin
+    int q = $urandom_range(13);
+    if (clear_every > 0 && reads % clear_every == clear_every - 1) begin
+      reg_write(REG_COUNTER_SELECT, 32'(q));
+      reg_write(REG_COUNTER_CLEAR, 32'd1);
+    end
+    check_counters(q, 0, "live");
+    reads++;
+  end
+  $display("INFO counters_traffic: %0d live reads of three counters", reads);
+endtask
+
+task automatic test_counters_live();
+  logic [31:0] data, high_first, high_again;
+  logic [1:0] resp;
+  bring_up();
+  for (int q = 0; q < 12; q++) setup_queue(q, 8000.0 + 1000.0 * q, 200000.0, 20000, q % NC, 0, 8);
+  commit_queue(12, interval_for_mbps(1000.0), interval_for_mbps(1000.0), 0, 0, 0, 1'b0, 8);
+  setup_queue(13, 2000.0, 2000.0, 0, NC - 1, 0, 2);
+  wait_writes();
+
+  check_counters(5, 1, "after reset");
+  check_counters(NQ - 1, 1, "after reset");
+
+  set_backpressure(80, 70);
+  counters_traffic(15000, 0);
+  counters_traffic(15000, 5);
+
+  // quiet: a clear must leave exact zeros
+  feed_stop = 1;
+  release_all();
+  drain(400000);
+  feed_stop = 0;
+  wait_cycles(70);
+  for (int q = 0; q < 14; q++) check_counters(q, 1, "quiet");
+
+  // a refused selection keeps the old one
+  reg_write(REG_COUNTER_SELECT, 32'd3);
+  reg_write(REG_COUNTER_SELECT, 32'(NQ));
+  check_selected_counters(3, 1, "after a refused COUNTER_SELECT");
+  for (int q = 0; q < 14; q += 3) begin
+    reg_write(REG_COUNTER_SELECT, 32'(q));
+    reg_write(REG_COUNTER_CLEAR, 32'd1);
+    check_counters(q, 1, "cleared while quiet");
+  end
+
+  // The high word is captured by the low-word read and survives a new
+  // selection. No queue reaches 2^32 bytes in a run, so it reads 0 here.
+  reg_write(REG_COUNTER_SELECT, 32'd1);
+  reg_read(REG_COUNTER_BYTES_LO, data, resp);
+  reg_read(REG_COUNTER_BYTES_HI, high_first, resp);
+  reg_write(REG_COUNTER_SELECT, 32'd2);
+  reg_read(REG_COUNTER_BYTES_HI, high_again, resp);
+  if (resp !== RESP_OKAY || high_again !== high_first)
+    tb_error($sformatf("COUNTER_BYTES_HI reads %08x after a new selection, %08x after the low-word read", high_again,
+                       high_first));
+
+  // writes to read-only counters change nothing
+  reg_write(REG_COUNTER_SELECT, 32'd4);
+  push_write(REG_COUNTER_BYTES_LO, 32'hFFFF_FFFF);
+  push_write(REG_COUNTER_DROPS, 32'hFFFF_FFFF);
+  push_write(REG_COUNTER_LATE, 32'hFFFF_FFFF);
+  wait_writes();
+  check_counters(4, 1, "after writes to read-only counters");
+
+  set_backpressure(80, 70);
+  counters_traffic(10000, 3);
+  end_of_test();
+endtask
+
+// ARRIVAL WHILE THE ELIGIBLE FLAG IS SET
+// One queue alone, B = 0 and I_p = I_s, so its stored eligible time is the
+// last departure plus the peak product and E = max(stored, A) with A = now +
+// ARRIVAL_OFFSET at the enqueue handshake.
+task automatic test_eligible_flag();
+  localparam int Q = 24;
+  longint unsigned interval = 64'd640 << 16;
+  int offsets[$] = '{-40, -3, -2, -1, 0, 1, 2, 3, 40, 400, -1, 0, 1};
+  int flag_set = 0;
+  int flag_clear = 0;
+  bring_up();
+  commit_queue(Q, interval, interval, 0, 0, 0, 1'b1, 8);
+  setup_queue(25, 5000.0, 200000.0, 20000, NC - 1, 0, 8);
+  wait_writes();
+  push_desc(Q, 1500);
+  wait_departures(Q, 1, 2000, "eligible_flag");
+  foreach (offsets[i]) begin
+    longint signed stored = longint'(abs_of(last_dep_time[Q])) + longint'((1520 * interval + 64'hFFFF) >> 16);
+    longint signed target = stored + longint'(offsets[i]) * longint'(TICKS_PER_CYCLE) - longint'(ARRIVAL_OFFSET);
+    longint unsigned enq_cycle = longint'(target) / TICKS_PER_CYCLE;
+    longint signed arrival, expected;
+    longint unsigned presented = last_present_cycle[Q];
+    if (i % 2 == 1) push_desc(25, 9216);
+    push_desc(Q, 1500, enq_cycle > 0 ? enq_cycle - 1 : 0);
+    while (last_present_cycle[Q] == presented) @(posedge clk);
+    arrival = longint'(enq_cycle_of_queue[Q] * TICKS_PER_CYCLE + ARRIVAL_OFFSET);
+    expected = arrival > stored ? arrival : stored;
+    if (arrival >= stored) flag_set++;
+    else flag_clear++;
+    if (longint'(abs_of(present_eligible)) != expected || present_due !== present_eligible)
+      tb_error($sformatf("eligible_flag: arrival %0d ticks after the stored eligible time, E %012x D %012x, expected both %012x",
+                         arrival - stored, present_eligible, present_due, 48'(cbtm_model_now(0) + expected)));
+    wait_departures(Q, longint'(i + 2), 4000, "eligible_flag");
+  end
+  $display("INFO eligible_flag: %0d arrivals with the flag set, %0d before the stored eligible time", flag_set,
+           flag_clear);
+  if (flag_set < 4 || flag_clear < 2) tb_error("eligible_flag: the arrivals missed one side of the stored eligible time");
+  end_of_test();
+endtask
+
+// RATE CUT ON A BACKLOGGED QUEUE
+// Queue 26 is alone in class 0 with B = 0 and I_p = I_s, so each gap between
+// two of its departures is exactly the peak product of the earlier packet,
+// under the generation that formed its entry.
+function automatic longint signed gap_for(int wire_bytes, longint unsigned interval);
+  return longint'((64'(wire_bytes) * interval + 64'hFFFF) >> 16);
+endfunction
+
+// E of each later entry must be the previous departure plus the peak
+// product under the previous entry's generation, and the frame must leave
+// at E or right behind the frame before it.
+task automatic check_gaps(int q, longint unsigned interval_of_gen[int], string what);
+  int checked = 0;
+  int previous = -1;
+  foreach (trace_log[i]) begin
+    if (trace_log[i].queue != q) continue;
+    if (previous >= 0 && interval_of_gen.exists(trace_log[previous].gen)) begin
+      longint signed eligible = trace_log[previous].time_a +
+          gap_for(trace_log[previous].wire_bytes, interval_of_gen[trace_log[previous].gen]);
+      longint signed departure = eligible > trace_log[i].wire_free ? eligible : trace_log[i].wire_free;
+      checked++;
+      if (trace_log[i].eligible != eligible || trace_log[i].time_a != departure)
+        tb_error($sformatf("%s: queue %0d departure in cycle %0d has E %0d and a %0d ticks off the previous departure plus its peak product",
+                           what, q, trace_log[i].cycle, trace_log[i].eligible - eligible,
+                           trace_log[i].time_a - departure));
+    end
+    previous = i;
+  end
+  $display("INFO %s: queue %0d, %0d departure gaps checked", what, q, checked);
+  if (checked == 0) tb_error($sformatf("%s: no departure gap of queue %0d checked", what, q));
+endtask
+
+task automatic test_rate_cut();
+  localparam int Q = 26;
+  longint unsigned fast = 64'd640 << 16;
+  longint unsigned slow = 64'd6400 << 16;
+  longint unsigned interval_of_gen[int];
+  int gen;
+  bring_up();
+  commit_queue(Q, fast, fast, 0, 0, 0, 1'b1, 16);
+  wait_writes();
+  interval_of_gen[cbtm_model_queue_gen(Q)] = fast;
+  traced[Q] = 1;
+  trace_log.delete();
+  fork
+    feed_queue(Q, 6, 1500, 1 << 30);
+  join_none
+  wait_departures(Q, 40, 40000, "rate_cut");
+
+  // cut, then a rise, each while the queue is backlogged
+  gen = cbtm_model_queue_gen(Q);
+  commit_queue(Q, slow, slow, 0, 0, 0, 1'b1, 16);
+  wait_writes();
+  watch_switch(Q, gen, 0, '0, 0);
+  interval_of_gen[(gen + 1) & 255] = slow;
+  expect_switch(Q, gen + 1, 1, 40000, "rate_cut");
+  wait_departures(Q, dep_count[Q] + 12, 200000, "rate_cut");
+  gen = cbtm_model_queue_gen(Q);
+  commit_queue(Q, fast, fast, 0, 0, 0, 1'b1, 16);
+  wait_writes();
+  watch_switch(Q, gen, 0, '0, 0);
+  interval_of_gen[(gen + 1) & 255] = fast;
+  expect_switch(Q, gen + 1, 1, 40000, "rate_rise");
+  wait_departures(Q, dep_count[Q] + 20, 40000, "rate_rise");
+  feed_stop = 1;
+  wait_queue_empty(Q, 40000);
+  feed_stop = 0;
+  check_gaps(Q, interval_of_gen, "rate_cut");
+  traced[Q] = 0;
+
+  // a cut with a spent burst, beside traffic of other classes
+  for (int q = 27; q < 31; q++) setup_queue(q, 30000.0, 200000.0, 30000, 1 + q % (NC - 1), 0, 8);
+  setup_queue(Q, 50000.0, 200000.0, 200000, 0, 0, 16);
+  wait_writes();
+  fork
+    feed_backlog(27, 4, 4, 1, cycle + 30000);
+    feed_queue(Q, 6, 2, 1 << 30);
+  join_none
+  wait_cycles(8000);
+  gen = cbtm_model_queue_gen(Q);
+  setup_queue(Q, 2000.0, 4000.0, 9216, 0, 0, 16);
+  wait_writes();
+  watch_switch(Q, gen, 0, '0, 0);
+  expect_switch(Q, gen + 1, 1, 40000, "rate_cut_spent_burst");
+  wait_cycles(20000);
+  end_of_test();
+endtask
+
+// BURST TOLERANCE
+// 1 Mb/s sustained, 16 MiB bucket, 200 Gb/s peak. The bench follows the
+// queue recurrence from the departures it sees, and a packet that the
+// recurrence lets go at once must leave right behind the previous frame.
+// Jumbo frames and one shorter frame make exactly 2^24 wire bytes, which the
+// bucket lets go at line rate. The 64-byte frames after them go on at the
+// sustained rate of one per 1,075,200,000 ticks.
+task automatic test_burst(int sustained_packets);
+  localparam int Q = 40;
+  localparam int unsigned BURST = 1 << 24;
+  longint signed tau = longint'(BURST) * 12800000;
+  longint signed product_jumbo = 64'sd9236 * 12800000;
+  int jumbos = int'(tau / (product_jumbo - longint'(MAX_WIRE_TICKS)));
+  int tail_length = int'(longint'(BURST) - longint'(jumbos) * 9236) - 20;
+  longint signed s_point;
+  longint signed line_rate_bytes = 0;
+  int line_rate_frames = 0;
+  int sustained = 0;
+  int turnaround_limited = 0;
+  bit first = 1;
+  bring_up();
+
+  // A small bucket first, then the large one: the bucket stays full.
+  commit_queue(Q, RATE_SLOWEST, RATE_FASTEST, 9216, 0, 0, 1'b1, 16);
+  wait_writes();
+  commit_queue(Q, RATE_SLOWEST, RATE_FASTEST, BURST, 0, 0, 1'b1, 16);
+  wait_writes();
+  expect_queue_status(Q, 0, 2, "burst");
+  traced[Q] = 1;
+  trace_log.delete();
+  watchdog_cycles = 400000;
+  fork
+    begin
+      int pushed = 0;
+      while (!feed_stop) begin
+        @(negedge clk);
+        if (outstanding[Q] + in_list[Q] < 4) begin
+          push_desc(Q, pushed < jumbos ? 9216 : pushed == jumbos ? tail_length : 64);
+          pushed++;
+        end
+      end
+    end
+  join_none
+
+  // the bench's recurrence, starting from a full bucket
+  while (sustained < sustained_packets) begin
+    @(posedge clk);
+    if (cycle - last_hs_cycle[Q] > 260000) begin
+      tb_error($sformatf("burst: no departure for 260,000 cycles after %0d wire bytes at line rate and %0d packets at the sustained rate",
+                         line_rate_bytes, sustained));
+      break;
+    end
+    while (trace_log.size() >= 2) begin
+      trace_t previous = trace_log.pop_front();
+      trace_t current = trace_log[0];
+      longint signed floor_time, expected;
+      if (first || previous.time_a - tau > s_point) s_point = previous.time_a - tau;
+      s_point += longint'(previous.wire_bytes) * 12800000;
+      floor_time = previous.time_a + 64 * longint'(previous.wire_bytes);
+      expected = s_point > floor_time ? s_point : floor_time;
+      if (current.eligible != expected)
+        tb_error($sformatf("burst: departure of cycle %0d has E %0d ticks from the bench's recurrence", current.cycle,
+                           current.eligible - expected));
+      if (first) line_rate_bytes = longint'(previous.wire_bytes);
+      first = 0;
+      if (s_point <= floor_time) begin
+        if (current.time_a == floor_time) begin
+          line_rate_frames++;
+          if (sustained == 0 && turnaround_limited == 0) line_rate_bytes += longint'(current.wire_bytes);
+        end else if (previous.wire_bytes == 9236) begin
+          tb_error($sformatf("burst: jumbo frame of cycle %0d leaves %0d ticks after the previous frame ended",
+                             current.cycle, current.time_a - floor_time));
+        end else turnaround_limited++;
+      end else begin
+        if (current.time_a != s_point)
+          tb_error($sformatf("burst: departure of cycle %0d at %0d ticks from the sustained-rate point", current.cycle,
+                             current.time_a - s_point));
+        sustained++;
+      end
+    end
+  end
+  feed_stop = 1;
+  $display("MEASURE burst_line_rate_frames %0d bytes %0d, turnaround-limited 64-byte frames %0d, sustained %0d",
+           line_rate_frames + 1, line_rate_bytes, turnaround_limited, sustained);
+  if (line_rate_bytes < longint'(BURST))
+    tb_error($sformatf("burst: only %0d wire bytes at line rate after reset", line_rate_bytes));
+  if (sustained < sustained_packets) tb_error($sformatf("burst: %0d packets at the sustained rate", sustained));
+  traced[Q] = 0;
+  wait_cycles(100);
+  watchdog_cycles = 200000;
+  trace_log.delete();
+
+  // Queue 40 keeps descriptors a sustained interval ahead, so a reset ends
+  // the test.
+  check_irq_status();
+  check_all_counters();
+  if (cbtm_policer_checked() != total_departed || cbtm_policer_violations() != 0)
+    tb_error($sformatf("policer checked %0d of %0d departures with %0d violations", cbtm_policer_checked(),
+                       total_departed, cbtm_policer_violations()));
+  apply_reset();
+  wait_ready();
+  feed_stop = 0;
+endtask
+
+// COMMIT AGAINST A WAITING ENTRY
+// Queue 44 runs at 100 Mb/s with B = 0. After a jumbo frame its next entry
+// waits 1,182,208,000 ticks in the wheel, and a commit to 100 Gb/s meets it
+// there. The waiting entry keeps its generation and E, its own small frame
+// is charged at the old rate, and the entries after it follow the new rate.
+task automatic test_commit_waiting();
+  localparam int Q = 44;
+  longint unsigned slow = 64'd128000 << 16;
+  longint unsigned fast = 64'd128 << 16;
+  longint unsigned interval_of_gen[int];
+  int gen;
+  longint signed formed, limit;
+  bring_up();
+  commit_queue(Q, slow, slow, 0, 0, 0, 1'b1, 16);
+  setup_queue(45, 20000.0, 200000.0, 30000, 1, 0, 8);
+  wait_writes();
+  gen = cbtm_model_queue_gen(Q);
+  interval_of_gen[gen] = slow;
+  traced[Q] = 1;
+  trace_log.delete();
+  watchdog_cycles = 400000;
+  push_desc(Q, 9216);
+  push_desc(Q, 64);
+  for (int i = 0; i < 6; i++) push_desc(Q, 1500);
+  wait_departures(Q, 1, 2000, "commit_waiting");
+  formed = trace_log[0].time_a;
+  fork
+    feed_backlog(45, 1, 4, 1, cycle + 20000);
+  join_none
+  wait_cycles(2000);
+  commit_queue(Q, fast, fast, 0, 0, 0, 1'b1, 16);
+  wait_writes();
+  interval_of_gen[(gen + 1) & 255] = fast;
+  expect_queue_status(Q, 1, gen, "commit_waiting");
+
+  // the waiting entry, under the old contract and within 2 L of its formation
+  wait_departures(Q, 2, 300000, "commit_waiting");
+  limit = 2 * longint'((64'd591104 * slow + 64'hFFFF) >> 16);
+  if (trace_log[1].gen != gen)
+    tb_error($sformatf("commit_waiting: waiting entry departs under generation %0d, formed under %0d",
+                       trace_log[1].gen, gen));
+  if (trace_log[1].eligible - formed > limit)
+    tb_error($sformatf("commit_waiting: E lies %0d ticks after formation, beyond 2 L = %0d",
+                       trace_log[1].eligible - formed, limit));
+  wait_cycles(40);
+  expect_queue_status(Q, 0, gen + 1, "commit_waiting");
+  wait_queue_empty(Q, 40000);
+  for (int i = 2; i < trace_log.size(); i++)
+    if (trace_log[i].gen != ((gen + 1) & 255))
+      tb_error($sformatf("commit_waiting: departure %0d under generation %0d", i, trace_log[i].gen));
+  check_gaps(Q, interval_of_gen, "commit_waiting");
+  traced[Q] = 0;
+
+  // the same against an entry held in the heap of a paused class
+  setup_queue(46, 20000.0, 20000.0, 0, NC - 1, 0, 8);
+  wait_writes();
+  @(negedge clk);
+  pfc_pause[7] <= 1'b1;
+  wait_cycles(PAUSE_REACTION + 2);
+  push_desc(46, 1500);
+  push_desc(46, 1500);
+  wait_cycles(200);
+  gen = cbtm_model_queue_gen(46);
+  setup_queue(46, 100000.0, 100000.0, 0, NC - 1, 0, 8);
+  wait_writes();
+  expect_queue_status(46, 1, gen, "commit_waiting_paused");
+  traced[46] = 1;
+  trace_log.delete();
+  @(negedge clk);
+  pfc_pause[7] <= 1'b0;
+  wait_queue_empty(46, 20000);
+  if (trace_log.size() != 2 || trace_log[0].gen != gen || trace_log[1].gen != ((gen + 1) & 255))
+    tb_error($sformatf("commit_waiting_paused: %0d departures, generations %0d and %0d, expected %0d then %0d",
+                       trace_log.size(), trace_log.size() > 0 ? trace_log[0].gen : -1,
+                       trace_log.size() > 1 ? trace_log[1].gen : -1, gen, (gen + 1) & 255));
+  traced[46] = 0;
+  watchdog_cycles = 200000;
+  end_of_test();
+endtask
+
+// PAUSED PICK BEHIND A HELD TREADY
+// While a command waits for TREADY, class 0 (pause inputs 0 to 8 / NC - 1)
+// is paused. Its picks behind the held command must go back to the heap,
+// and classes 1 and up must keep the link busy until the pause ends.
+task automatic test_paused_pick();
+  longint unsigned stop_at;
+  int rounds = 0;
+  bring_up();
+  for (int q = 0; q < 32; q++) setup_queue(q, q % NC == 0 ? 10000.0 : 25000.0, 200000.0, 40000, q % NC, 0, 8);
+  wait_writes();
+  stop_at = cycle + 60000;
+  fork
+    feed_backlog(0, 32, 6, 1500, stop_at);
+  join_none
+  wait_cycles(2000);
+  disp_hold_mode = 1;
+  disp_hold_cycles = 0;
+  while (cycle + 2000 < stop_at) begin
+    longint unsigned others_before, paused_before;
+    int hold = 20 + $urandom_range(40);
+    longint unsigned wait_start = cycle;
+    bit held_class_0 = rounds % 2 == 0;
+    while (!(m_axis_disp_tvalid && (m_axis_disp_tdata[67:64] == 0) == held_class_0) && cycle - wait_start < 5000)
+      @(posedge clk);
+    disp_hold_cycles = 1 << 30;
+    wait_cycles(4 + $urandom_range(8));
+    @(negedge clk);
+    for (int p = 0; p < 8; p++) if (pause_map_tb[3*p+:3] == 0) pfc_pause[p] <= 1'b1;
+    wait_cycles(hold);
+    others_before = class_departures[1] + class_departures[2] + class_departures[3] + class_departures[4] +
+        class_departures[5] + class_departures[6] + class_departures[7];
+    paused_before = class_departures[0];
+    disp_hold_cycles = 0;
+    wait_cycles(600);
+    if (class_departures[0] > paused_before + 1)
+      tb_error($sformatf("paused_pick: class 0 departed %0d times during its pause", class_departures[0] - paused_before));
+    if (class_departures[1] + class_departures[2] + class_departures[3] + class_departures[4] + class_departures[5] +
+        class_departures[6] + class_departures[7] < others_before + 15)
+      tb_error($sformatf("paused_pick: classes 1 and up departed %0d times in 600 cycles of a class 0 pause",
+                         class_departures[1] + class_departures[2] + class_departures[3] + class_departures[4] +
+                         class_departures[5] + class_departures[6] + class_departures[7] - others_before));
+    @(negedge clk);
+    pfc_pause <= '0;
+    wait_cycles(300 + $urandom_range(300));
+    rounds++;
+  end
+  disp_hold_mode = 0;
+  $display("INFO paused_pick: %0d pauses of class 0 behind a held command", rounds);
+  end_of_test();
+endtask
+
+// WRAP BETWEEN TWO PACKETS OF A SLOW QUEUE
+// Three slow queues with B = 0 and I_p = I_s, in three classes, have packets
+// queued across the wrap, which comes 8,000 cycles after reset in this build.
+// One interval has a fraction, so the ceiling of the product is exercised.
+task automatic test_wrap_slow();
+  longint unsigned wrap_cycle = ((64'd1 << 48) - {16'd0, NOW_AT_RESET}) / TICKS_PER_CYCLE;
+  longint unsigned intervals[3] = '{64'd12800 << 16, 64'd25600 << 16, (64'd6400 << 16) + 64'd12345};
+  int lengths[4] = '{1500, 9216, 64, 1500};
+  int across = 0;
+  bring_up();
+  for (int i = 0; i < 3; i++) begin
+    commit_queue(48 + i, intervals[i], intervals[i], 0, i % NC, 0, 1'b1, 8);
+    traced[48 + i] = 1;
+  end
+  wait_writes();
+  if (cycle + 2000 > wrap_cycle) tb_error("wrap_slow: the first packets come too late to precede the wrap");
+  for (int k = 0; k < 4; k++)
+    for (int i = 0; i < 3; i++) push_desc(48 + i, lengths[k]);
+  for (int i = 0; i < 3; i++) wait_queue_empty(48 + i, 400000);
+  for (int i = 0; i < 3; i++) begin
+    longint unsigned interval_of_gen[int];
+    interval_of_gen[cbtm_model_queue_gen(48 + i)] = intervals[i];
+    check_gaps(48 + i, interval_of_gen, "wrap_slow");
+  end
+  for (int i = 0; i < 3; i++) begin
+    longint unsigned last_cycle = 0;
+    foreach (trace_log[j])
+      if (trace_log[j].queue == 48 + i) begin
+        if (last_cycle != 0 && last_cycle < wrap_cycle && trace_log[j].cycle >= wrap_cycle) across++;
+        last_cycle = trace_log[j].cycle;
+      end
+    traced[48 + i] = 0;
+  end
+  if (across != 3) tb_error($sformatf("wrap_slow: %0d of 3 queues have two packets on either side of the wrap", across));
+  end_of_test();
+endtask
+
+// THOUSANDS OF QUEUES DUE IN ONE FINE SLOT
+// Queue q runs at I = 600,000 - 64 q ticks per byte with B = 0, so the peak
+// product of a 64-byte frame is 50,400,000 - 5,376 q ticks. The first packets
+// leave back to back in queue order, 5,376 ticks apart, which puts every
+// second entry at the same E. Equal due dates leave in formation order, so
+// the second packets must leave in queue order too.
+int one_slot_entries[longint];
+bit one_slot_on = 0;
+int one_slot_last_queue = -1;
+int one_slot_order_errors = 0;
+
+function automatic void one_slot_presented(int q, logic [47:0] eligible);
+  longint slot = longint'(eligible[47:11]);
+  if (!one_slot_on) return;
+  if (one_slot_entries.exists(slot)) one_slot_entries[slot]++;
+  else one_slot_entries[slot] = 1;
+  if (q <= one_slot_last_queue) begin
+    one_slot_order_errors++;
+    if (one_slot_order_errors <= 5)
+      tb_error($sformatf("one_slot: queue %0d presented after queue %0d", q, one_slot_last_queue));
+  end
+  one_slot_last_queue = q;
+endfunction
+
+task automatic test_one_slot(int queues);
+  int largest = 0;
+  bring_up();
+  for (int q = 0; q < queues; q++) begin
+    longint unsigned interval = (64'd600000 - 64'd64 * longint'(q)) << 16;
+    commit_queue(q, interval, interval, 0, 0, 0, 1'b1, 4);
+    while (wr_pending.size() > 32) @(posedge clk);
+  end
+  wait_writes();
+  @(negedge clk);
+  global_stop <= 1'b1;
+  for (int k = 0; k < 2; k++)
+    for (int q = 0; q < queues; q++) begin
+      push_desc(q, 64);
+      while (enq_list.size() > 64) @(posedge clk);
+    end
+  while (enq_list.size() > 0 || s_axis_enq_tvalid) @(posedge clk);
+  @(negedge clk);
+  global_stop <= 1'b0;
+  while (total_departed < longint'(queues)) @(posedge clk);
+  one_slot_on = 1;
+  start_measure();
+  drain(200000);
+  stop_measure("one_slot", 0, 1);
+  one_slot_on = 0;
+  foreach (one_slot_entries[slot]) if (one_slot_entries[slot] > largest) largest = one_slot_entries[slot];
+  $display("MEASURE one_slot_largest %0d entries in one 2,048-tick slot, %0d slots used", largest,
+           one_slot_entries.num());
+  if (largest < 4096) tb_error($sformatf("one_slot: at most %0d entries shared a fine slot", largest));
+  end_of_test();
+endtask
+
+// DEFAULT BUILD ACROSS QUEUE AND CLASS COUNTS
+// With four classes in use, queues take classes 0 to 3 and the pause map
+// sends input p to class p / 2. The first half measures utilization, the
+// second adds pauses, stops and TREADY backpressure.
+task automatic test_scale(int queues, int classes, int depth, int run_cycles);
+  longint unsigned sustain = longint'(real'(queues) * 64.0 * 65536.0 / 1.5);
+  longint unsigned stop_at;
+  string name = $sformatf("scale_%0d_c%0d", queues, classes);
+  bring_up();
+  if (classes == 4) begin
+    logic [23:0] map = '0;
+    for (int p = 0; p < 8; p++) map[3*p+:3] = 3'(p / 2);
+    reg_write(REG_PAUSE_MAP, {8'd0, map});
+  end
+  for (int q = 0; q < queues; q++) begin
+    commit_queue(q, sustain, RATE_FASTEST, 2 * 9236, int'($urandom_range(classes - 1)), 0, 1'b1, depth + 2);
+    while (wr_pending.size() > 32) @(posedge clk);
+  end
+  wait_writes();
+
+  @(negedge clk);
+  global_stop <= 1'b1;
+  for (int d = 0; d < depth; d++)
+    for (int q = 0; q < queues; q++) begin
+      push_desc(q, pick_len(2));
+      while (enq_list.size() > 64) @(posedge clk);
+    end
+  while (enq_list.size() > 0 || s_axis_enq_tvalid) @(posedge clk);
+  @(negedge clk);
+  global_stop <= 1'b0;
+  stop_at = cycle + longint'(run_cycles);
+  fork
+    feed_backlog(0, queues, depth, 2, stop_at);
+  join_none
+  wait_cycles(run_cycles / 8);
+  start_measure();
+  wait_cycles(run_cycles * 3 / 8);
+  stop_measure(name, 0, 1);
+  set_backpressure(80, 100);
+  fork
+    random_pauses(stop_at, 300, 300, 1'b1);
+  join_none
+  while (cycle < stop_at) @(posedge clk);
+  end_of_test();
+endtask
+
 task automatic run_test(string name);
   case (name)
     "top_smoke": test_smoke();
     "top_random_reduced": test_random(NQ, 60000, 1);
     "top_random_default": test_random(1024, 40000, 1);
+    "top_random_rejects": test_random(NQ, 30000, 1, 12, NQ * 7);
+    "top_counters_live": test_counters_live();
+    "top_eligible_flag": test_eligible_flag();
+    "top_rate_cut": test_rate_cut();
+    "top_burst_full": test_burst(3);
+    "top_burst_wrap": test_burst(3);
+    "top_commit_waiting": test_commit_waiting();
+    "top_paused_pick": test_paused_pick();
+    "top_wrap_slow": test_wrap_slow();
+    "top_one_slot": test_one_slot(NQ);
+    "top_scale_256_c4": test_scale(256, 4, 3, 16000);
+    "top_scale_256_c8": test_scale(256, 8, 3, 16000);
+    "top_scale_1024_c4": test_scale(1024, 4, 2, 16000);
+    "top_scale_1024_c8": test_scale(1024, 8, 2, 16000);
+    "top_scale_8192_c4": test_scale(8192, 4, 1, 16000);
+    "top_scale_8192_c8": test_scale(8192, 8, 1, 16000);
     "top_rejects": test_rejects();
     "top_reset": test_reset();
     "top_r1_rate": test_r1_rate(10000, 2000);

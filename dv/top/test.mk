@@ -20,10 +20,12 @@ TOP_FILELIST_wrap := -f rtl/cbtm_reduced.f -GNOW_AT_RESET=$(TOP_WRAP_NOW)
 # TEST LIST AND SEEDS
 TOP_TESTS_reduced := top_smoke top_random_reduced top_rejects top_reset top_r1_rate top_r4_inflight \
 	top_pause top_timely top_r9_debt_clamp top_r10_stalled_commit top_s4_group_rate top_s6_stamp_hold \
-	top_r3_group_classes
-TOP_TESTS_wrap := top_r5_sparse top_slow_wheel_wrap
+	top_r3_group_classes top_random_rejects top_counters_live top_eligible_flag top_rate_cut top_burst_full \
+	top_commit_waiting top_paused_pick
+TOP_TESTS_wrap := top_r5_sparse top_slow_wheel_wrap top_wrap_slow top_burst_wrap
 TOP_TESTS_default := top_random_default top_latency top_turnaround top_r6_empty top_r8_one_class \
-	top_utilization top_r7_wheel_level1
+	top_utilization top_r7_wheel_level1 top_one_slot top_scale_256_c4 top_scale_256_c8 top_scale_1024_c4 \
+	top_scale_1024_c8 top_scale_8192_c4 top_scale_8192_c8
 
 TESTS += top_model_selftest $(TOP_TESTS_reduced) $(TOP_TESTS_wrap) $(TOP_TESTS_default)
 
@@ -49,6 +51,22 @@ TOP_SEED_top_s6_stamp_hold := 71
 TOP_SEED_top_r3_group_classes := 73
 TOP_SEED_top_r7_wheel_level1 := 79
 TOP_SEED_top_slow_wheel_wrap := 83
+TOP_SEED_top_random_rejects := 89
+TOP_SEED_top_counters_live := 97
+TOP_SEED_top_eligible_flag := 101
+TOP_SEED_top_rate_cut := 103
+TOP_SEED_top_burst_full := 107
+TOP_SEED_top_burst_wrap := 109
+TOP_SEED_top_commit_waiting := 113
+TOP_SEED_top_paused_pick := 127
+TOP_SEED_top_wrap_slow := 131
+TOP_SEED_top_one_slot := 137
+TOP_SEED_top_scale_256_c4 := 139
+TOP_SEED_top_scale_256_c8 := 149
+TOP_SEED_top_scale_1024_c4 := 151
+TOP_SEED_top_scale_1024_c8 := 157
+TOP_SEED_top_scale_8192_c4 := 163
+TOP_SEED_top_scale_8192_c8 := 167
 
 # MODEL
 $(TOP_BUILD)/model/libcbtm_model.a: $(TOP_MODEL_SOURCES) $(TOP_POLICER)

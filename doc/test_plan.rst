@@ -1,0 +1,358 @@
+Test plan
+=========
+
+Camelback-TM is verified at two levels. The hardest units have testbenches
+of their own, and a top-level testbench drives the ports of ``cbtm_top`` with
+the C reference model (``dv/model``) and the C policer (``dv/policer``)
+called over DPI. Both are written from ``doc/interface.rst``. Expected values
+come from the model, from the policer, or from a short calculation in the
+bench for a queue whose contract makes the recurrence simple, and never from
+the design. Every test is a target of ``make test`` and runs on a fixed seed.
+
+Top-level testbench
+-------------------
+
+The bench in ``dv/top`` is built three times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - File list
+     - Use
+   * - reduced
+     - ``rtl/cbtm_reduced.f``
+     - most directed and random tests
+   * - wrap
+     - reduced, with ``NOW_AT_RESET`` 40,000,000 ticks before the wrap
+     - tests that cross the wrap of the time base
+   * - default
+     - ``rtl/cbtm.f``
+     - full sizes, throughput, utilization and scale
+
+The checks below run on every test, whatever it drives:
+
+- AXI4-Stream rules on the reject and dispatch streams (TVALID held, TDATA
+  and TUSER stable until the handshake), and no output valid in reset or in
+  the init sweep.
+- The departure report. Reports are matched in order to the dispatch
+  handshakes, each within one cycle of its handshake, and must carry the
+  handshake's queue and *a* = max(*p*, ``now``) with ``now`` of the handshake
+  cycle. The bench accepts a delay of 0 or 1 cycles, fails a run that mixes
+  the two, and prints the delay it saw in the ``SUMMARY`` line.
+- No frame starts before the previous one ends on the wire.
+- The model checks every presented command (handle, length, class, group,
+  generation, *E*, *D*, stamp floor), the order within each class, every
+  reject reason, and that each accepted descriptor departs exactly once. It
+  also checks that no entry's *E* lies more than 2 *L* after its formation.
+- The policer checks every departure against the queue and group contracts.
+  The bench fails the run unless the policer saw every departure.
+- No command of a paused class or under ``global_stop`` is newly presented
+  from the 16th cycle after the input rose.
+- At the end, ``IRQ_STATUS`` and ``irq`` are compared with what the model and
+  the bench saw, and the three counters of every queue that had an enqueue
+  handshake are read over AXI4-Lite and compared with the model's counts.
+- A cycle watchdog fails the run when nothing moves while descriptors are
+  outstanding.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Covers
+   * - ``calc``
+     - conformance calculator against a C reference on random operands and
+       directed cases (idle queue after the init sweep, sparse packets,
+       commits)
+   * - ``calc_debt_window``
+     - the debt clamp at commit near the edge of the ahead window (R9)
+   * - ``desc_store``, ``desc_store_reduced``
+     - descriptor store: reject reasons in check order, depth and shared
+       limits, limit and commit changes, reset and the sweep, one enqueue and
+       one pop per cycle (R8)
+   * - ``dispatch``
+     - dispatch, group limiter and wire unit with scripted picks: stamp
+       floor, group recurrence, group commits under traffic (S4), one group
+       at line rate with 64-byte frames (R2)
+   * - ``qstate``, ``qstate_calc``, ``qstate_default``
+     - queue state table: arrival against a packet in flight with the hold
+       varied from 0 to 20 cycles (R4), pending and replaced commits,
+       stalled outputs, the scrubber, with a calculator model or the real
+       calculator
+   * - ``qstate_rate``
+     - activations and feedbacks at one op per cycle (R6)
+   * - ``wheel``, ``wheel_reduced``
+     - timing wheel: entries due on arrival and at the edge of the lead,
+       several entries per slot, reset with an entry on offer
+   * - ``wheel_coarse``
+     - entries past levels 0 and 1 with ``now`` accelerated, so that level-2
+       slots pass (R7)
+   * - ``sched``, ``sched_reduced``, ``sched_rate``
+     - class heaps against a reference: due-date and insertion order, reset,
+       back-to-back extracts from one class (R8)
+   * - ``regs``
+     - register block on both builds
+   * - ``policer``
+     - the policer's directed cases and a random cross-check against a
+       reference on an unwrapped time line
+   * - ``top_model_selftest``
+     - the reference model's self-test
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Test
+     - Build
+     - Covers
+   * - ``top_smoke``
+     - reduced
+     - 16 queues in every class, mixed lengths
+   * - ``top_random_reduced``
+     - reduced
+     - every queue, random contracts, groups, pauses, stops, backpressure on
+       both output streams, commits on busy queues, a refused commit, bad
+       descriptors. Feed depth 6 against limits of 6 to 12, so rejects stay
+       below 10 % (checked)
+   * - ``top_random_rejects``
+     - reduced
+     - the same with feed depth 12 and ``SHARED_LIMIT`` at 7 per queue, so
+       most descriptors are rejected for reasons 4 and 5 (checked)
+   * - ``top_random_default``
+     - default
+     - the random test on 1,024 queues
+   * - ``top_rejects``
+     - reduced
+     - every reject reason, reject stream stalled, enqueue backpressured
+   * - ``top_reset``
+     - reduced
+     - reset in mid-traffic, a write and a read offered in the first cycle
+       after reset
+   * - ``top_counters_live``
+     - reduced
+     - counters read under traffic with the model's ordering interval, the
+       64-bit byte count from a low then a high read, clears under traffic
+       and while quiet, a refused ``COUNTER_SELECT``, writes to read-only
+       counters, drops of reasons 2 to 4, late departures from long pauses
+   * - ``top_eligible_flag``
+     - reduced
+     - arrivals from 40 cycles before to 400 cycles after the queue's stored
+       eligible time, checked as *E* = *D* = max(stored, *A*)
+   * - ``top_rate_cut``
+     - reduced
+     - rate cut and rise on a backlogged lone queue with every departure gap
+       checked exactly, then a cut with a spent burst beside other classes
+   * - ``top_burst_full``
+     - reduced
+     - 1 Mb/s, 16 MiB bucket, 200 Gb/s peak, after two commits on the idle
+       queue: 2^24 wire bytes at line rate right after reset, then three
+       packets at the sustained rate, each *E* and *a* from the bench's
+       recurrence
+   * - ``top_burst_wrap``
+     - wrap
+     - the same across the wrap of the time base
+   * - ``top_commit_waiting``
+     - reduced
+     - commit to a rate 1,000 times faster while the queue's entry waits
+       1,182,208,000 ticks in the wheel, then while an entry waits in the heap
+       of a paused class
+   * - ``top_paused_pick``
+     - reduced
+     - class 0 paused while a command waits for TREADY, alternately a class 0
+       command and a command of another class, other classes must keep
+       sending. The bench cannot see whether a class 0 pick waits behind the
+       held command, so each round only makes that likely
+   * - ``top_wrap_slow``
+     - wrap
+     - three slow queues with packets on both sides of the wrap, every gap
+       checked exactly
+   * - ``top_one_slot``
+     - default
+     - 8,192 entries due in one 2,048-tick slot, through wheel level 1, in
+       formation order, utilization 99.5 % or more
+   * - ``top_scale_256_c4``, ``top_scale_256_c8``, ``top_scale_1024_c4``,
+       ``top_scale_1024_c8``, ``top_scale_8192_c4``, ``top_scale_8192_c8``
+     - default
+     - the given number of backlogged queues in four or eight classes,
+       utilization 99.5 % or more, then pauses, stops and TREADY
+       backpressure. With four classes, queues use classes 0 to 3 and
+       ``PAUSE_MAP`` sends input *p* to class *p* / 2
+   * - ``top_r1_rate``
+     - reduced
+     - delivered rate of a lone backlogged queue over 10,000 or 2,000 packets
+   * - ``top_r3_group_classes``
+     - reduced
+     - a starved and then a paused low class of a group, the high class runs
+   * - ``top_r4_inflight``
+     - reduced
+     - enqueue while the previous packet is in flight, TREADY held 0 to 20
+       cycles
+   * - ``top_r5_sparse``
+     - wrap
+     - sparse packets on idle queues across the wrap, no late departure
+   * - ``top_r6_empty``
+     - default
+     - every packet finds its queue empty, all 8,192 queues, throughput and
+       utilization
+   * - ``top_r7_wheel_level1``
+     - default
+     - every entry formed past wheel level 0
+   * - ``top_r8_one_class``
+     - default
+     - all queues backlogged in one class with 64-byte frames, 297.6 Mpps
+   * - ``top_r9_debt_clamp``
+     - reduced
+     - rate rise and burst cuts after a spent 16 MiB burst
+   * - ``top_r10_stalled_commit``
+     - reduced
+     - commits while the queue's command is held at the output
+   * - ``top_s4_group_rate``
+     - reduced
+     - group rate cut and rise under traffic
+   * - ``top_s6_stamp_hold``
+     - reduced
+     - stamp one cycle ahead at presentation, TREADY held 10 cycles
+   * - ``top_latency``
+     - default
+     - enqueue to TVALID of an idle eligible queue, 20 cycles or fewer
+   * - ``top_turnaround``
+     - default
+     - normal-path turnaround, 16 cycles or fewer
+   * - ``top_utilization``
+     - default
+     - 1,024 queues, mixed lengths, 99.5 % utilization
+   * - ``top_pause``
+     - reduced
+     - random pauses and stops, a remapped pause input
+   * - ``top_timely``
+     - reduced
+     - a configuration that passes the admission test has no late departure
+   * - ``top_slow_wheel_wrap``
+     - wrap
+     - a 1 Mb/s queue with an entry in wheel level 2 that comes due after the
+       wrap, and a 10 Mb/s queue across the wrap
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Tests
+   * - time wrap between two packets of a slow queue
+     - ``top_wrap_slow``, also ``top_slow_wheel_wrap`` and ``top_burst_wrap``
+   * - a packet arriving while its queue's eligible flag is set
+     - ``top_eligible_flag``, and ``top_r6_empty`` at full load
+   * - a rate cut on a backlogged queue
+     - ``top_rate_cut``, also ``top_r9_debt_clamp`` and
+       ``top_r10_stalled_commit``
+   * - thousands of queues coming due in one fine slot
+     - ``top_one_slot``
+   * - a 1 Mb/s jumbo-frame queue spanning the coarsest level
+     - ``top_slow_wheel_wrap`` in part (see below), ``wheel_coarse``
+   * - burst tolerance after reset, after a commit and across the wrap
+     - ``top_burst_full``, ``top_burst_wrap``
+   * - commit against a waiting entry
+     - ``top_commit_waiting``, ``top_r10_stalled_commit``
+   * - a paused pick
+     - ``top_paused_pick``
+   * - counters under traffic
+     - ``top_counters_live``, and the end-of-test read in every test
+   * - 256 to 8,192 queues, four or eight classes, default build
+     - the six ``top_scale`` tests
+
+Design review rows
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Tests
+   * - R1
+     - ``top_r1_rate``
+   * - R2
+     - ``dispatch``, ``top_r1_rate`` (100 Gb/s case)
+   * - R3
+     - ``top_r3_group_classes``, ``top_paused_pick``
+   * - R4
+     - ``top_r4_inflight``, ``qstate``
+   * - R5
+     - ``top_r5_sparse``, ``calc``
+   * - R6
+     - ``top_r6_empty``, ``qstate_rate``, ``top_eligible_flag``
+   * - R7
+     - ``top_r7_wheel_level1``, ``wheel_coarse``, ``top_one_slot``
+   * - R8
+     - ``top_r8_one_class``, ``sched_rate``, ``desc_store``
+   * - R9
+     - ``top_r9_debt_clamp``, ``calc_debt_window``, ``policer``
+   * - R10
+     - ``top_r10_stalled_commit``, ``top_commit_waiting``
+   * - S1, S2, S3, S5
+     - not covered, the features are not built
+   * - S4
+     - ``top_s4_group_rate``, ``dispatch``
+   * - S6
+     - ``top_s6_stamp_hold``, and the stability and departure report checks
+       of every run
+
+Cover points
+------------
+
+The top-level bench samples these covergroups, and ``dv/top/cover_summary``
+prints the bins each run hit and missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+   * - ``cg_reject``
+     - reason 1 to 5
+   * - ``cg_dispatch``
+     - class 0 to ``NUM_CLASSES`` - 1, length 64, 9,216 and between, queue at
+       1 Mb/s and at 200 Gb/s
+   * - ``cg_pause``
+     - each class paused
+   * - ``cg_stall``
+     - enqueue, reject and dispatch streams backpressured
+   * - ``cg_commit``
+     - commit of an idle queue and of a queue with packets out
+
+The bins are not merged across tests, and no run fails for a missed bin.
+
+Not checked
+-----------
+
+- Bits 63:32 of the byte counter. No queue passes 2^32 bytes in a run, so
+  ``COUNTER_BYTES_HI`` is only checked to read 0 and to keep its captured
+  value across a new selection. The wrap of the counters is not reached.
+- The burst after a long idle. Refilling a 16 MiB bucket at 1 Mb/s takes
+  134 s of block time. Only the bucket after reset, after commits and
+  across the wrap is tested.
+- A 1 Mb/s jumbo-frame queue limited by its full contract. Its next entry
+  lies 1.18e11 ticks (23.6 million cycles) ahead, which is too long to
+  simulate. ``top_slow_wheel_wrap`` uses a 1 Mb/s sustained rate with a
+  faster peak, so its entry reaches level 2 but not the far end of it.
+- The scrubber. The model does not simulate it, and no test leaves a queue
+  idle for the 2^45 ticks (7 million cycles) after which the scrubber acts
+  on it. A scrubber fault shows only if it changes a value it should have
+  left alone.
+- Order among queues of enabled groups. The model does not check it.
+- Group parking, the pick-time group check and same-queue runs, which are
+  not built (S1, S2, S3, S5).
+- An entry that waits in a heap for more than 2^46 ticks.
+- The 2 *L* bound for a 1 Mb/s contract. Only bounds of a few hundred
+  thousand cycles are reached.
+- Line and branch coverage, which is not measured yet.
