@@ -216,8 +216,11 @@ Timing wheel
 ~~~~~~~~~~~~
 
 Level 0 has 4,096 slots of 2\ :sup:`11` ticks. Levels 1 and 2 index *E* bits
-34:23 and 46:35. Queue numbers are the node numbers. The node space also holds
-``NUM_GROUPS`` nodes for group timers, which are not inserted yet.
+34:23 and 46:35. The queue field of an entry is its node number, and the
+``NUM_NODES`` parameter of ``cbtm_wheel`` sets the node count, which sizes the
+link RAMs, the payload RAM and the list FIFO. The queue wheel has
+``NUM_QUEUES`` nodes. A second instance with ``NUM_GROUPS`` nodes can hold the
+group timers.
 
 =========  ==============================================================================
 Stage      Insert

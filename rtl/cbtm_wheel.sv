@@ -1,7 +1,9 @@
 // Timing wheel that holds queue entries until their eligible time is within the release lead.
 module cbtm_wheel
   import cbtm_pkg::*;
-(
+#(
+    parameter int NUM_NODES = NUM_QUEUES  // an entry's queue field is its node number
+) (
     input logic clk,
     input logic rst_n,
     cbtm_entry_if.sink ins,
@@ -10,8 +12,7 @@ module cbtm_wheel
     cbtm_time_if.user tm
 );
 
-  localparam int NUM_NODES = NUM_QUEUES + NUM_GROUPS;
-  localparam int NODE_W = $clog2(NUM_NODES);
+  localparam int NODE_W = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1;
   localparam int SLOTS = 1 << WHEEL_SLOT_W;
   localparam int POINT_W = TIME_W - WHEEL_SLOT_SHIFT;
   localparam int STEP_W = WHEEL_SLOT_W + 1;
@@ -435,16 +436,16 @@ module cbtm_wheel
 
   // PAYLOAD RAM
   logic   payload_rd_en;
-  queue_t payload_rd_addr;
+  node_t  payload_rd_addr;
   entry_t payload_rd_data;
 
   cbtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(NUM_NODES),
       .WIDTH($bits(entry_t))
   ) u_payload (
       .clk    (clk),
       .wr_en  (stage0_move),
-      .wr_addr(stage0_entry.queue),
+      .wr_addr(node_t'(stage0_entry.queue)),
       .wr_data(stage0_entry),
       .rd_en  (payload_rd_en),
       .rd_addr(payload_rd_addr),

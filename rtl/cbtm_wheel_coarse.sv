@@ -2,10 +2,10 @@
 module cbtm_wheel_coarse
   import cbtm_pkg::*;
 #(
-    parameter int NUM_NODES = NUM_QUEUES + NUM_GROUPS,
+    parameter int NUM_NODES = NUM_QUEUES,
     parameter int EBITS_W = WHEEL_SLOT_W,  // eligible-time bits kept for the next cascade
     parameter int POINT_W = TIME_W - WHEEL_SLOT_SHIFT - WHEEL_SLOT_W,
-    localparam int NODE_W = $clog2(NUM_NODES),
+    localparam int NODE_W = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1,
     localparam int SLOTS = 1 << WHEEL_SLOT_W
 ) (
     input logic clk,

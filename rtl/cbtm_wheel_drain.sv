@@ -2,8 +2,8 @@
 module cbtm_wheel_drain
   import cbtm_pkg::*;
 #(
-    parameter int NUM_NODES = NUM_QUEUES + NUM_GROUPS,
-    localparam int NODE_W = $clog2(NUM_NODES)
+    parameter int NUM_NODES = NUM_QUEUES,
+    localparam int NODE_W = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,9 +19,9 @@ module cbtm_wheel_drain
     input  logic [NODE_W-1:0] link_rd_data,
 
     // PAYLOAD RAM READ PORT
-    output logic   payload_rd_en,
-    output queue_t payload_rd_addr,
-    input  entry_t payload_rd_data,
+    output logic              payload_rd_en,
+    output logic [NODE_W-1:0] payload_rd_addr,
+    input  entry_t            payload_rd_data,
 
     // RELEASED ENTRIES
     output logic   out_valid,
@@ -92,7 +92,7 @@ module cbtm_wheel_drain
   assign link_rd_en = issue;
   assign link_rd_addr = node;
   assign payload_rd_en = issue;
-  assign payload_rd_addr = queue_t'(node);
+  assign payload_rd_addr = node;
 
   // OUTPUT
   // The payload and link read registers hold their words until the next

@@ -1,6 +1,9 @@
 // Unit testbench of the timing wheel against a slot-order model.
-module cbtm_wheel_tb;
+module cbtm_wheel_tb
   import cbtm_pkg::*;
+#(
+    parameter int NODES = NUM_QUEUES  // node count of the wheel under test
+);
 
   // Cycles an entry may take to leave after its slot end comes within the
   // lead, before counting the entries that left in between (two cycles each)
@@ -38,7 +41,9 @@ module cbtm_wheel_tb;
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
 
-  cbtm_wheel dut (
+  cbtm_wheel #(
+      .NUM_NODES(NODES)
+  ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .ins     (ins),
@@ -59,22 +64,22 @@ module cbtm_wheel_tb;
   end
 
   // MODEL STATE
-  entry_t stored_entry[NUM_QUEUES];
-  bit in_model[NUM_QUEUES];
-  bit busy[NUM_QUEUES];  // queued to send or in the wheel
+  entry_t stored_entry[NODES];
+  bit in_model[NODES];
+  bit busy[NODES];  // queued to send or in the wheel
   int busy_count;
-  longint accept_cycle[NUM_QUEUES];
-  longint may_cycle[NUM_QUEUES];
+  longint accept_cycle[NODES];
+  longint may_cycle[NODES];
   int slot_lists[longint unsigned][$];
   int in_model_count;
 
   // Cascade accounting, on unwrapped times
   longint absolute_now;
   longint ticks_per_cycle;
-  bit coarse[NUM_QUEUES];  // aimed past level 0 on arrival
-  bit aimed_level2[NUM_QUEUES];
-  longint level1_point[NUM_QUEUES];
-  longint level2_point[NUM_QUEUES];
+  bit coarse[NODES];  // aimed past level 0 on arrival
+  bit aimed_level2[NODES];
+  longint level1_point[NODES];
+  longint level2_point[NODES];
   int coarse_by_point[longint];  // coarse entries in the wheel per level-1 point
   int level2_by_point[longint];  // level-2 entries in the wheel per level-2 point
   longint coarse_out_total;
@@ -138,7 +143,7 @@ module cbtm_wheel_tb;
   endfunction
 
   function automatic void clear_model();
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < NODES; q++) begin
       in_model[q] = 1'b0;
       busy[q] = 1'b0;
     end
@@ -390,11 +395,11 @@ module cbtm_wheel_tb;
 
   function automatic int pick_free_queue();
     int q;
-    if (busy_count >= NUM_QUEUES) begin
+    if (busy_count >= NODES) begin
       return -1;
     end
-    for (int tries = 0; tries < 64 * NUM_QUEUES; tries++) begin
-      q = int'($urandom % NUM_QUEUES);
+    for (int tries = 0; tries < 64 * NODES; tries++) begin
+      q = int'($urandom % NODES);
       if (!busy[q]) begin
         return q;
       end
@@ -507,8 +512,8 @@ module cbtm_wheel_tb;
   task automatic phase_sustained(int cycles);
     int q;
     // Keep the queues in flight well below the queue count at one insert per cycle
-    int unsigned spread = (NUM_QUEUES / 2 * TICKS_PER_CYCLE < (1 << 22))
-        ? NUM_QUEUES / 2 * TICKS_PER_CYCLE : (1 << 22);
+    int unsigned spread = (NODES / 2 * TICKS_PER_CYCLE < (1 << 22))
+        ? NODES / 2 * TICKS_PER_CYCLE : (1 << 22);
     insert_percent = 100;
     ready_percent = 100;
     ready_low_while_valid = 0;
@@ -594,7 +599,7 @@ module cbtm_wheel_tb;
     int q;
     insert_percent = 100;
     ready_percent  = 90;
-    for (int i = 0; i < 300 && busy_count < NUM_QUEUES; i++) begin
+    for (int i = 0; i < 300 && busy_count < NODES; i++) begin
       queue_insert(pick_free_queue(), horizon_now() + TIME_W'(LEVEL1_TICKS) + random_within(
                    64'd1 << 26));
     end
@@ -602,7 +607,7 @@ module cbtm_wheel_tb;
 
     ticks_per_cycle = 64'd1 << FAST_SHIFT;
     queue_insert(7, horizon_now() + TIME_W'(JUMBO_AHEAD));
-    for (int i = 0; i < 400 && busy_count < NUM_QUEUES; i++) begin
+    for (int i = 0; i < 400 && busy_count < NODES; i++) begin
       q = pick_free_queue();
       if ($urandom % 2 == 0) begin
         queue_insert(q, horizon_now() + TIME_W'(LEVEL2_TICKS) + random_within(64'd1 << 37));
@@ -658,7 +663,7 @@ module cbtm_wheel_tb;
     insert_percent = 100;
     ready_percent = 100;
     base = level1_slot_start(7);
-    for (int q = 0; q < NUM_QUEUES; q++) begin
+    for (int q = 0; q < NODES; q++) begin
       if (q % 4 == 0) begin
         queue_insert(q, base + random_within(SLOT_TICKS));
       end else begin
@@ -676,7 +681,7 @@ module cbtm_wheel_tb;
     ready_percent  = 90;
     reset_dut(TIME_W'(5 * LEVEL2_TICKS - 3 * LEVEL1_TICKS));
     edge_time = TIME_W'(5 * LEVEL2_TICKS);
-    for (int i = 0; i < 400 && busy_count < NUM_QUEUES; i++) begin
+    for (int i = 0; i < 400 && busy_count < NODES; i++) begin
       queue_insert(pick_free_queue(), edge_time - TIME_W'(LEVEL1_TICKS) + random_within(
                    3 * LEVEL1_TICKS));
     end
@@ -686,11 +691,11 @@ module cbtm_wheel_tb;
     for (int pass = 0; pass < 2; pass++) begin
       edge_time = (pass == 0) ? TIME_W'(64'd1 << (TIME_W - 1)) : TIME_W'(0);
       reset_dut(edge_time - TIME_W'(2 * LEVEL2_TICKS));
-      for (int i = 0; i < 200 && busy_count < NUM_QUEUES; i++) begin
+      for (int i = 0; i < 200 && busy_count < NODES; i++) begin
         queue_insert(pick_free_queue(), edge_time - TIME_W'(LEVEL2_TICKS) + random_within(
                      3 * LEVEL2_TICKS));
       end
-      for (int i = 0; i < 16 && busy_count < NUM_QUEUES; i++) begin
+      for (int i = 0; i < 16 && busy_count < NODES; i++) begin
         queue_insert(pick_free_queue(), edge_time + TIME_W'(SLOT_TICKS) * 5);
       end
       wait_drained((pass == 0) ? "level-2 index wrap" : "time wrap", 400_000);
@@ -774,8 +779,8 @@ module cbtm_wheel_tb;
       phase_slot_order();
       phase_late();
       phase_level_edge();
-      phase_crowd((NUM_QUEUES < 3000) ? NUM_QUEUES : 3000, 100);
-      phase_crowd(NUM_QUEUES / 2, 50);
+      phase_crowd((NODES < 3000) ? NODES : 3000, 100);
+      phase_crowd(NODES / 2, 50);
       phase_sustained(5000);
       random_traffic(40_000, 80, 75);
       wait_drained("random near wrap");

@@ -1,4 +1,4 @@
-TESTS += wheel wheel_reduced wheel_coarse
+TESTS += wheel wheel_reduced wheel_coarse wheel_groups
 
 WHEEL_DIR := $(BUILD)/wheel
 WHEEL_SOURCES := rtl/cbtm_pkg.sv rtl/if/cbtm_entry_if.sv rtl/if/cbtm_cfg_if.sv \
@@ -19,12 +19,18 @@ $(WHEEL_DIR)/reduced/Vcbtm_wheel_tb: $(WHEEL_DEPENDS)
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $(@D) --top-module cbtm_wheel_tb \
 		+define+CBTM_REDUCED $(WHEEL_SOURCES) -f rtl/cbtm_chk.f
 
+# A wheel of its own for the group timers has NUM_GROUPS nodes (512 in the default build)
+$(WHEEL_DIR)/groups/Vcbtm_wheel_tb: $(WHEEL_DEPENDS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $(@D) --top-module cbtm_wheel_tb -GNODES=512 \
+		$(WHEEL_SOURCES) -f rtl/cbtm_chk.f
+
 # Run a binary with a test name and require its PASS line
 wheel_run = $(1) $(WHEEL_RUN_FLAGS) +test=$(2) > $(WHEEL_DIR)/$(2).log 2>&1; \
 	status=$$?; cat $(WHEEL_DIR)/$(2).log; \
 	[[ $$status -eq 0 ]] && grep -q '^PASS $(2):' $(WHEEL_DIR)/$(2).log
 
-.PHONY: test-wheel test-wheel_reduced test-wheel_coarse
+.PHONY: test-wheel test-wheel_reduced test-wheel_coarse test-wheel_groups
 
 test-wheel: $(WHEEL_DIR)/default/Vcbtm_wheel_tb
 	$(call wheel_run,$<,wheel)
@@ -34,3 +40,6 @@ test-wheel_reduced: $(WHEEL_DIR)/reduced/Vcbtm_wheel_tb
 
 test-wheel_coarse: $(WHEEL_DIR)/default/Vcbtm_wheel_tb
 	$(call wheel_run,$<,wheel_coarse)
+
+test-wheel_groups: $(WHEEL_DIR)/groups/Vcbtm_wheel_tb
+	$(call wheel_run,$<,wheel_groups)

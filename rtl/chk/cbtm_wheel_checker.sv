@@ -1,24 +1,29 @@
-// Timing wheel rules: one entry per queue, no early release, every entry within its level.
+// Timing wheel rules: one entry per node, no early release, every entry within its level.
 module cbtm_wheel_checker
   import cbtm_pkg::*;
 #(
-    localparam int NUM_NODES = NUM_QUEUES + NUM_GROUPS,
+    parameter int NUM_NODES = NUM_QUEUES,
+    localparam int NODE_W = (NUM_NODES > 1) ? $clog2(NUM_NODES) : 1,
     localparam int LIST_CNT_W = $clog2(NUM_NODES + 1),
     localparam logic [LIST_CNT_W-1:0] LIST_DEPTH = LIST_CNT_W'(NUM_NODES),
     localparam int POINT_W = TIME_W - WHEEL_SLOT_SHIFT,
     localparam int POINT1_W = POINT_W - WHEEL_SLOT_W,
-    localparam int POINT2_W = POINT1_W - WHEEL_SLOT_W
+    localparam int POINT2_W = POINT1_W - WHEEL_SLOT_W,
+    localparam int SCAN_WORD_W = 64,
+    localparam int SCAN_WORDS = (1 << WHEEL_SLOT_W) / SCAN_WORD_W,
+    localparam int SCAN_INDEX_W = $clog2(SCAN_WORDS)
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic   ins_valid,
     input logic   ins_ready,
-    input queue_t ins_queue,
+    input logic [NODE_W-1:0] ins_node,
+    input logic              ins_node_valid,  // the queue field is a node number
 
     input logic   released_valid,
     input logic   released_ready,
-    input queue_t released_queue,
+    input logic [NODE_W-1:0] released_node,
     input time_t  released_eligible,
 
     input time_t              now,
@@ -27,6 +32,14 @@ module cbtm_wheel_checker
     input logic                    scan_release,
     input logic [WHEEL_SLOT_W-1:0] scan_slot,
     input logic [     POINT_W-1:0] scan_point,
+    input logic [SCAN_INDEX_W-1:0] scan_word_index,
+    input logic [ SCAN_WORD_W-1:0] scan_word_bits,
+    input logic [ SCAN_WORD_W-1:0] scan_bitmap_word,
+    input logic [  SCAN_WORDS-1:0] scan_summary,
+    input logic                    scan_jump,
+    input logic [  SCAN_INDEX_W:0] scan_jump_words,
+    input logic                    scan_commit,
+    input logic [SCAN_INDEX_W-1:0] scan_commit_word,
 
     input logic                    stage0_valid,
     input logic [     POINT_W-1:0] stage0_point,
@@ -47,7 +60,7 @@ module cbtm_wheel_checker
 );
 
 
-  logic  [NUM_QUEUES-1:0] in_wheel;
+  logic  [ NUM_NODES-1:0] in_wheel;
   logic                   insert;
   logic                   leave;
   time_t                  horizon;
@@ -62,22 +75,25 @@ module cbtm_wheel_checker
       in_wheel <= '0;
     end else begin
       if (leave) begin
-        in_wheel[released_queue] <= 1'b0;
+        in_wheel[released_node] <= 1'b0;
       end
       if (insert) begin
-        in_wheel[ins_queue] <= 1'b1;
+        in_wheel[ins_node] <= 1'b1;
       end
     end
   end
 
-  // ONE ENTRY PER QUEUE
-  assert property (@(posedge clk) disable iff (!rst_n)
-      insert |-> !in_wheel[ins_queue]
-                 || (leave && released_queue == ins_queue))
-  else $error("queue %0d inserted while it already has an entry in the wheel", ins_queue);
+  // ONE ENTRY PER NODE
+  assert property (@(posedge clk) disable iff (!rst_n) ins_valid |-> ins_node_valid)
+  else $error("entry offered with a queue field beyond the %0d nodes", NUM_NODES);
 
-  assert property (@(posedge clk) disable iff (!rst_n) released_valid |-> in_wheel[released_queue])
-  else $error("queue %0d released without an entry in the wheel", released_queue);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert |-> !in_wheel[ins_node]
+                 || (leave && released_node == ins_node))
+  else $error("node %0d inserted while it already has an entry in the wheel", ins_node);
+
+  assert property (@(posedge clk) disable iff (!rst_n) released_valid |-> in_wheel[released_node])
+  else $error("node %0d released without an entry in the wheel", released_node);
 
   // NO EARLY RELEASE
   // Every released entry's slot ended before now + R, so its eligible time
@@ -87,8 +103,8 @@ module cbtm_wheel_checker
   ) < 0)
   else
     $error(
-        "queue %0d released early: eligible %0d, now + lead %0d",
-        released_queue,
+        "node %0d released early: eligible %0d, now + lead %0d",
+        released_node,
         released_eligible,
         horizon
     );
@@ -118,6 +134,31 @@ module cbtm_wheel_checker
   ) <= 0)
   else
     $error("slot %0h released before its end %0h came within the lead", scan_slot, scan_slot_end);
+
+  // SCAN WORDS
+  // The current word is held apart from the bitmap and must match it. A jump
+  // leaves only empty words behind, counting the commit of the same cycle.
+  logic [SCAN_WORDS-1:0] scan_skipped;
+  logic [SCAN_WORDS-1:0] scan_filled;
+
+  always_comb begin
+    for (int k = 0; k < SCAN_WORDS; k++) begin
+      scan_skipped[scan_word_index+SCAN_INDEX_W'(unsigned'(k))] =
+          (SCAN_INDEX_W + 1)'(unsigned'(k)) < scan_jump_words;
+    end
+    scan_filled = scan_summary;
+    if (scan_commit) begin
+      scan_filled[scan_commit_word] = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) scan_word_bits == scan_bitmap_word)
+  else $error("scan word copy %0h differs from bitmap word %0h", scan_word_bits, scan_bitmap_word);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_jump |-> scan_word_bits == '0 && (scan_skipped & scan_filled) == '0)
+  else $error("scan jumped %0d words over occupied words %0h", scan_jump_words,
+              scan_skipped & scan_filled);
 
   // LEVEL SPANS
   // Recomputed in full width: an entry placed in a level lies in a slot that
