@@ -215,8 +215,13 @@ otherwise.
 Timing wheel
 ~~~~~~~~~~~~
 
-Level 0 has 4,096 slots of 2\ :sup:`11` ticks. Levels 1 and 2 index *E* bits
-34:23 and 46:35. The queue field of an entry is its node number, and the
+Level 0 has 4,096 slots of 2\ :sup:`11` ticks in both shipped builds, and levels 1 and 2 index *E* bits
+34:23 and 46:35. ``WHEEL_SLOT_W`` and ``WHEEL_SLOT_SHIFT`` in ``cbtm_pkg``
+set the slots per level and the finest slot for each build. Three levels must
+reach 2\ :sup:`44` ticks ahead (the largest debt limit of 2\ :sup:`43` ticks
+plus the release lead), so the shift plus three times the slot bits must be 44
+or more, and ``cbtm_wheel`` stops elaboration otherwise. The scan takes 128 to
+4,096 slots per level. The queue field of an entry is its node number, and the
 ``NUM_NODES`` parameter of ``cbtm_wheel`` sets the node count, which sizes the
 link RAMs, the payload RAM and the list FIFO. The queue wheel has
 ``NUM_QUEUES`` nodes. A second instance with ``NUM_GROUPS`` nodes can hold the

@@ -65,10 +65,18 @@ package cbtm_pkg;
   localparam logic [BURST_W-1:0] BURST_MAX = BURST_W'(1) << 24;
 
   // TIMING WHEEL
+  // Three levels must reach 2^44 ticks ahead, past the largest debt limit and
+  // the release lead, so WHEEL_SLOT_SHIFT + 3 * WHEEL_SLOT_W must be 44 or more.
   localparam int WHEEL_LEVELS = 3;
+`ifdef CBTM_REDUCED
+  localparam int WHEEL_SLOT_W = 12;
+  localparam int WHEEL_SLOT_SHIFT = 11;
+`else
   localparam int WHEEL_SLOT_W = 12;  // 4,096 slots per level
   localparam int WHEEL_SLOT_SHIFT = 11;  // level-0 slot is 2^11 ticks
+`endif
   localparam int WHEEL_LEVEL_SHIFT = WHEEL_SLOT_W;
+  localparam int WHEEL_SPAN_W = LIMIT_W + 1;
 
   // FLOW CONTROL
   localparam int FEEDBACK_DEPTH = 16;  // feedback FIFO in the queue state table

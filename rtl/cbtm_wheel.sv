@@ -31,6 +31,11 @@ module cbtm_wheel
     return {difference[STEP_W], difference[WHEEL_SLOT_W-1:0]};
   endfunction
 
+  // BUILD CHECKS
+  if (WHEEL_SLOT_SHIFT + 3 * WHEEL_SLOT_W < WHEEL_SPAN_W) begin : g_span_error
+    $error("three wheel levels reach only 2^%0d ticks", WHEEL_SLOT_SHIFT + 3 * WHEEL_SLOT_W);
+  end
+
   // HORIZON
   time_t        horizon_time;
   point_t       horizon_point;
