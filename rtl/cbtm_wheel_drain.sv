@@ -19,9 +19,9 @@ module cbtm_wheel_drain
     input  logic [NODE_W-1:0] link_rd_data,
 
     // PAYLOAD RAM READ PORT
-    output logic              payload_rd_en,
-    output logic [NODE_W-1:0] payload_rd_addr,
-    input  entry_t            payload_rd_data,
+    output logic                payload_rd_en,
+    output logic   [NODE_W-1:0] payload_rd_addr,
+    input  entry_t              payload_rd_data,
 
     // RELEASED ENTRIES
     output logic   out_valid,

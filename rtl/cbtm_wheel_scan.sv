@@ -72,7 +72,7 @@ module cbtm_wheel_scan
   end
 
   // STATE
-  logic [      WORD_W-1:0] bitmap                                               [WORDS];
+  logic [      WORD_W-1:0] bitmap                                                       [WORDS];
   logic [       WORDS-1:0] summary;
   logic [WORD_POINT_W-1:0] word_point;  // current word, absolute
   logic [      WORD_W-1:0] word_bits;  // copy of the current word of the bitmap
@@ -123,10 +123,9 @@ module cbtm_wheel_scan
   // the start of the word that holds the horizon. Two searches run, one from
   // the current word and one from the target, so jumps can follow each other
   // in consecutive cycles.
-  function automatic logic [JUMP_W-1:0] words_to_next(logic [WORDS-1:0] occupied,
-                                                     logic [WORD_INDEX_W-1:0] base,
-                                                     logic commit_valid,
-                                                     logic [WORD_INDEX_W-1:0] commit_word);
+  function automatic logic [JUMP_W-1:0] words_to_next(
+      logic [WORDS-1:0] occupied, logic [WORD_INDEX_W-1:0] base, logic commit_valid,
+      logic [WORD_INDEX_W-1:0] commit_word);
     logic [2*WORDS-1:0] twice;
     logic [ WORD_W-1:0] ahead;
     logic [ WORD_W-1:0] first;
@@ -158,20 +157,22 @@ module cbtm_wheel_scan
     end
   end
 
-  assign stay_words = smaller(words_to_next(summary, word_index, insert_valid, insert_word),
-                              limit_words);
-  assign onward_words = smaller(words_to_next(summary, target_index, insert_valid, insert_word),
-                                limit_words - target_words);
+  assign stay_words = smaller(
+      words_to_next(summary, word_index, insert_valid, insert_word), limit_words
+  );
+  assign onward_words = smaller(
+      words_to_next(summary, target_index, insert_valid, insert_word), limit_words - target_words
+  );
 
   // JUMP
   // A jump needs an empty current word. A commit of this cycle into a word
   // the target would skip was not seen by the search, and the jump then stops
   // at that word instead, which holds nothing else.
-  logic                    jump_ready;
-  logic                    commit_skipped;
-  logic                    jump_target;
-  logic                    jump_commit;
-  logic [      WORD_W-1:0] target_bits;
+  logic              jump_ready;
+  logic              commit_skipped;
+  logic              jump_target;
+  logic              jump_commit;
+  logic [WORD_W-1:0] target_bits;
 
   assign jump_ready = running && target_valid && (target_words != '0) && (word_bits == '0);
   assign commit_skipped = insert_valid && (insert_ahead != '0)
@@ -209,7 +210,7 @@ module cbtm_wheel_scan
   logic [POINT_W-1:0] budget_target;
   logic [POINT_W-1:0] budget_commit;
 
-  assign budget_stay = budget + horizon_step;
+  assign budget_stay   = budget + horizon_step;
   assign budget_target = budget + horizon_step - POINT_W'({target_words, BIT_W'(0)});
   assign budget_commit = budget + horizon_step - POINT_W'({insert_ahead, BIT_W'(0)});
 

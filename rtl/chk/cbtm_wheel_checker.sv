@@ -16,15 +16,15 @@ module cbtm_wheel_checker
     input logic clk,
     input logic rst_n,
 
-    input logic   ins_valid,
-    input logic   ins_ready,
+    input logic              ins_valid,
+    input logic              ins_ready,
     input logic [NODE_W-1:0] ins_node,
-    input logic              ins_node_valid,  // the queue field is a node number
+    input logic              ins_node_valid, // the queue field is a node number
 
-    input logic   released_valid,
-    input logic   released_ready,
+    input logic released_valid,
+    input logic released_ready,
     input logic [NODE_W-1:0] released_node,
-    input time_t  released_eligible,
+    input time_t released_eligible,
 
     input time_t              now,
     input logic  [LEAD_W-1:0] release_lead,
@@ -60,10 +60,10 @@ module cbtm_wheel_checker
 );
 
 
-  logic  [ NUM_NODES-1:0] in_wheel;
-  logic                   insert;
-  logic                   leave;
-  time_t                  horizon;
+  logic  [NUM_NODES-1:0] in_wheel;
+  logic                  insert;
+  logic                  leave;
+  time_t                 horizon;
 
   assign insert  = ins_valid && ins_ready;
   assign leave   = released_valid && released_ready;
@@ -157,8 +157,10 @@ module cbtm_wheel_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_jump |-> scan_word_bits == '0 && (scan_skipped & scan_filled) == '0)
-  else $error("scan jumped %0d words over occupied words %0h", scan_jump_words,
-              scan_skipped & scan_filled);
+  else
+    $error(
+        "scan jumped %0d words over occupied words %0h", scan_jump_words, scan_skipped & scan_filled
+    );
 
   // LEVEL SPANS
   // Recomputed in full width: an entry placed in a level lies in a slot that
