@@ -69,7 +69,7 @@ package cbtm_pkg;
   // the release lead, so WHEEL_SLOT_SHIFT + 3 * WHEEL_SLOT_W must be 44 or more.
   localparam int WHEEL_LEVELS = 3;
 `ifdef CBTM_REDUCED
-  localparam int WHEEL_SLOT_W = 12;
+  localparam int WHEEL_SLOT_W = 11;  // 2,048 slots per level, for the layout flow
   localparam int WHEEL_SLOT_SHIFT = 11;
 `else
   localparam int WHEEL_SLOT_W = 12;  // 4,096 slots per level
