@@ -281,3 +281,156 @@ limit in the reduced build):
 - heap level 5 of every class (``g_store[5].g_flops.mem``), 16 x 488 bits
 - the two route FIFOs of ``cbtm_qstate``, 20 x 251 bits each
 - ``slots`` in ``cbtm_dispatch``, 8 x 522 bits
+
+Units of the reduced build
+--------------------------
+
+These figures were measured by
+``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` at commit
+``3175a3e`` (256 queues, 64 groups, four classes, 4,096 descriptors, 4,096
+wheel slots per level). It took 26 minutes on a shared machine with other
+builds running. A layout run on ASAP7 needs about 18 GB for 60,000 cells, so
+every unit must stay below that figure to be placed and routed on its own.
+The scheduler, the queue state table and the wheel do not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - RAM macros
+     - RAM bits
+     - Area (um2)
+     - Worst slack (ps)
+   * - ``calc``
+     - 27,610
+     - 5,624
+     - 0
+     - 0
+     - 4,453
+     - 507.7
+   * - ``calc_activate``
+     - 27,329
+     - 5,624
+     - 0
+     - 0
+     - 4,414
+     - 524.6
+   * - ``desc_store``
+     - 4,662
+     - 875
+     - 7
+     - 373,504
+     - 16,345
+     - 1,415.5
+   * - ``dispatch``
+     - 43,154
+     - 7,830
+     - 0
+     - 0
+     - 6,372
+     - -808.4
+   * - ``group``
+     - 13,497
+     - 1,719
+     - 3
+     - 23,104
+     - 2,884
+     - 632.2
+   * - ``qstate``
+     - 93,332
+     - 17,375
+     - 4
+     - 240,896
+     - 23,406
+     - 801.8
+   * - ``regs``
+     - 4,942
+     - 878
+     - 2
+     - 40,320
+     - 2,403
+     - 1,505.5
+   * - ``sched``, with its heaps
+     - 614,379
+     - 93,801
+     - 9
+     - 264,192
+     - 94,176
+     - 1,410.4
+   * - ``sched`` alone
+     - 2,187
+     - 109
+     - 1
+     - 92,160
+     - 4,110
+     -
+   * - each class heap
+     - 153,048
+     - 23,423
+     - 2
+     - 43,008
+     - 22,517
+     -
+   * - ``wheel``
+     - 85,658
+     - 13,690
+     - 14
+     - 567,104
+     - 35,896
+     - -270.7
+   * - ``wire``
+     - 1,794
+     - 179
+     - 0
+     - 0
+     - 239
+     - -416.5
+   * - logic in ``cbtm_top``
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0.5
+     - 1,688.0
+   * - total
+     - 916,360
+     - 147,596
+     - 39
+     - 1,509,120
+     - 190,588
+     - -808.4
+
+Several units hold far more flops than the state they keep, because buffers,
+pipeline copies and bitmaps are built from flops while the per-queue state
+sits in RAM macros:
+
+- Each class heap keeps 256 entries of 104 bits (due date, tie stamp and
+  queue), about 26,600 bits, but has 23,423 flops next to 43,008 RAM bits.
+  Levels 1 to 5 are flops (``FLOP_LEVELS``), 31 sibling-pair words of 448 bits
+  or 13,888 flops. Every level below the root also registers a whole word
+  twice, once as the stage input (``stage_word``) and once as the last write
+  kept for forwarding (``last_word``), which adds about 6,300 flops, and the
+  flop levels register their read data (2,240 flops). The tree is
+  ``$clog2(NUM_QUEUES / 2 + 1)`` = 8 levels deep, which gives 510 item places
+  for 256 entries.
+- ``qstate`` keeps its per-queue state in four RAM macros, and most of its
+  flops are buffers whose depth follows the calculator latency and
+  ``FEEDBACK_DEPTH`` rather than the queue count: the two route FIFOs
+  (``u_route.u_wheel_fifo`` and ``u_route.u_group_fifo``, 20 x 242 bits each,
+  9,680 flops), the feedback FIFO (``fb_slots``, 16 x 235 bits) and the
+  operation shadow of the calculator pipeline (``pipe_meta``, 1,584 bits). The
+  three per-queue flag vectors (``entry_out``, ``arrival_mark`` and
+  ``commit_pending``) are also flops, 768 in this build and 24,576 at full
+  size.
+- ``wheel`` has 13,690 flops for 320 nodes. The occupancy bitmaps of its three
+  levels take 3 x 4,096 of them, and they scale with the slots per level, not
+  with the number of queues. Each bit also has its own set and clear logic and
+  sits behind a 4,096-way read select.
+- ``dispatch`` holds eight waiting commands of 513 bits (``slots``, 4,104
+  flops), the entry carried through its check latency (``lookup_entry``, 968
+  bits) and eight popped descriptors (552 bits).
+- ``calc`` and ``calc_activate`` keep the per-queue times in ``qstate``. Their
+  5,624 flops each are mostly the registers of the six pipeline stages, which
+  carry the whole operation from stage to stage.
