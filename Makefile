@@ -121,7 +121,8 @@ synth:
 synth-parts: $(addprefix $(SYNTH_DIR)/parts/,$(addsuffix .v,$(SYNTH_PARTS)))
 
 $(SYNTH_DIR)/parts/%.v: $(SYNTH_DIR)/parts/%.il
-	CBTM_LIBS="$(SYNTH_LIBS)" $(YOSYS) -q -l $(SYNTH_DIR)/parts/$*.log -c syn/synth.tcl -- $(SYNTH_DIR) $*
+	@echo "synth: $* (log in $(SYNTH_DIR)/parts/$*.log)"
+	@CBTM_LIBS="$(SYNTH_LIBS)" $(YOSYS) -q -l $(SYNTH_DIR)/parts/$*.log -c syn/synth.tcl -- $(SYNTH_DIR) $*
 
 # MUTANTS
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.
