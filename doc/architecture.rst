@@ -156,8 +156,9 @@ two-entry prefetch buffer, so the RAM needs no init.
 Queue state table and calculators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table keeps one 353-bit state word per queue (times, active contract,
-class, group, generation) in two RAM copies that are always written together.
+The table keeps one 354-bit state word per queue (times with the full flag,
+active contract, class, group, generation) in two RAM copies that are always
+written together.
 Copy 1 is read by the write path, copy 2 by activations. The entry-out,
 arrival-mark and commit-pending flags are flops. The arrival-mark and
 commit-pending RAMs are used only while their flag is set, so they need no
@@ -203,14 +204,24 @@ A commit to a queue with an entry out does not use the calculator. It writes
 the pending RAM and flag, and the next feedback of that queue applies the
 switch. A status read uses the read slot only.
 
+A feedback is never held by another op of its queue. Two feedbacks of one
+queue cannot meet, a commit of a queue with an entry out only writes the
+pending RAM, and a scrub of its queue in flight is overtaken: the scrub
+writes back first and the feedback result, computed from the state before
+the scrub, replaces it. A scrub, commit or status read waits while a
+write-path op of its queue is in flight, so a scrub never writes over a newer
+result. The feedback FIFO is therefore served in order without head-of-line
+blocking. The scrub request stays up until it is granted and takes priority
+after 256 cycles of waiting, so a visit still comes every 1,024 cycles.
+
 The calculator has an input register and five stages, six cycles in all:
 
 =======  ==============================================================================
 Stage    Work
 =======  ==============================================================================
 input    op taken into flops, so stage 1 starts from flops
-1        operand sums (*S* + *P_s*, *a* − τ + *P_s*, *a* + ⌈\ *P_p*\ ⌉), biased window differences, late slack, scrub offsets, first multiplier stage of *w* · *I_s* and *w* · *I_p* under the contract after any switch
-2        both bucket-point candidates (keep *S*, or restart at *a* − τ) with ceilings and biases, debt clamp test for each, late tests, scrub clamp, products complete
+1        operand sums (*S* + *P_s*, *a* − τ + *P_s*, *a* + ⌈\ *P_p*\ ⌉), biased window differences, late slack, scrub offsets and ⌈\ *S*\ ⌉ against ``now``, first multiplier stage of *w* · *I_s* and *w* · *I_p* under the contract after any switch
+2        both bucket-point candidates (keep *S*, or restart at *a* − τ) with ceilings and biases, debt clamp test for each, late tests, scrub full test and clamp, products complete
 3        select *S*\ :sub:`k+1` (or the clamped point), eligible floor *F*, due slack min(⌈\ *P_s* − *P_p*\ ⌉, τ, τ')
 4        choose *E* among *F*, ⌈\ *S'*\ ⌉ after a switch and *A*, due-slack and horizon tests for each choice
 5        due date, result register
@@ -220,6 +231,26 @@ Window compares use biased differences *x* − *r* − 2\ :sup:`43`, so ahead an
 behind reduce to a test of the top five bits and ordinary unsigned compares.
 Every quantity that depends on the choice of bucket point is formed for both
 candidates in stage 2, which keeps the select out of the long paths.
+
+The full flag of the state word replaces the old reset and scrub floor for
+the bucket point. It changes only selects: a feedback of a full queue takes
+the restart candidate and drops the bucket term of the late test, an
+activation takes *E* = *A* and the due slack alone, and a commit keeps *S*
+and *E*\ :sub:`st`. The scrub op carries the entry-out flag, sampled in the
+table one cycle after the grant so that an activation taken in the grant
+cycle counts. The full test ⌈\ *S*\ ⌉ + τ + 2\ :sup:`40` ≤ ``now`` is one
+56-bit add in stage 2, beside the clamp tests. Stored eligible times, and the
+bucket point of a queue with an entry out, are still clamped to the floor.
+
+``make test-calc_full_bucket`` runs a 1 Mb/s queue with a 16 MiB burst through
+its first burst after reset, a long idle with scrubs, a second burst and a
+pause with an entry out, at a plain start and across the 48-bit wrap, and
+compares every result with an unbounded reference (``dv/calc/calc_ref.c``).
+It measures 1,816 packets at the peak interval in each burst, the whole
+burst tolerance. ``make test-calc_random_chain`` does the same for random
+contracts, departures, idle gaps and pauses (8,000 packets).
+``make test-qstate_calc`` repeats the burst case through the table, with
+9,260-byte wire packets (1,811 at the peak interval).
 
 The route unit sends an entry straight to the group limiter when its *E* is
 not ahead of ``now`` + *R* (a reference one cycle old), and to the wheel

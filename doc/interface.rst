@@ -252,12 +252,13 @@ Queue recurrence
 ~~~~~~~~~~~~~~~~
 
 The state of a queue holds the bucket point *S* = TDT − τ with 16 fraction
-bits, the stored eligible time *E*\ :sub:`st` and the stored due slack
-δ\ :sub:`st`. Reset leaves every queue as if it had been idle for a long
-time: the init sweep sets *S* and *E*\ :sub:`st` to the scrubber's floor,
-``now`` + 2^45, which reads as behind, and δ\ :sub:`st` = 0. The first packet
-after reset, arriving at *A*, therefore gets *E* = *D* = *A*. Packets of
-a queue are numbered in order. Packet *k* departs at *a_k* with wire length
+bits, the stored eligible time *E*\ :sub:`st`, the stored due slack
+δ\ :sub:`st` and a full flag. Full means that TDT is at or before ``now``, so
+for every later departure max(*a* − τ, *S*) = *a* − τ, and *E*\ :sub:`st` is
+behind. While full is set, *S* and *E*\ :sub:`st` are not used. Reset leaves
+every queue as if it had been idle forever: the init sweep sets full and
+δ\ :sub:`st` = 0. The first packet after reset, arriving at *A*, therefore
+gets *E* = *D* = *A*. Packets of a queue are numbered in order. Packet *k* departs at *a_k* with wire length
 *w_k* and products *P_s,k* and *P_p,k* fixed when its entry was formed. Its
 departure updates the state:
 
@@ -273,10 +274,11 @@ departure updates the state:
    * - due slack
      - δ\ *_{k+1}* = min(⌈*P_s,k* − *P_p,k*⌉, τ)
 
-max(*a_k* − τ, *S_k*) is *S_k* when *S_k* is ahead of *a_k* or *a_k* − *S_k*
-is at most τ, and *a_k* − τ otherwise, evaluated without wrapping. The state
-stores *S_{k+1}*, *E*\ :sub:`st` = *F_{k+1}* and δ\ :sub:`st` =
-δ\ *_{k+1}* at every departure.
+max(*a_k* − τ, *S_k*) is *a_k* − τ when full is set. Otherwise it is *S_k*
+when *S_k* is ahead of *a_k* or *a_k* − *S_k* is at most τ, and *a_k* − τ
+otherwise, evaluated without wrapping. The state stores *S_{k+1}*,
+*E*\ :sub:`st` = *F_{k+1}* and δ\ :sub:`st` = δ\ *_{k+1}* at every
+departure, and clears full.
 
 The entry of packet *k+1*, with arrival *A_{k+1}*, is formed once both the
 departure of packet *k* has been processed and the packet has arrived (for the
@@ -296,8 +298,10 @@ first packet after reset, once it has arrived). Its fields are
    * - products
      - *P_s,k+1* = *w_{k+1}* · *I_s* and *P_p,k+1* = *w_{k+1}* · *I_p*, under the contract in force at formation
 
-The raised bucket point is used for the due date only and is not stored,
-because it changes no later *S*, *E* or *D*. These are equations (1) to (3) of
+When full is set, the entry takes *E_{k+1}* = *A_{k+1}* and *S*\* =
+*A_{k+1}* − τ, and full stays set. The raised bucket point is used for the
+due date only and is not stored, because it changes no later *S*, *E* or
+*D*. These are equations (1) to (3) of
 "Design and analysis of the GCRA traffic shaper for VBR services in ATM
 networks" (section 3.2), with TDT = *S* + τ, cells replaced by wire bytes, and
 the one-slot offsets replaced by the release lead and the stamp floor. Due
@@ -314,9 +318,20 @@ A departure is late when
 where *S_k* is the stored bucket point before the update. The sum ⌈*S_k*⌉ + τ
 is not wrapped: with *d* = *a_k* − ⌈*S_k*⌉ (negative when *S_k* is ahead of
 *a_k*), the first term exceeds the threshold when *d* − τ > 64 · (9,236 +
-``OVERHEAD``). A late departure sets ``IRQ_STATUS.LATE``. A queue that sends
-sparse packets after idling is therefore judged from its arrival, not from
-its old bucket point.
+``OVERHEAD``). When full is set, the bucket term is at or before ``now`` and
+the rule uses *E_k* alone. A late departure sets ``IRQ_STATUS.LATE``. A queue
+that sends sparse packets after idling is therefore judged from its arrival,
+not from its old bucket point.
+
+These rules give the same *E*, *D*, late flags and later state as the same
+recurrences in unbounded arithmetic (times that never wrap, and *S* and
+*E*\ :sub:`st` at minus infinity after reset), provided that no entry waits
+more than 2^46 ticks for its departure and that no entry is formed more than
+2^40 ticks after the arrival time of its packet. A longer wait of an entry
+can make the late rule or the due-date order wrong (see the time comparison
+rule above). An entry formed later than that can take *E* = *A* and *S*\* =
+*A* − τ where the unbounded rule gives a later *E* or a larger *S*\*, when
+the scrubber set full in the meantime.
 
 Group recurrence
 ~~~~~~~~~~~~~~~~
@@ -336,12 +351,24 @@ Scrubbing
 ~~~~~~~~~
 
 A background scrubber visits every queue and every group, one every 1,024
-cycles. A bucket point or stored eligible time that is behind ``now`` by
+cycles, so a full sweep takes at most 2^23 cycles (2^35.3 ticks). A visit to
+a queue with no entry out sets full once ⌈*S*⌉ + τ is 2^40 ticks or more
+behind ``now``. The margin covers an entry formed up to 2^40 ticks after the
+arrival time of its packet. A stored eligible time that is behind ``now`` by
 2^48 − 2^45 or more is set to ``now`` − (2^48 − 2^45), which equals ``now`` +
-2^45 modulo 2^48. Because τ < 2^48 − 2^45, such a bucket was full and the
-result is exact. A full sweep takes at most 2^23 cycles (2^35.3 ticks), far
-less than the 3 · 2^43 ticks a clamped value needs to drift into the ahead
-window.
+2^45 modulo 2^48. The bucket point of a queue that is not full and has an
+entry out is clamped in the same way. Because τ < 2^48 − 2^45, such a bucket
+was full and the result is exact. This clamp is reached only after a pause
+or stop that holds the entry for 2^48 − 2^45 − τ ticks or more after the
+queue's last departure (20 s with the largest τ, 154 s with τ = 0). A
+clamped value needs 3 · 2^43 ticks to drift into the ahead window, far more
+than a sweep.
+
+The scrubber defers a visit while another operation of the same queue is
+being processed, and a departure update never waits for a scrub of its
+queue. The sweep bound above includes these deferrals. Groups keep the floor rule: a group
+bucket point or eligible time behind ``now`` by 2^48 − 2^45 or more is set to
+``now`` − (2^48 − 2^45).
 
 Contract generations and commits
 --------------------------------
@@ -368,7 +395,10 @@ converted with TDT kept and the debt clamped:
 where ``now`` is taken when the commit is applied and the minimum is
 evaluated without wrapping (*S* + τ − τ' can lie beyond the ahead window). A stored eligible time
 below ⌈*S'*⌉ is raised to it, and δ\ :sub:`st` is limited to τ'. The same rule
-holds for groups. A commit that is refused changes nothing.
+holds for groups. A commit of a queue whose full flag is set keeps full,
+because TDT at or before ``now`` stays so under any contract. It leaves *S*
+and *E*\ :sub:`st` as they are and limits δ\ :sub:`st` to τ'. A commit that
+is refused changes nothing.
 
 Release lead and lookahead
 --------------------------

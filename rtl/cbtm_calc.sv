@@ -23,6 +23,11 @@ module cbtm_calc
   localparam wide_t BIASED_ZERO = (wide_t'(1) << TIME_W) - wide_t'(AHEAD_WINDOW);
   localparam wide_t HORIZON = wide_t'(DUE_HORIZON);
   localparam time_t SCRUB_FLOOR = FLOOR_LEAD;
+
+  // The scrubber sets full only once TDT is this far behind now, so that an
+  // activation that reaches the table up to 2^40 ticks after its arrival time
+  // still finds TDT at or before that arrival.
+  localparam wide_t FULL_GUARD = wide_t'(1) << 40;
   localparam logic [TAU_W-1:0] TAU_NONE = '1;
 
   typedef struct packed {
@@ -33,6 +38,7 @@ module cbtm_calc
     gen_t       gen;
     len_t       wire_len;
     logic       form_entry;
+    logic       full;
   } meta_t;
 
   // INPUT REGISTER
@@ -90,11 +96,13 @@ module cbtm_calc
           group: op.group,
           gen: op.gen,
           wire_len: op.wire_len,
-          form_entry: op.form_entry
+          form_entry: op.form_entry,
+          full: op.times.full
       };
 
   logic s1_valid;
   meta_t s1_meta;
+  logic s1_entry_out;
   logic s1_switch;
   spoint_t s1_kept_point;  // S + P_s
   time_t s1_moved_int;  // a - tau + P_s, integer part
@@ -122,6 +130,7 @@ module cbtm_calc
   time_t s1_arrival;
   spoint_t s1_point;
   time_t s1_scrub_point_ahead;  // S - now
+  time_t s1_scrub_ceil_bias;  // ceil(S) vs now
   time_t s1_scrub_stored_ahead;  // E_st - now
   time_t s1_scrub_floor;
 
@@ -135,6 +144,7 @@ module cbtm_calc
 
   always_ff @(posedge clk) begin
     s1_meta <= meta_in;
+    s1_entry_out <= op.entry_out;
     s1_switch <= switch_now;
 
     s1_kept_point <= is_feedback ? kept_point : op.times.s_point;
@@ -168,6 +178,7 @@ module cbtm_calc
     s1_point <= op.times.s_point;
 
     s1_scrub_point_ahead <= point_int - op.now;
+    s1_scrub_ceil_bias <= point_int + TIME_W'(point_frac_nz) - op.now - WINDOW_BIAS;
     s1_scrub_stored_ahead <= op.times.e_stored - op.now;
     s1_scrub_floor <= op.now + SCRUB_FLOOR;
   end
@@ -277,6 +288,8 @@ module cbtm_calc
   time_t s2_arrival;
   spoint_t s2_scrub_point;
   time_t s2_scrub_stored;
+  logic s2_scrub_full;
+  spoint_t s2_point;
 
   // S_k ahead of a by a fraction under the window while its ceiling is not.
   // The late rule takes d from S_k itself, so this case is never late.
@@ -285,12 +298,17 @@ module cbtm_calc
   assign late_point_edge = s1_kept_bias == '1 && s1_point[FRAC_W-1:0] != '0;
 
   // Scrub clamp: S - now in [2^43, 2^45] with the fraction counted, E_st - now
-  // in [2^43, 2^45].
+  // in [2^43, 2^45]. A queue with no entry out becomes full instead once
+  // ceil(S) + tau is FULL_GUARD behind now, and a full queue keeps S as it is.
   logic scrub_point;
   logic scrub_stored;
+  wide_t scrub_tdt_sum;
+  logic scrub_full;
 
   always_comb begin
-    scrub_point = (s1_scrub_point_ahead >= AHEAD_WINDOW)
+    scrub_tdt_sum = wide_t'(s1_scrub_ceil_bias) + wide_t'(s1_tau_old) + FULL_GUARD - BIASED_ZERO;
+    scrub_full = s1_meta.full || (!s1_entry_out && scrub_tdt_sum <= 0);
+    scrub_point = !scrub_full && (s1_scrub_point_ahead >= AHEAD_WINDOW)
         && ((s1_scrub_point_ahead < SCRUB_FLOOR)
             || (s1_scrub_point_ahead == SCRUB_FLOOR && s1_point[FRAC_W-1:0] == '0));
     scrub_stored = (s1_scrub_stored_ahead >= AHEAD_WINDOW) && (s1_scrub_stored_ahead <= SCRUB_FLOOR);
@@ -307,7 +325,7 @@ module cbtm_calc
   always_ff @(posedge clk) begin
     s2_meta   <= s1_meta;
     s2_switch <= s1_switch;
-    s2_kept   <= !is_feedback_s1 || !kept_sum[WIDE_W-1];
+    s2_kept   <= !is_feedback_s1 || (!s1_meta.full && !kept_sum[WIDE_W-1]);
 
     for (int j = 0; j < 2; j++) begin
       s2_clamp[j] <= clamp[j];
@@ -327,8 +345,8 @@ module cbtm_calc
     s2_slack_gap <= ceil_product_t'(({1'b0, s1_product_gap} + (PROD_W + 1)'(16'hFFFF)) >> FRAC_W);
 
     s2_late_eligible <= wide_t'(s1_late_eligible_bias) + wide_t'(s1_late_slack) < BIASED_ZERO;
-    s2_late_point <= !late_point_edge
-        && wide_t'(s1_late_point_bias) + wide_t'(s1_tau_old) + wide_t'(s1_late_slack) < BIASED_ZERO;
+    s2_late_point <= s1_meta.full || (!late_point_edge
+        && wide_t'(s1_late_point_bias) + wide_t'(s1_tau_old) + wide_t'(s1_late_slack) < BIASED_ZERO);
 
     s2_arrival_bias <= s1_arrival_bias;
     s2_limit_point <= s1_limit_point;
@@ -343,6 +361,8 @@ module cbtm_calc
 
     s2_scrub_point <= scrub_point ? {s1_scrub_floor, FRAC_W'(0)} : s1_point;
     s2_scrub_stored <= scrub_stored ? s1_scrub_floor : s1_stored;
+    s2_scrub_full <= scrub_full;
+    s2_point <= s1_point;
   end
 
   // STAGE 3: NEW BUCKET POINT, ELIGIBLE FLOOR AND DUE SLACK
@@ -401,6 +421,7 @@ module cbtm_calc
   time_t s3_arrival_bias;
   logic [TAU_W-1:0] s3_tau_new;
   logic s3_late;
+  logic s3_keep_stored;  // full before a commit or activation
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -414,7 +435,12 @@ module cbtm_calc
     s3_meta   <= s2_meta;
     s3_switch <= s2_switch;
 
-    if (s2_clamp[sel]) begin
+    if (s2_meta.full && !is_feedback_s2) begin
+      s3_point <= s2_point;
+      s3_point_ceil <= s2_moved_ceil[sel];
+      s3_point_ceil_bias <= s2_moved_ceil_bias[sel];
+      s3_kept_arrival <= 1'b0;
+    end else if (s2_clamp[sel]) begin
       s3_point <= {s2_limit_point, FRAC_W'(0)};
       s3_point_ceil <= s2_limit_point;
       s3_point_ceil_bias <= s2_limit_bias_now;
@@ -442,6 +468,7 @@ module cbtm_calc
     s3_arrival_bias <= s2_arrival_bias;
     s3_tau_new <= s2_tau_new;
     s3_late <= is_feedback_s2 && s2_late_eligible && s2_late_point;
+    s3_keep_stored <= s2_meta.full && !is_feedback_s2;
   end
 
   // STAGE 4: ELIGIBLE TIME AND DUE-DATE TESTS
@@ -463,8 +490,8 @@ module cbtm_calc
   time_t slack_capped;
 
   always_comb begin
-    point_wins = s3_switch && s3_point_ceil_bias > s3_floor_bias;
-    arrival_over_floor = s3_arrival_bias > s3_floor_bias;
+    point_wins = s3_switch && !s3_keep_stored && s3_point_ceil_bias > s3_floor_bias;
+    arrival_over_floor = s3_keep_stored || s3_arrival_bias > s3_floor_bias;
     arrival_over_point = s3_arrival_bias > s3_point_ceil_bias;
     if (point_wins) begin
       eligible_from = arrival_over_point ? FROM_ARRIVAL : FROM_POINT;
@@ -553,6 +580,8 @@ module cbtm_calc
   product_t s4_prod_peak;
   spoint_t s3_scrub_point;
   spoint_t s4_scrub_point;
+  logic s3_scrub_full;
+  logic s4_scrub_full;
   time_t s3_scrub_stored;
   time_t s4_scrub_stored;
 
@@ -563,6 +592,8 @@ module cbtm_calc
     s4_prod_peak <= s3_prod_peak;
     s3_scrub_point <= s2_scrub_point;
     s4_scrub_point <= s3_scrub_point;
+    s3_scrub_full <= s2_scrub_full;
+    s4_scrub_full <= s3_scrub_full;
     s3_scrub_stored <= s2_scrub_stored;
     s4_scrub_stored <= s3_scrub_stored;
   end
@@ -573,9 +604,19 @@ module cbtm_calc
     result.kind  = s4_meta.kind;
     result.queue = s4_meta.queue;
     if (s4_meta.kind == CALC_SCRUB) begin
-      result.times = '{s_point: s4_scrub_point, e_stored: s4_scrub_stored, d_slack: s4_slack};
+      result.times = '{
+          s_point: s4_scrub_point,
+          e_stored: s4_scrub_stored,
+          d_slack: s4_slack,
+          full: s4_scrub_full
+      };
     end else begin
-      result.times = '{s_point: s4_point, e_stored: s4_floor, d_slack: s4_slack};
+      result.times = '{
+          s_point: s4_point,
+          e_stored: s4_floor,
+          d_slack: s4_slack,
+          full: s4_meta.full && s4_meta.kind != CALC_FEEDBACK
+      };
     end
     result.entry_valid = s4_meta.kind == CALC_ACTIVATE
         || (s4_meta.kind == CALC_FEEDBACK && s4_meta.form_entry);

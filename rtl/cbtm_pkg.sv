@@ -193,6 +193,7 @@ package cbtm_pkg;
     spoint_t s_point;  // S = TDT - tau
     time_t   e_stored;  // eligible time kept while idle
     time_t   d_slack;  // minimal due slack kept while idle
+    logic    full;  // TDT at or before now, S and E_st unused
   } queue_times_t;
 
   typedef struct packed {
@@ -221,6 +222,7 @@ package cbtm_pkg;
     contract_t contract;  // contract in force before this op
     logic switch_contract;  // COMMIT, or FEEDBACK with a pending commit
     contract_t next_contract;
+    logic entry_out;  // SCRUB: entry-out flag of the queue
   } calc_op_t;
 
   typedef struct packed {

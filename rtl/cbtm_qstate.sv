@@ -387,10 +387,11 @@ module cbtm_qstate
   always_comb begin
     state_write = sweep_active || wb_valid;
     state_write_queue = sweep_active ? sweep_queue : calc.res.queue;
-    // Reset leaves every bucket full, with its times at the scrubber floor
+    // Reset leaves every bucket full
     state_write_data = '0;
-    state_write_data.times.s_point = {tm.now + FLOOR_LEAD, FRAC_W'(0)};
-    state_write_data.times.e_stored = tm.now + FLOOR_LEAD;
+    state_write_data.times.s_point = {tm.now, FRAC_W'(0)};
+    state_write_data.times.e_stored = tm.now;
+    state_write_data.times.full = 1'b1;
     if (!sweep_active) begin
       state_write_data = '{
           times: calc.res.times,
@@ -534,6 +535,9 @@ module cbtm_qstate
     op_next.times = copy1_data.times;
     op_next.contract = copy1_data.contract;
     op_next.form_entry = s1_form;
+    // Sampled one cycle after the grant, so that an activation taken in the
+    // grant cycle counts. Later ones wait for the scrub.
+    op_next.entry_out = entry_out[s1_queue];
     if (s1_form) begin
       op_next.wire_len = frame_len + len_t'(WIRE_EXTRA) + len_t'(cfg.global_cfg.overhead);
     end

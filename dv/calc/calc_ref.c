@@ -10,6 +10,7 @@ typedef __int128 wide_t;
 #define HORIZON (((wide_t)1) << 45)
 #define CLAMP_BEHIND ((((int64_t)1) << 48) - (((int64_t)1) << 45))
 #define LATE_WIRE_BYTES 9236
+#define FULL_GUARD (((wide_t)1) << 40)
 
 enum { KIND_ACTIVATE = 0, KIND_FEEDBACK = 1, KIND_COMMIT = 2, KIND_SCRUB = 3 };
 
@@ -80,8 +81,9 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
               dpi_u64 carried_peak, dpi_u64 s_point, dpi_u64 e_stored, dpi_u64 d_slack,
               dpi_u64 sustain, dpi_u64 peak, dpi_u64 tau, dpi_u64 debt_limit,
               int switch_flag, dpi_u64 next_sustain, dpi_u64 next_peak, dpi_u64 next_tau,
-              dpi_u64 next_debt_limit, int form_entry, dpi_u64 *res_s_point,
-              dpi_u64 *res_e_stored, dpi_u64 *res_d_slack, int *res_entry_valid,
+              dpi_u64 next_debt_limit, int form_entry, int full, int entry_out,
+              dpi_u64 *res_s_point, dpi_u64 *res_e_stored, dpi_u64 *res_d_slack,
+              int *res_full, int *res_entry_valid,
               dpi_u64 *res_eligible, dpi_u64 *res_due, dpi_u64 *res_prod_sustain,
               dpi_u64 *res_prod_peak, int *res_late) {
   struct contract old_c = {sustain, peak, tau, debt_limit};
@@ -112,10 +114,12 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
         point_lead = (wide_t)((ceil_point(s_point) - a) & TIME_MASK);
       else
         point_lead = -(wide_t)((a - ceil_point(s_point)) & TIME_MASK);
-      judged = wide_max(point_lead + (wide_t)tau, offset(carried_eligible & TIME_MASK, a));
+      /* A full bucket has TDT at or before a, so only E_k counts */
+      judged = offset(carried_eligible & TIME_MASK, a);
+      if (!full) judged = wide_max(point_lead + (wide_t)tau, judged);
       late = judged + (wide_t)late_slack < 0;
 
-      if (bucket_kept(s_point, a, tau))
+      if (!full && bucket_kept(s_point, a, tau))
         base = s_point;
       else
         base = ((a - tau) & TIME_MASK) << 16;
@@ -128,6 +132,7 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
         switch_contract(&s, &f, &d, now, &old_c, &new_c);
         c = &new_c;
       }
+      full = 0;
       entry = form_entry;
       break;
     }
@@ -135,14 +140,22 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
       entry = 1;
       break;
     case KIND_COMMIT:
-      if (switch_flag) {
+      /* TDT stays at or before now under any contract, so a full bucket
+         keeps S and E_st and only limits the slack */
+      if (switch_flag && full) {
+        if (new_c.tau < d) d = new_c.tau;
+        c = &new_c;
+      } else if (switch_flag) {
         switch_contract(&s, &f, &d, now, &old_c, &new_c);
         c = &new_c;
       }
       break;
     default: {
       uint64_t floor_time = (now - (uint64_t)CLAMP_BEHIND) & TIME_MASK;
-      if (offset_point(s, now) <= -((wide_t)CLAMP_BEHIND << 16)) s = floor_time << 16;
+      if (!full && !entry_out
+          && offset(ceil_point(s), now) + (wide_t)tau + FULL_GUARD <= 0)
+        full = 1;
+      if (!full && offset_point(s, now) <= -((wide_t)CLAMP_BEHIND << 16)) s = floor_time << 16;
       if (offset(f, now) <= -(wide_t)CLAMP_BEHIND) f = floor_time;
       break;
     }
@@ -151,6 +164,7 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
   *res_s_point = s;
   *res_e_stored = f;
   *res_d_slack = d;
+  *res_full = full;
   *res_late = late;
   *res_entry_valid = entry;
   *res_eligible = 0;
@@ -159,11 +173,11 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
   *res_prod_peak = 0;
 
   if (entry) {
-    uint64_t e = later(f, arrival, now);
+    uint64_t e = full ? arrival : later(f, arrival, now);
     wide_t slack;
     wide_t margin;
 
-    if (bucket_kept(s, arrival, c->tau))
+    if (!full && bucket_kept(s, arrival, c->tau))
       slack = offset(ceil_point(s), now) + (wide_t)c->tau - offset(e, now);
     else
       slack = (offset(arrival, now) - (wide_t)c->tau) + (wide_t)c->tau - offset(e, now);
@@ -174,6 +188,62 @@ void calc_ref(int kind, dpi_u64 now, dpi_u64 departure, dpi_u64 arrival, int wir
     *res_prod_sustain = (uint64_t)wire_len * c->sustain;
     *res_prod_peak = (uint64_t)wire_len * c->peak;
   }
+}
+
+/* Unbounded reference of one queue, for directed sequences. Times are
+   absolute ticks that never wrap, S is in 1/65536 ticks, and a queue after
+   reset has S and E_st at minus infinity, as if it had been idle forever. */
+#define QUEUES 4
+#define MINUS_INFINITY (-(((wide_t)1) << 100))
+
+struct unbounded_queue {
+  wide_t s;
+  wide_t e;
+  wide_t d;
+};
+
+static struct unbounded_queue queues[QUEUES];
+
+static wide_t ceil_wide(wide_t s) { return (s + 0xFFFF) >> 16; }
+
+void unbounded_reset(int q) {
+  queues[q].s = MINUS_INFINITY;
+  queues[q].e = MINUS_INFINITY;
+  queues[q].d = 0;
+}
+
+/* Entry of a packet arriving at the given time */
+void unbounded_entry(int q, dpi_u64 arrival, dpi_u64 tau, dpi_u64 *eligible, dpi_u64 *due) {
+  struct unbounded_queue *u = &queues[q];
+  wide_t e = wide_max(u->e, (wide_t)arrival);
+  wide_t raised = wide_max(u->s, ((wide_t)arrival - (wide_t)tau) << 16);
+  wide_t margin = wide_min(wide_max(ceil_wide(raised) + (wide_t)tau - e, u->d), HORIZON);
+  *eligible = (dpi_u64)e;
+  *due = (dpi_u64)(e + margin);
+}
+
+/* Departure at a of a packet with eligible time E_k and products P_s, P_p */
+void unbounded_departure(int q, dpi_u64 departure, dpi_u64 eligible, dpi_u64 prod_sustain,
+                         dpi_u64 prod_peak, dpi_u64 tau, int overhead, int *late) {
+  struct unbounded_queue *u = &queues[q];
+  wide_t a = (wide_t)departure;
+  wide_t bucket = ceil_wide(u->s) + (wide_t)tau;
+  wide_t limit = wide_max(bucket, (wide_t)eligible) + 64 * (wide_t)(LATE_WIRE_BYTES + overhead);
+  wide_t slack = ((wide_t)prod_sustain - (wide_t)prod_peak + 0xFFFF) >> 16;
+  *late = a > limit;
+  u->s = wide_max((a - (wide_t)tau) << 16, u->s) + (wide_t)prod_sustain;
+  u->e = wide_max(a + (((wide_t)prod_peak + 0xFFFF) >> 16), ceil_wide(u->s));
+  u->d = wide_min(slack, (wide_t)tau);
+}
+
+/* Contract switch with TDT kept and the debt clamped */
+void unbounded_switch(int q, dpi_u64 now, dpi_u64 tau, dpi_u64 next_tau,
+                      dpi_u64 next_debt_limit) {
+  struct unbounded_queue *u = &queues[q];
+  wide_t moved = u->s + (((wide_t)tau - (wide_t)next_tau) << 16);
+  u->s = wide_min(moved, ((wide_t)now + (wide_t)next_debt_limit) << 16);
+  u->e = wide_max(u->e, ceil_wide(u->s));
+  u->d = wide_min(u->d, (wide_t)next_tau);
 }
 
 #ifdef __cplusplus

@@ -25,15 +25,44 @@ module cbtm_calc_tb;
     input longint unsigned next_tau,
     input longint unsigned next_debt_limit,
     input int form_entry,
+    input int full,
+    input int entry_out,
     output longint unsigned res_s_point,
     output longint unsigned res_e_stored,
     output longint unsigned res_d_slack,
+    output int res_full,
     output int res_entry_valid,
     output longint unsigned res_eligible,
     output longint unsigned res_due,
     output longint unsigned res_prod_sustain,
     output longint unsigned res_prod_peak,
     output int res_late
+  );
+
+  import "DPI-C" function void unbounded_reset(input int q);
+  import "DPI-C" function void unbounded_entry(
+    input int q,
+    input longint unsigned arrival,
+    input longint unsigned tau,
+    output longint unsigned eligible,
+    output longint unsigned due
+  );
+  import "DPI-C" function void unbounded_departure(
+    input int q,
+    input longint unsigned departure,
+    input longint unsigned eligible,
+    input longint unsigned prod_sustain,
+    input longint unsigned prod_peak,
+    input longint unsigned tau,
+    input int overhead,
+    output int late
+  );
+  import "DPI-C" function void unbounded_switch(
+    input int q,
+    input longint unsigned now,
+    input longint unsigned tau,
+    input longint unsigned next_tau,
+    input longint unsigned next_debt_limit
   );
 
   localparam int RANDOM_OPS = 200_000;
@@ -45,6 +74,7 @@ module cbtm_calc_tb;
   localparam longint unsigned DEBT_BYTES = 64 * 9236;
   localparam longint unsigned TICKS_PER_MS = 64'd1_600_000_000;
   localparam longint unsigned RATE_TICKS = 64'd12_800_000_000_000;  // ticks per byte at 1 b/s
+  localparam longint unsigned FULL_GUARD = 64'd1 << 40;
 
   // CLOCK AND RESET
   logic   clk;
@@ -82,6 +112,8 @@ module cbtm_calc_tb;
   int count_horizon;
   int count_scrub;
   int count_entry;
+  int count_full;
+  calc_res_t last_result;
 
   function automatic calc_res_t model(input calc_op_t op);
     calc_res_t r;
@@ -92,6 +124,7 @@ module cbtm_calc_tb;
     longint unsigned due;
     longint unsigned prod_sustain;
     longint unsigned prod_peak;
+    int full;
     int entry_valid;
     int late;
     calc_ref(int'(op.kind), 64'(op.now), 64'(op.departure), 64'(op.arrival), int'(op.wire_len),
@@ -100,14 +133,16 @@ module cbtm_calc_tb;
              64'(op.times.d_slack), 64'(op.contract.sustain), 64'(op.contract.peak),
              64'(op.contract.tau), 64'(op.contract.debt_limit), int'(op.switch_contract),
              64'(op.next_contract.sustain), 64'(op.next_contract.peak), 64'(op.next_contract.tau),
-             64'(op.next_contract.debt_limit), int'(op.form_entry), s_point, e_stored, d_slack,
-             entry_valid, eligible, due, prod_sustain, prod_peak, late);
+             64'(op.next_contract.debt_limit), int'(op.form_entry), int'(op.times.full),
+             int'(op.entry_out), s_point, e_stored, d_slack, full, entry_valid, eligible, due,
+             prod_sustain, prod_peak, late);
     r = '0;
     r.kind = op.kind;
     r.queue = op.queue;
     r.times.s_point = s_point;
     r.times.e_stored = time_t'(e_stored);
     r.times.d_slack = time_t'(d_slack);
+    r.times.full = full != 0;
     r.entry_valid = entry_valid != 0;
     r.late = late != 0;
     if (r.entry_valid) begin
@@ -152,6 +187,7 @@ module cbtm_calc_tb;
         && e.res.times.s_point == {time_t'(op.now + TIME_W'(op.next_contract.debt_limit)), 16'h0})
       count_clamp++;
     if (op.kind == CALC_SCRUB && e.res.times != op.times) count_scrub++;
+    if (op.kind == CALC_SCRUB && e.res.times.full && !op.times.full) count_full++;
   endtask
 
   task automatic idle(input int cycles);
@@ -171,6 +207,7 @@ module cbtm_calc_tb;
         calc_res_t got;
         e   = expected.pop_front();
         got = calc.res;
+        last_result = got;
         compared++;
         check(cycle - e.cycle == longint'(CALC_LATENCY), e.tag, $sformatf(
               "latency %0d, expected %0d", cycle - e.cycle, CALC_LATENCY));
@@ -181,6 +218,8 @@ module cbtm_calc_tb;
               "e_stored %h, expected %h", got.times.e_stored, e.res.times.e_stored));
         check(got.times.d_slack == e.res.times.d_slack, e.tag, $sformatf(
               "d_slack %h, expected %h", got.times.d_slack, e.res.times.d_slack));
+        check(got.times.full == e.res.times.full, e.tag, $sformatf(
+              "full %0d, expected %0d", got.times.full, e.res.times.full));
         check(got.late == e.res.late, e.tag, $sformatf(
               "late %0d, expected %0d", got.late, e.res.late));
         check(got.entry_valid == e.res.entry_valid, e.tag, $sformatf(
@@ -286,6 +325,7 @@ module cbtm_calc_tb;
     op.contract = random_contract();
     op.next_contract = random_contract();
     op.switch_contract = op.kind == CALC_COMMIT || $urandom_range(9, 0) < 3;
+    op.entry_out = $urandom_range(1, 0);
 
     // Every field random, to hold the window rules to the letter
     if ($urandom_range(19, 0) == 0) begin
@@ -302,6 +342,7 @@ module cbtm_calc_tb;
       op.next_contract.tau = tau_t'(rand64());
       op.contract.debt_limit = LIMIT_W'(rand64());
       op.next_contract.debt_limit = LIMIT_W'(rand64());
+      op.times.full = $urandom_range(1, 0);
       return op;
     end
 
@@ -361,6 +402,12 @@ module cbtm_calc_tb;
       3: op.times.d_slack = near(64'(DUE_HORIZON), 2);
       default: op.times.d_slack = time_t'(rand64());
     endcase
+    op.times.full = $urandom_range(4, 0) == 0;
+
+    // Scrub near the full threshold, ceil(S) + tau 2^40 behind now
+    if (op.kind == CALC_SCRUB && $urandom_range(2, 0) == 0) begin
+      op.times.s_point = (64'(near(64'(op.now) - tau - FULL_GUARD, 2)) << 16) | frac;
+    end
     return op;
   endfunction
 
@@ -380,12 +427,13 @@ module cbtm_calc_tb;
     return op;
   endfunction
 
-  // State left by the init sweep, idle for a long time
+  // State left by the init sweep: full, with S and E_st at the sweep time
   function automatic queue_times_t floor_times(input longint unsigned now);
     queue_times_t times;
-    times.s_point  = {time_t'(now) + FLOOR_LEAD, 16'h0};
-    times.e_stored = time_t'(now) + FLOOR_LEAD;
+    times.s_point  = {time_t'(now), 16'h0};
+    times.e_stored = time_t'(now);
     times.d_slack  = '0;
+    times.full     = 1'b1;
     return times;
   endfunction
 
@@ -639,6 +687,7 @@ module cbtm_calc_tb;
               | 64'(f);
           times.e_stored = time_t'(now);
           times.d_slack = time_t'(rand_log(30));
+          times.full = 1'b0;
           op.times = times;
           r = model(op);
           moved = times.s_point + (change << 16);
@@ -654,7 +703,8 @@ module cbtm_calc_tb;
     end
   endtask
 
-  // Scrub at both edges of the clamp range, with and without a fraction
+  // Scrub at both edges of the clamp range, with and without a fraction. The
+  // queue has an entry out, so the old clamp applies.
   task automatic directed_scrub();
     for (int delta = -2; delta <= 2; delta++) begin
       for (int f = 0; f < 2; f++) begin
@@ -668,7 +718,9 @@ module cbtm_calc_tb;
         times.s_point = ((now - CLAMP + 64'(delta)) << 16) | 64'(f);
         times.e_stored = time_t'(now - CLAMP + 64'(delta));
         times.d_slack = time_t'(rand64());
+        times.full = 1'b0;
         op = base_op(CALC_SCRUB, make_contract(64'd64 << 16, 64'd64 << 16, 0), times, now);
+        op.entry_out = 1'b1;
         r = model(op);
         clamp_point = delta < 0 || (delta == 0 && f == 0);
         clamp_stored = delta <= 0;
@@ -689,6 +741,36 @@ module cbtm_calc_tb;
         check((r.times.e_stored != times.e_stored) == (delta >= 0), "scrub window edge", $sformatf(
               "stored eligible, offset %0d", delta));
         send(op, "scrub window edge");
+      end
+    end
+
+    // Full threshold of an idle queue: ceil(S) + tau at now - 2^40 sets full,
+    // one tick later does not. A full queue keeps S.
+    for (int delta = -2; delta <= 2; delta++) begin
+      for (int f = 0; f < 2; f++) begin
+        calc_op_t op;
+        calc_res_t r;
+        queue_times_t times;
+        contract_t c;
+        longint unsigned now;
+        logic expect_full;
+        c = make_contract(64'd12_800_000 << 16, 64'd64 << 16, 64'd1 << 24);
+        now = $urandom_range(1, 0) == 0 ? rand64() & TIME_MASK : TIME_MASK - 64'($urandom);
+        times.s_point = ((now - 64'(c.tau) - FULL_GUARD + 64'(delta) - 64'(f)) << 16) | 64'(f);
+        times.e_stored = time_t'(now - rand_log(44));
+        times.d_slack = time_t'(rand_log(30));
+        times.full = 1'b0;
+        op = base_op(CALC_SCRUB, c, times, now);
+        r = model(op);
+        expect_full = delta <= 0;
+        check(r.times.full == expect_full, "scrub full edge", $sformatf(
+              "offset %0d fraction %0d: full %0d", delta, f, r.times.full));
+        check(r.times.s_point == times.s_point, "scrub full edge", "bucket point changed");
+        send(op, "scrub full edge");
+        op.entry_out = 1'b1;
+        r = model(op);
+        check(!r.times.full, "scrub full edge", "full set with an entry out");
+        send(op, "scrub full edge, entry out");
       end
     end
   endtask
@@ -734,6 +816,306 @@ module cbtm_calc_tb;
     repeat (20) send(random_op(), "after reset");
   endtask
 
+  // FULL BUCKET
+  // One 1 Mb/s queue with a 16 MiB burst, chained through the calculator's
+  // own results and checked at every op against the unbounded reference in
+  // dv/calc/calc_ref.c, which keeps absolute times and never wraps.
+  localparam int REF_QUEUE = 0;
+  localparam int BURST_WIRE = 9236;
+  localparam longint unsigned SCRUB_STEP = 64'd1 << 35;  // one sweep of 2^23 cycles is 2^35.3 ticks
+
+  task automatic run_op(input calc_op_t op, input string tag, output calc_res_t got);
+    int target;
+    send(op, tag);
+    target = issued;
+    do begin
+      @(negedge clk);
+      calc.op_valid = 1'b0;
+      calc.op = '0;
+    end while (compared < target);
+    got = last_result;
+  endtask
+
+  function automatic void check_entry_ref(input calc_res_t got, input longint unsigned eligible,
+                                          input longint unsigned due, input string tag,
+                                          input int k);
+    check(got.entry_valid && got.entry.eligible == time_t'(eligible)
+          && got.entry.due == time_t'(due), tag, $sformatf(
+          "packet %0d: E %h D %h, unbounded reference %h %h", k, got.entry.eligible,
+          got.entry.due, time_t'(eligible), time_t'(due)));
+  endfunction
+
+  // Back-to-back packets from an idle queue, each leaving at its eligible
+  // time. The last one leaves the queue idle. Counts the packets spaced at the
+  // peak interval, which is the burst the bucket allowed.
+  task automatic full_burst(input string tag, input contract_t c, input int packets,
+                            inout queue_times_t times, inout longint unsigned now,
+                            output int at_peak);
+    calc_op_t op;
+    calc_res_t got;
+    longint unsigned eligible;
+    longint unsigned due;
+    longint unsigned peak_gap;
+    int late;
+
+    op = base_op(CALC_ACTIVATE, c, times, now);
+    op.arrival = time_t'(now);
+    op.wire_len = len_t'(BURST_WIRE);
+    run_op(op, tag, got);
+    unbounded_entry(REF_QUEUE, now, 64'(c.tau), eligible, due);
+    check_entry_ref(got, eligible, due, tag, 0);
+    peak_gap = ceil_ticks(64'(BURST_WIRE) * 64'(c.peak));
+    at_peak = 0;
+
+    for (int k = 0; k < packets; k++) begin
+      longint unsigned departure;
+      calc_res_t next;
+      departure = eligible;
+      now = departure + 64'd40_000;
+      op = base_op(CALC_FEEDBACK, c, times, now);
+      op.departure = time_t'(departure);
+      op.carried_eligible = got.entry.eligible;
+      op.carried_sustain = got.entry.prod_sustain;
+      op.carried_peak = got.entry.prod_peak;
+      op.form_entry = k != packets - 1;
+      op.arrival = time_t'(departure);
+      op.wire_len = len_t'(BURST_WIRE);
+      run_op(op, tag, next);
+      unbounded_departure(REF_QUEUE, departure, eligible, 64'(got.entry.prod_sustain),
+                          64'(got.entry.prod_peak), 64'(c.tau), 0, late);
+      check(next.late == (late != 0), tag, $sformatf(
+            "packet %0d: late %0d, unbounded reference %0d", k, next.late, late));
+      times = next.times;
+      if (op.form_entry) begin
+        unbounded_entry(REF_QUEUE, departure, 64'(c.tau), eligible, due);
+        check_entry_ref(next, eligible, due, tag, k + 1);
+        if (eligible - departure == peak_gap) at_peak++;
+      end
+      got = next;
+    end
+  endtask
+
+  // Scrub visits at the longest spacing the scrubber allows. Once an idle
+  // queue is full its state no longer changes, so the rest of the span is
+  // skipped in one step.
+  task automatic scrub_span(input string tag, input contract_t c, input longint unsigned span,
+                            input logic entry_out, inout queue_times_t times,
+                            inout longint unsigned now);
+    for (longint unsigned t = 0; t < span; t += SCRUB_STEP) begin
+      calc_op_t op;
+      calc_res_t got;
+      if (times.full && !entry_out) begin
+        now = now + span - t;
+        break;
+      end
+      now = now + SCRUB_STEP;
+      op = base_op(CALC_SCRUB, c, times, now);
+      op.entry_out = entry_out;
+      run_op(op, tag, got);
+      times = got.times;
+    end
+  endtask
+
+  task automatic full_bucket(input string tag, input longint unsigned start);
+    contract_t none;
+    contract_t c;
+    queue_times_t times;
+    longint unsigned now;
+    calc_op_t op;
+    calc_res_t got;
+    calc_res_t entry;
+    longint unsigned eligible;
+    longint unsigned due;
+    longint unsigned burst_packets;
+    int at_peak;
+    int late;
+
+    none = '0;
+    c = make_contract(64'd12_800_000 << 16, 64'd64 << 16, 64'd1 << 24);
+    burst_packets = 64'(c.tau) / ((64'(BURST_WIRE) * 64'(c.sustain - c.peak)) >> 16);
+    unbounded_reset(REF_QUEUE);
+
+    // Reset state, then the first commit from the all-zero contract
+    now = start;
+    times = floor_times(now);
+    op = base_op(CALC_COMMIT, none, times, now);
+    op.switch_contract = 1'b1;
+    op.next_contract = c;
+    run_op(op, {tag, ", commit after reset"}, got);
+    unbounded_switch(REF_QUEUE, now, 0, 64'(c.tau), 64'(c.debt_limit));
+    check(got.times.full, tag, "commit after reset cleared full");
+    times = got.times;
+
+    now = now + 64'd5_000;
+    full_burst({tag, ", first burst after reset"}, c, int'(burst_packets) + 60, times, now,
+               at_peak);
+    $display("%s: first burst %0d packets at the peak interval, %0d expected", tag, at_peak,
+             burst_packets);
+    check(longint'(at_peak) >= longint'(burst_packets) - 1, tag, "first burst cut short");
+
+    // Long idle, about two wraps, with scrubs
+    scrub_span({tag, ", long idle"}, c, 64'd1 << 49, 1'b0, times, now);
+    check(times.full, tag, "bucket not full after a long idle");
+    full_burst({tag, ", burst after a long idle"}, c, int'(burst_packets) + 60, times, now,
+               at_peak);
+    $display("%s: burst after a long idle %0d packets at the peak interval", tag, at_peak);
+    check(longint'(at_peak) >= longint'(burst_packets) - 1, tag, "burst after idle cut short");
+
+    // An entry out through a pause of 2^45 ticks. The bucket is nearly full
+    // but not flagged, so the scrubber clamps S the old way.
+    scrub_span({tag, ", idle before the pause"}, c, 64'd1 << 48, 1'b0, times, now);
+    op = base_op(CALC_ACTIVATE, c, times, now);
+    op.arrival = time_t'(now);
+    op.wire_len = len_t'(BURST_WIRE);
+    run_op(op, {tag, ", packet before the pause"}, entry);
+    unbounded_entry(REF_QUEUE, now, 64'(c.tau), eligible, due);
+    check_entry_ref(entry, eligible, due, {tag, ", packet before the pause"}, 0);
+    pause_departure({tag, ", departure before the pause"}, c, eligible, 1'b0, entry, times, now,
+                    eligible, due);
+    begin
+      spoint_t point_before;
+      point_before = times.s_point;
+      scrub_span({tag, ", pause"}, c, 64'd1 << 45, 1'b1, times, now);
+      check(!times.full && times.s_point != point_before, tag, "old clamp did not apply in the pause");
+    end
+    pause_departure({tag, ", departure after the pause"}, c, now, 1'b1, entry, times, now,
+                    eligible, due);
+  endtask
+
+  // Departure of the entry in hand at the given time, forming the next one
+  task automatic pause_departure(input string tag, input contract_t c,
+                                 input longint unsigned departure, input logic expect_late,
+                                 inout calc_res_t entry, inout queue_times_t times,
+                                 inout longint unsigned now, inout longint unsigned eligible,
+                                 inout longint unsigned due);
+    calc_op_t op;
+    calc_res_t got;
+    int late;
+    if (departure > now) now = departure;
+    op = base_op(CALC_FEEDBACK, c, times, now);
+    op.departure = time_t'(departure);
+    op.carried_eligible = entry.entry.eligible;
+    op.carried_sustain = entry.entry.prod_sustain;
+    op.carried_peak = entry.entry.prod_peak;
+    op.form_entry = 1'b1;
+    op.arrival = time_t'(departure);
+    op.wire_len = len_t'(BURST_WIRE);
+    run_op(op, tag, got);
+    unbounded_departure(REF_QUEUE, departure, eligible, 64'(entry.entry.prod_sustain),
+                        64'(entry.entry.prod_peak), 64'(c.tau), 0, late);
+    check(got.late == (late != 0) && (late != 0) == expect_late, tag, $sformatf(
+          "late %0d, unbounded reference %0d, expected %0d", got.late, late, expect_late));
+    unbounded_entry(REF_QUEUE, departure, 64'(c.tau), eligible, due);
+    check_entry_ref(got, eligible, due, tag, 1);
+    times = got.times;
+    entry = got;
+  endtask
+
+  // One queue with random contracts, arrivals, idle gaps, pauses and
+  // departure delays, every entry and late flag checked against the
+  // unbounded reference. Scrubs come at the longest spacing the scrubber
+  // allows, with the entry-out flag of the moment.
+  task automatic random_chain(input string tag, input longint unsigned start, input int packets);
+    contract_t c;
+    contract_t next_c;
+    queue_times_t times;
+    longint unsigned now;
+    longint unsigned eligible;
+    longint unsigned due;
+    calc_op_t op;
+    calc_res_t got;
+    calc_res_t entry;
+    int late;
+    int lates;
+    int fulls;
+    logic backlog;
+
+    unbounded_reset(REF_QUEUE);
+    now = start;
+    times = floor_times(now);
+    c = '0;
+    lates = 0;
+    fulls = 0;
+    backlog = 1'b0;
+
+    for (int k = 0; k < packets; k++) begin
+      longint unsigned departure;
+      longint unsigned arrival;
+
+      if (!backlog) begin
+        // Idle: maybe a commit, then an arrival
+        if (k == 0 || $urandom_range(9, 0) == 0) begin
+          next_c = random_contract();
+          op = base_op(CALC_COMMIT, c, times, now);
+          op.switch_contract = 1'b1;
+          op.next_contract = next_c;
+          run_op(op, tag, got);
+          unbounded_switch(REF_QUEUE, now, 64'(c.tau), 64'(next_c.tau), 64'(next_c.debt_limit));
+          times = got.times;
+          c = next_c;
+        end
+        if (times.full) fulls++;
+        arrival = now - rand_log(20);
+        op = base_op(CALC_ACTIVATE, c, times, now);
+        op.arrival = time_t'(arrival);
+        op.wire_len = len_t'(LEN_MIN + WIRE_EXTRA + $urandom_range(LEN_MAX - LEN_MIN, 0));
+        run_op(op, tag, entry);
+        unbounded_entry(REF_QUEUE, arrival, 64'(c.tau), eligible, due);
+        check_entry_ref(entry, eligible, due, tag, k);
+      end
+
+      // Departure at or after E and now, sometimes far later, sometimes after
+      // a pause with scrubs that see the entry out
+      departure = eligible > now ? eligible : now;
+      unique case ($urandom_range(9, 0))
+        0, 1, 2, 3: departure = departure;
+        4, 5, 6: departure = departure + rand_log(21);
+        7, 8: departure = departure + 64'd591_104 + 64'($urandom_range(64 * 300, 0));
+        default: begin
+          if ($urandom_range(3, 0) == 0) begin
+            scrub_span(tag, c, rand_log(45), 1'b1, times, now);
+          end else begin
+            departure = departure + rand_log(34);
+          end
+        end
+      endcase
+      if (departure < now) departure = now;
+      now = departure + 64'd40_000;
+      backlog = $urandom_range(2, 0) != 0;
+      op = base_op(CALC_FEEDBACK, c, times, now);
+      op.departure = time_t'(departure);
+      op.carried_eligible = entry.entry.eligible;
+      op.carried_sustain = entry.entry.prod_sustain;
+      op.carried_peak = entry.entry.prod_peak;
+      op.form_entry = backlog;
+      op.arrival = time_t'(departure);
+      op.wire_len = len_t'(LEN_MIN + WIRE_EXTRA + $urandom_range(LEN_MAX - LEN_MIN, 0));
+      run_op(op, tag, got);
+      unbounded_departure(REF_QUEUE, departure, eligible, 64'(entry.entry.prod_sustain),
+                          64'(entry.entry.prod_peak), 64'(c.tau), 0, late);
+      check(got.late == (late != 0), tag, $sformatf(
+            "packet %0d: late %0d, unbounded reference %0d", k, got.late, late));
+      if (late != 0) lates++;
+      times = got.times;
+      if (backlog) begin
+        unbounded_entry(REF_QUEUE, departure, 64'(c.tau), eligible, due);
+        check_entry_ref(got, eligible, due, tag, k + 1);
+        entry = got;
+      end else begin
+        // Idle gap from a few cycles to beyond one wrap
+        unique case ($urandom_range(9, 0))
+          0, 1, 2, 3, 4: now = now + rand_log(30);
+          5, 6, 7: scrub_span(tag, c, rand_log(40), 1'b0, times, now);
+          8: scrub_span(tag, c, rand_log(46), 1'b0, times, now);
+          default: scrub_span(tag, c, (64'd1 << 48) + rand_log(47), 1'b0, times, now);
+        endcase
+      end
+    end
+    $display("%s: %0d packets, %0d late, %0d arrivals at a full bucket", tag, packets, lates,
+             fulls);
+    check(lates > 0 && fulls > 0, tag, "chain reached no late departure or no full bucket");
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     int seed;
@@ -754,7 +1136,15 @@ module cbtm_calc_tb;
     calc.op_valid = 1'b0;
 
     gaps = 0;
-    if (scenario == "debt_window") begin
+    if (scenario == "random_chain") begin
+      random_chain("random chain", 64'd1 << 40, 4000);
+      random_chain("random chain across the wrap", (64'd1 << 48) - 64'd1_000_000_000, 4000);
+      idle(CALC_LATENCY + 3);
+    end else if (scenario == "full_bucket") begin
+      full_bucket("full bucket", 64'd1 << 46);
+      full_bucket("full bucket across the wrap", (64'd1 << 48) - 64'd500_000_000);
+      idle(CALC_LATENCY + 3);
+    end else if (scenario == "debt_window") begin
       debt_window("debt window 10 Mb/s", 64'd1_280_000 << 16);
       debt_window("debt window 1 Mb/s", 64'd12_800_000 << 16);
       idle(CALC_LATENCY + 3);
@@ -776,13 +1166,14 @@ module cbtm_calc_tb;
         send(random_op(), $sformatf("random op %0d", k));
       end
       idle(CALC_LATENCY + 3);
-      check(count_late > 0 && count_clamp > 0 && count_horizon > 0 && count_scrub > 0, "end",
-            $sformatf(
-            "case not reached: late %0d, clamp %0d, horizon %0d, scrub %0d",
+      check(count_late > 0 && count_clamp > 0 && count_horizon > 0 && count_scrub > 0
+            && count_full > 0, "end", $sformatf(
+            "case not reached: late %0d, clamp %0d, horizon %0d, scrub %0d, full %0d",
             count_late,
             count_clamp,
             count_horizon,
-            count_scrub
+            count_scrub,
+            count_full
             ));
     end
     check(expected.size() == 0, "end", $sformatf("%0d results missing", expected.size()));

@@ -1,4 +1,4 @@
-TESTS += calc calc_debt_window
+TESTS += calc calc_debt_window calc_full_bucket calc_random_chain
 
 CALC_SOURCES := rtl/cbtm_pkg.sv rtl/if/cbtm_calc_if.sv rtl/cbtm_calc_mult.sv rtl/cbtm_calc.sv \
 	rtl/chk/cbtm_calc_checker.sv rtl/chk/cbtm_calc_bind.sv dv/calc/cbtm_calc_tb.sv \
@@ -16,3 +16,9 @@ test-calc: $(CALC_SIM)
 
 test-calc_debt_window: $(CALC_SIM)
 	$(CALC_SIM) $(CALC_RUN) +scenario=debt_window
+
+test-calc_full_bucket: $(CALC_SIM)
+	$(CALC_SIM) $(CALC_RUN) +scenario=full_bucket
+
+test-calc_random_chain: $(CALC_SIM)
+	$(CALC_SIM) $(CALC_RUN) +scenario=random_chain

@@ -10,7 +10,8 @@ module cbtm_qstate_calc_model
 );
 
   // The arithmetic is replaced by counters the testbench can predict: every
-  // feedback and commit adds one to S, every scrub adds one to the due slack,
+  // feedback and commit adds one to S, every scrub adds one to the due slack
+  // and sets full when no entry is out, a feedback clears full,
   // an entry takes E from its arrival, and bit 0 of the carried eligible time
   // of a feedback reports a late departure.
   logic     stage_valid[LATENCY];
@@ -49,8 +50,12 @@ module cbtm_qstate_calc_model
     if (last.kind == CALC_FEEDBACK || last.kind == CALC_COMMIT) begin
       calc.res.times.s_point = last.times.s_point + 1'b1;
     end
+    if (last.kind == CALC_FEEDBACK) begin
+      calc.res.times.full = 1'b0;
+    end
     if (last.kind == CALC_SCRUB) begin
       calc.res.times.d_slack = last.times.d_slack + 1'b1;
+      calc.res.times.full = last.times.full || !last.entry_out;
     end
     calc.res.entry_valid = last.form_entry;
     calc.res.entry.queue = last.queue;

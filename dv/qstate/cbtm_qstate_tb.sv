@@ -30,12 +30,19 @@ module cbtm_qstate_tb;
   cbtm_time_if tm ();
   cbtm_count_if cnt ();
 
+  // A directed case may move time forward by time_jump in one cycle.
+  // now_abs is the same time base without the wrap.
+  longint unsigned time_jump = 0;
+  longint unsigned now_abs;
+
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      tm.now <= NOW_AT_RESET;
+      tm.now  <= NOW_AT_RESET;
+      now_abs <= 64'(NOW_AT_RESET);
     end else begin
-      tm.now <= tm.now + TIME_W'(TICKS_PER_CYCLE);
+      tm.now  <= tm.now + TIME_W'(TICKS_PER_CYCLE) + TIME_W'(time_jump);
+      now_abs <= now_abs + 64'(TICKS_PER_CYCLE) + time_jump;
     end
   end
 
@@ -95,6 +102,32 @@ module cbtm_qstate_tb;
       .clk  (clk),
       .rst_n(rst_n),
       .calc (calc_activate)
+  );
+
+  import "DPI-C" function void unbounded_reset(input int q);
+  import "DPI-C" function void unbounded_entry(
+    input int q,
+    input longint unsigned arrival,
+    input longint unsigned tau,
+    output longint unsigned eligible,
+    output longint unsigned due
+  );
+  import "DPI-C" function void unbounded_departure(
+    input int q,
+    input longint unsigned departure,
+    input longint unsigned eligible,
+    input longint unsigned prod_sustain,
+    input longint unsigned prod_peak,
+    input longint unsigned tau,
+    input int overhead,
+    output int late
+  );
+  import "DPI-C" function void unbounded_switch(
+    input int q,
+    input longint unsigned now,
+    input longint unsigned tau,
+    input longint unsigned next_tau,
+    input longint unsigned next_debt_limit
   );
 `else
   localparam bit STAND_IN = 1'b1;
@@ -160,6 +193,8 @@ module cbtm_qstate_tb;
     longint      writes;
     longint      scrubs;
     int          scrub_cycle;
+    bit          full;
+    bit          full_before_scrub;
     contract_t   contract;
     class_t      cls;
     group_t      group;
@@ -229,6 +264,18 @@ module cbtm_qstate_tb;
   int                            flow_held_fbs = 0;
   int                            flow_act_delay_max = 0;
   int                            flow_fb_delay_max = 0;
+
+  // Queue followed by the unbounded reference (real calculator only)
+  queue_t                        ref_queue = '1;
+  bit                            ref_active = 1'b0;
+  longint unsigned               ref_eligible;
+  longint unsigned               ref_due;
+  longint unsigned               ref_departure;
+  longint unsigned               ref_peak_gap;
+  int                            ref_entries = 0;
+  int                            ref_at_peak = 0;
+  int                            ref_late_expected = 0;
+  int                            ref_late_seen = 0;
   bit                            status_busy = 1'b0;
   queue_t                        status_queue;
   bit                            status_answered = 1'b0;
@@ -254,6 +301,7 @@ module cbtm_qstate_tb;
       qm[q] = '{
           default: '0,
           stage: ST_NONE,
+          full: 1'b1,
           arrived_packet: '{default: 0},
           pend: '{default: '0},
           commit_req: '{default: '0}
@@ -293,12 +341,23 @@ module cbtm_qstate_tb;
     queue_t q = op.queue;
     gen_t   gen;
 
+`ifdef QSTATE_REAL_CALC
+    if (ref_active && q == ref_queue) begin
+      ref_op(op);
+    end
+`endif
+
     // A feedback may issue while a scrub of its queue is in flight. It reads
     // the state from before the scrub and its write-back replaces the scrub.
     if (op.kind == CALC_FEEDBACK && qm[q].scrubs != 0
         && cycle - qm[q].scrub_cycle <= CALC_LAT + 2) begin
       qm[q].scrubs--;
+      qm[q].full = qm[q].full_before_scrub;
       superseded_scrubs++;
+    end
+    if (STAND_IN && op.times.full != qm[q].full) begin
+      fail($sformatf("queue %0d op %s read full %0d, expected %0d", q, op.kind.name(),
+                     op.times.full, qm[q].full));
     end
 
     // The sweep leaves the whole part of S equal to the stored E, and the
@@ -409,6 +468,7 @@ module cbtm_qstate_tb;
           fail($sformatf("queue %0d feedback op generation %0d, expected %0d", q, op.gen, gen));
         end
         qm[q].writes++;
+        qm[q].full = 1'b0;
 
         // An arrival that met the feedback's grant waits and is activated
         // after the write-back, so a last feedback may leave it unused.
@@ -472,6 +532,12 @@ module cbtm_qstate_tb;
         if (op.form_entry || op.switch_contract) begin
           fail("scrub op forms an entry or switches a contract");
         end
+        if (op.entry_out != (qm[q].stage != ST_NONE)) begin
+          fail($sformatf("scrub of queue %0d with entry_out %0d in stage %s", q, op.entry_out,
+                         qm[q].stage.name()));
+        end
+        qm[q].full_before_scrub = qm[q].full;
+        qm[q].full = qm[q].full || !op.entry_out;
         scrub_next = (scrub_next == queue_t'(NUM_QUEUES - 1)) ? '0 : scrub_next + 1'b1;
         scrub_visited[q] = 1'b1;
         scrub_seen++;
@@ -500,6 +566,16 @@ module cbtm_qstate_tb;
     end
     if (STAND_IN && far != qm[q].expect_far) begin
       fail($sformatf("queue %0d entry routed to the %s", q, far ? "wheel" : "group limiter"));
+    end
+    if (ref_active && q == ref_queue) begin
+      if (entry.eligible != time_t'(ref_eligible) || entry.due != time_t'(ref_due)) begin
+        fail($sformatf("queue %0d entry E %h D %h, unbounded reference %h %h", q, entry.eligible,
+                       entry.due, time_t'(ref_eligible), time_t'(ref_due)));
+      end
+      ref_entries++;
+      if (ref_eligible - ref_departure == ref_peak_gap) begin
+        ref_at_peak++;
+      end
     end
     qm[q].expect_valid = 1'b0;
     qm[q].stage = ST_HELD;
@@ -539,6 +615,14 @@ module cbtm_qstate_tb;
     data.eligible[0] = late;
     data.prod_sustain = {$urandom(), $urandom()};
     data.prod_peak = {$urandom(), $urandom()};
+    // A queue followed by the unbounded reference leaves at its eligible time
+    // with the values its entry carried.
+    if (ref_active && q == ref_queue) begin
+      data.departure = qm[q].held.eligible;
+      data.eligible = qm[q].held.eligible;
+      data.prod_sustain = qm[q].held.prod_sustain;
+      data.prod_peak = qm[q].held.prod_peak;
+    end
     fb_plan.push_back('{due: cycle + delay, data: data});
     departures++;
     if (head.id < 0) begin
@@ -697,6 +781,9 @@ module cbtm_qstate_tb;
 
       if (cfg.late_event) begin
         late_seen++;
+      end
+      if (ref_active && cnt.late_valid && cnt.late_queue == ref_queue) begin
+        ref_late_seen++;
       end
       if (cnt.late_valid !== cfg.late_event) begin
         fail("late counter event differs from the late interrupt event");
@@ -1271,7 +1358,9 @@ module cbtm_qstate_tb;
     flow_held_fbs = 0;
     flow_act_delay_max = 0;
     flow_fb_delay_max = 0;
-    measure_flow = 1'b1;
+    // The real calculator can send both lanes to one output, whose credit
+    // then holds them, so only the stand-in build measures the flow.
+    measure_flow = STAND_IN;
   endtask
 
   // One queue meets its own feedback and commits while other queues keep
@@ -1350,7 +1439,7 @@ module cbtm_qstate_tb;
     $display("collision flow: %0d other activations (longest %0d cycles), %0d other feedbacks (longest %0d cycles), %0d arrivals after the feedback grant, %0d held",
              flow_acts, flow_act_delay_max, flow_fbs, flow_fb_delay_max, collisions,
              flow_held_acts + flow_held_fbs);
-    if (flow_acts < 100 || flow_fbs < 100) begin
+    if (STAND_IN && (flow_acts < 100 || flow_fbs < 100)) begin
       fail("collision flow: too little traffic on the other queues");
     end
     if (collisions == 0) begin
@@ -1359,6 +1448,134 @@ module cbtm_qstate_tb;
     pick_limit = NUM_QUEUES;
     drain(20_000);
   endtask
+
+`ifdef QSTATE_REAL_CALC
+  // FULL BUCKET AGAINST THE UNBOUNDED REFERENCE
+  // One 1 Mb/s queue with a 16 MiB burst. Every entry of it is compared with
+  // dv/calc/calc_ref.c, which keeps absolute times that never wrap.
+  function automatic longint unsigned abs_of(time_t t);
+    return now_abs - 64'(time_t'(tm.now - t));
+  endfunction
+
+  function automatic void ref_op(calc_op_t op);
+    longint unsigned tau_after;
+    int late;
+    tau_after = op.switch_contract ? 64'(op.next_contract.tau) : 64'(op.contract.tau);
+    case (op.kind)
+      CALC_COMMIT: begin
+        unbounded_switch(0, abs_of(op.now), 64'(op.contract.tau), tau_after,
+                         64'(op.next_contract.debt_limit));
+      end
+      CALC_ACTIVATE: begin
+        ref_departure = abs_of(op.arrival);
+        unbounded_entry(0, abs_of(op.arrival), tau_after, ref_eligible, ref_due);
+      end
+      CALC_FEEDBACK: begin
+        unbounded_departure(0, abs_of(op.departure), ref_eligible, 64'(op.carried_sustain),
+                            64'(op.carried_peak), 64'(op.contract.tau), OVERHEAD, late);
+        if (late != 0) begin
+          ref_late_expected++;
+        end
+        if (op.switch_contract) begin
+          unbounded_switch(0, abs_of(op.now), 64'(op.contract.tau), tau_after,
+                           64'(op.next_contract.debt_limit));
+        end
+        ref_departure = abs_of(op.departure);
+        if (op.form_entry) begin
+          unbounded_entry(0, abs_of(op.arrival), tau_after, ref_eligible, ref_due);
+        end
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  task automatic jump_to(longint unsigned target);
+    if (target > now_abs + 64'(TICKS_PER_CYCLE)) begin
+      time_jump = target - now_abs - 64'(TICKS_PER_CYCLE);
+      step(1);
+      time_jump = 0;
+    end
+  endtask
+
+  // Back-to-back packets of the reference queue, each leaving at its
+  // eligible time
+  task automatic ref_burst(int packets);
+    ref_at_peak = 0;
+    for (int i = 0; i < packets; i++) begin
+      enqueue(ref_queue, len_t'(LEN_MAX), 1'b0);
+    end
+    for (int k = 0; k < packets; k++) begin
+      wait_stage(ref_queue, ST_HELD, 400);
+      jump_to(ref_eligible);
+      pick(ref_queue, 0, 1'b0);
+    end
+    wait_idle(ref_queue);
+  endtask
+
+  task automatic case_full_bucket();
+    localparam longint unsigned Sustain = 64'd12_800_000 << 16;  // 1 Mb/s
+    localparam longint unsigned Peak = 64'd64 << 16;
+    localparam longint unsigned Burst = 64'd1 << 24;
+    commit_req_t req;
+    longint unsigned burst_packets;
+    longint unsigned visits;
+    int waited;
+
+    ref_queue = queue_t'(NUM_QUEUES - 3);
+    ref_peak_gap = 64'(wire_of(len_t'(LEN_MAX))) * (Peak >> 16);
+    unbounded_reset(0);
+    ref_active = 1'b1;
+
+    req.queue = ref_queue;
+    req.contract.sustain = interval_t'(Sustain);
+    req.contract.peak = interval_t'(Peak);
+    req.contract.tau = tau_t'((Burst * Sustain) >> FRAC_W);
+    req.contract.debt_limit = LIMIT_W'((64'd591_104 * Sustain + 64'hFFFF) >> FRAC_W);
+    req.cls = '0;
+    req.group = '0;
+    commit_pending.push_back(req);
+    while (commit_pending.size() != 0) begin
+      step(1);
+    end
+    step(CALC_LAT + 4);
+    burst_packets = 64'(req.contract.tau)
+        / ((64'(wire_of(len_t'(LEN_MAX))) * (Sustain - Peak)) >> FRAC_W);
+
+    ref_burst(int'(burst_packets) + 30);
+    $display("full bucket: first burst after reset %0d packets at the peak interval, %0d expected",
+             ref_at_peak, burst_packets);
+    if (longint'(ref_at_peak) < longint'(burst_packets) - 1) begin
+      fail("full bucket: first burst after reset cut short");
+    end
+
+    // TDT is tau ahead of the last departure. Move past it by more than the
+    // full guard, let the scrubber visit, then idle across one and a half
+    // wraps.
+    jump_to(now_abs + 64'd233_000_000_000_000);
+    visits = qm[ref_queue].scrubs;
+    waited = 0;
+    while (qm[ref_queue].scrubs == visits && waited < NUM_QUEUES * SCRUB_PERIOD + 2000) begin
+      step(1);
+      waited++;
+    end
+    if (qm[ref_queue].scrubs == visits) begin
+      fail("full bucket: scrubber did not visit the queue");
+    end
+    jump_to(now_abs + (64'd3 << 47));
+
+    ref_burst(int'(burst_packets) + 30);
+    $display("full bucket: burst after a long idle %0d packets at the peak interval, %0d entries checked, late %0d of %0d expected",
+             ref_at_peak, ref_entries, ref_late_seen, ref_late_expected);
+    if (longint'(ref_at_peak) < longint'(burst_packets) - 1) begin
+      fail("full bucket: burst after a long idle cut short");
+    end
+    if (ref_late_seen != ref_late_expected) begin
+      fail("full bucket: late events differ from the unbounded reference");
+    end
+    ref_active = 1'b0;
+  endtask
+`endif
 
   task automatic random_traffic(int cycles, int enqueue_percent, int commit_percent);
     auto_pick = 1'b1;
@@ -1448,6 +1665,11 @@ module cbtm_qstate_tb;
     if (scrub_max_gap > SCRUB_PERIOD + 300) begin
       fail($sformatf("scrub gap of %0d cycles", scrub_max_gap));
     end
+
+`ifdef QSTATE_REAL_CALC
+    do_reset(1'b0);
+    case_full_bucket();
+`endif
 
     $display("enqueues %0d, entries %0d, departures %0d, scrubs %0d (max gap %0d), late %0d",
              enqueues, entries, departures, scrub_seen, scrub_max_gap, late_seen);

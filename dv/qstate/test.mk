@@ -42,7 +42,8 @@ QSTATE_CALC_SOURCES := $(filter-out dv/qstate/cbtm_qstate_calc_model.sv,$(QSTATE
 	rtl/cbtm_calc.sv \
 	rtl/cbtm_calc_mult.sv \
 	rtl/chk/cbtm_calc_checker.sv \
-	rtl/chk/cbtm_calc_bind.sv
+	rtl/chk/cbtm_calc_bind.sv \
+	dv/calc/calc_ref.c
 
 test-qstate_calc:
 	@mkdir -p $(QSTATE_BUILD)/calc

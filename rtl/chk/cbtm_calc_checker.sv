@@ -40,6 +40,7 @@ module cbtm_calc_checker
     time_t        now;
     time_t        arrival;
     queue_times_t times;
+    logic         entry_out;
   } op_fields_t;
 
   op_fields_t op_line [CALC_LATENCY];
@@ -56,7 +57,8 @@ module cbtm_calc_checker
         form_entry: op.form_entry,
         now: op.now,
         arrival: op.arrival,
-        times: op.times
+        times: op.times,
+        entry_out: op.entry_out
     };
     for (int i = 1; i < CALC_LATENCY; i++) begin
       op_line[i] <= op_line[i-1];
@@ -125,8 +127,21 @@ module cbtm_calc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid && res.kind == CALC_SCRUB |-> !(
           (res.times.e_stored - past_op.now) inside {[AHEAD_WINDOW : SCRUB_LIMIT]}
-          || (res.times.s_point[SPOINT_W-1:FRAC_W] - past_op.now)
-              inside {[AHEAD_WINDOW : SCRUB_LIMIT]}))
+          || (!res.times.full && (res.times.s_point[SPOINT_W-1:FRAC_W] - past_op.now)
+              inside {[AHEAD_WINDOW : SCRUB_LIMIT]})))
   else $error("calc scrub left a time too far behind now");
+
+  // FULL FLAG
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res.kind == CALC_FEEDBACK |-> !res.times.full)
+  else $error("calc feedback left the bucket full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res.kind != CALC_FEEDBACK && past_op.times.full |-> res.times.full
+          && res.times.s_point == past_op.times.s_point)
+  else $error("calc op other than feedback cleared full or moved S of a full bucket");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res.kind == CALC_SCRUB && past_op.entry_out |-> res.times.full
+          == past_op.times.full)
+  else $error("calc scrub set full on a queue with an entry out");
 
 endmodule
