@@ -158,9 +158,8 @@ Queue state table and calculators
 
 The table keeps one 354-bit state word per queue (times with the full flag,
 active contract, class, group, generation) in two RAM copies that are always
-written together.
-Copy 1 is read by the write path, copy 2 by activations. The entry-out,
-arrival-mark and commit-pending flags are flops. The arrival-mark and
+written together. Copy 1 is read by the write path, copy 2 by activations.
+The entry-out, arrival-mark and commit-pending flags are flops. The arrival-mark and
 commit-pending RAMs are used only while their flag is set, so they need no
 init.
 
@@ -195,10 +194,19 @@ Cycle  Activation lane
 Cycle  Write path
 =====  ===================================================================================
 0      arbitrate (urgent scrub, commit, status read, feedback, scrub), read copy 1, mark and pending RAMs
-1      state word returns, op formed (frame length from the mark or ``next_len``, contract switch from the pending RAM)
-2      op register, ``calc.op_valid``
-8      result written back to both copies, entry (if any) into the route FIFOs, entry-out cleared if no entry was formed
+1      state word returns, op formed (frame length from the mark or ``next_len``, contract switch from the pending RAM), ``calc.op_valid``
+7      result written back to both copies, entry (if any) into the route FIFOs, entry-out cleared if no entry was formed
 =====  ===================================================================================
+
+A feedback that arrives at an empty FIFO is offered to the arbiter in its
+arrival cycle, straight from ``fb.data``, which dispatch drives from flops.
+The write path has no op register of its own: the op formed in cycle 1 goes
+to the calculator, whose input register takes that role. Op formation holds
+muxes and the 14-bit wire-length add only. The activation lane keeps its op
+register, so the enqueue-to-TVALID latency stays at 19 cycles and equal to
+``ARRIVAL_OFFSET_CYCLES``. The two changes take two cycles off the
+normal-path turnaround, which ``make test-top_turnaround`` measures at 17
+cycles (19 before).
 
 A commit to a queue with an entry out does not use the calculator. It writes
 the pending RAM and flag, and the next feedback of that queue applies the
@@ -212,7 +220,10 @@ the scrub, replaces it. A scrub, commit or status read waits while a
 write-path op of its queue is in flight, so a scrub never writes over a newer
 result. The feedback FIFO is therefore served in order without head-of-line
 blocking. The scrub request stays up until it is granted and takes priority
-after 256 cycles of waiting, so a visit still comes every 1,024 cycles.
+after 256 cycles of waiting, so a visit still comes every 1,024 cycles. The
+collision cases of ``make test-qstate`` check that no activation or feedback
+of another queue waits while its lane issues nothing, and ``make
+test-qstate_rate`` measures one op per cycle on each lane.
 
 The calculator has an input register and five stages, six cycles in all:
 

@@ -258,9 +258,9 @@ for every later departure max(*a* − τ, *S*) = *a* − τ, and *E*\ :sub:`st` 
 behind. While full is set, *S* and *E*\ :sub:`st` are not used. Reset leaves
 every queue as if it had been idle forever: the init sweep sets full and
 δ\ :sub:`st` = 0. The first packet after reset, arriving at *A*, therefore
-gets *E* = *D* = *A*. Packets of a queue are numbered in order. Packet *k* departs at *a_k* with wire length
-*w_k* and products *P_s,k* and *P_p,k* fixed when its entry was formed. Its
-departure updates the state:
+gets *E* = *D* = *A*. Packets of a queue are numbered in order. Packet *k*
+departs at *a_k* with wire length *w_k* and products *P_s,k* and *P_p,k*
+fixed when its entry was formed. Its departure updates the state:
 
 .. list-table::
    :header-rows: 1
@@ -323,8 +323,8 @@ the rule uses *E_k* alone. A late departure sets ``IRQ_STATUS.LATE``. A queue
 that sends sparse packets after idling is therefore judged from its arrival,
 not from its old bucket point.
 
-These rules give the same *E*, *D*, late flags and later state as the same
-recurrences in unbounded arithmetic (times that never wrap, and *S* and
+These rules give the same *E*, *D* and late flags as the same recurrences in
+unbounded arithmetic (times that never wrap, and *S* and
 *E*\ :sub:`st` at minus infinity after reset), provided that no entry waits
 more than 2^46 ticks for its departure and that no entry is formed more than
 2^40 ticks after the arrival time of its packet. A longer wait of an entry
@@ -351,7 +351,7 @@ Scrubbing
 ~~~~~~~~~
 
 A background scrubber visits every queue and every group, one every 1,024
-cycles, so a full sweep takes at most 2^23 cycles (2^35.3 ticks). A visit to
+cycles, so a complete sweep takes at most 2^23 cycles (2^35.3 ticks). A visit to
 a queue with no entry out sets full once ⌈*S*⌉ + τ is 2^40 ticks or more
 behind ``now``. The margin covers an entry formed up to 2^40 ticks after the
 arrival time of its packet. A stored eligible time that is behind ``now`` by
@@ -366,9 +366,10 @@ than a sweep.
 
 The scrubber defers a visit while another operation of the same queue is
 being processed, and a departure update never waits for a scrub of its
-queue. The sweep bound above includes these deferrals. Groups keep the floor rule: a group
-bucket point or eligible time behind ``now`` by 2^48 − 2^45 or more is set to
-``now`` − (2^48 − 2^45).
+queue. The sweep bound above includes these deferrals.
+
+Groups keep the floor rule: a group bucket point or eligible time behind
+``now`` by 2^48 − 2^45 or more is set to ``now`` − (2^48 − 2^45).
 
 Contract generations and commits
 --------------------------------

@@ -17,7 +17,7 @@ module cbtm_qstate
 
   localparam int CALC_LAT = CALC_LATENCY;
   localparam int ENTRY_FIFO_DEPTH = 2 * (CALC_LAT + 6);
-  localparam int HOLD_SLOTS = CALC_LAT + 3;  // stage 1, op register, calculator, grant
+  localparam int HOLD_SLOTS = CALC_LAT + 2;  // stage 1, calculator, grant
   localparam int FB_CNT_W = $clog2(FEEDBACK_DEPTH + 1);
   localparam queue_t LAST_QUEUE = queue_t'(NUM_QUEUES - 1);
 
@@ -88,7 +88,7 @@ module cbtm_qstate
   logic       [NUM_QUEUES-1:0] commit_pending;
 
   // IN-FLIGHT TABLE
-  // Write-path ops only: stage 1 (read), the op register, then one slot per
+  // Write-path ops only: stage 1 (read and issue), then one slot per
   // calculator stage. The last slot is the write-back cycle.
   logic                        s1_valid;
   calc_kind_e                  s1_kind;
@@ -103,10 +103,6 @@ module cbtm_qstate
   len_t                        s1_next_len;
   pending_t                    s1_commit;
 
-  logic                        op_valid;
-  calc_op_t                    op;
-  meta_t                       op_meta;
-
   logic                        pipe_valid          [CALC_LAT];
   meta_t                       pipe_meta           [CALC_LAT];
 
@@ -119,7 +115,6 @@ module cbtm_qstate
   function automatic logic in_flight(queue_t queue);
     logic hit;
     hit = s1_valid && (s1_queue == queue);
-    hit = hit || (op_valid && (op_meta.queue == queue));
     for (int i = 0; i < CALC_LAT; i++) begin
       hit = hit || (pipe_valid[i] && (pipe_meta[i].queue == queue));
     end
@@ -139,8 +134,10 @@ module cbtm_qstate
   feedback_t                fb_head;
   logic                     fb_grant;
 
-  assign fb_head_valid = (fb_count != '0);
-  assign fb_head = fb_slots[fb_rd_ptr];
+  // An empty FIFO hands the arriving feedback to the arbiter in its own
+  // cycle. It is written all the same, and the grant moves both pointers.
+  assign fb_head_valid = (fb_count != '0) || fb.valid;
+  assign fb_head = (fb_count != '0) ? fb_slots[fb_rd_ptr] : fb.data;
 
   always_ff @(posedge clk) begin
     if (fb.valid) begin
@@ -578,16 +575,17 @@ module cbtm_qstate
     };
   end
 
-  // OP REGISTER AND CALCULATOR SHADOW
+  // CALCULATOR SHADOW
+  // The op goes to the calculator straight from stage 1. Its input register
+  // is the op register, and the op formation in front of it holds no adder
+  // wider than the wire length.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      op_valid <= 1'b0;
       for (int i = 0; i < CALC_LAT; i++) begin
         pipe_valid[i] <= 1'b0;
       end
     end else begin
-      op_valid <= s1_valid;
-      pipe_valid[0] <= op_valid;
+      pipe_valid[0] <= s1_valid;
       for (int i = 1; i < CALC_LAT; i++) begin
         pipe_valid[i] <= pipe_valid[i-1];
       end
@@ -595,16 +593,14 @@ module cbtm_qstate
   end
 
   always_ff @(posedge clk) begin
-    op <= op_next;
-    op_meta <= meta_next;
-    pipe_meta[0] <= op_meta;
+    pipe_meta[0] <= meta_next;
     for (int i = 1; i < CALC_LAT; i++) begin
       pipe_meta[i] <= pipe_meta[i-1];
     end
   end
 
-  assign calc.op_valid = op_valid;
-  assign calc.op = op;
+  assign calc.op_valid = s1_valid;
+  assign calc.op = op_next;
 
   // ACTIVATION LANE
   // An activation waits for a feedback or commit of its queue that is in
@@ -615,14 +611,12 @@ module cbtm_qstate
   always_comb begin
     hold_valid[0] = s1_valid;
     hold_queue[0] = s1_queue;
-    hold_valid[1] = op_valid;
-    hold_queue[1] = op_meta.queue;
     for (int i = 0; i < CALC_LAT; i++) begin
-      hold_valid[i+2] = pipe_valid[i];
-      hold_queue[i+2] = pipe_meta[i].queue;
+      hold_valid[i+1] = pipe_valid[i];
+      hold_queue[i+1] = pipe_meta[i].queue;
     end
-    hold_valid[CALC_LAT+2] = fb_grant || commit_grant;
-    hold_queue[CALC_LAT+2] = read_queue;
+    hold_valid[CALC_LAT+1] = fb_grant || commit_grant;
+    hold_queue[CALC_LAT+1] = read_queue;
   end
 
   cbtm_qstate_activate #(

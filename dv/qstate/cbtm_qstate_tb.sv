@@ -252,7 +252,7 @@ module cbtm_qstate_tb;
   // ACT_OP_DELAY cycles after the activation handshake and FB_OP_DELAY
   // cycles after the feedback is driven when nothing is in the way.
   localparam int ACT_OP_DELAY = 2;
-  localparam int FB_OP_DELAY = 4;
+  localparam int FB_OP_DELAY = 2;
 
   bit                            measure_flow = 1'b0;
   bit           [NUM_QUEUES-1:0] flow_exempt = '0;
@@ -264,6 +264,9 @@ module cbtm_qstate_tb;
   int                            flow_held_fbs = 0;
   int                            flow_act_delay_max = 0;
   int                            flow_fb_delay_max = 0;
+  queue_t                        collided_queue = '0;
+  bit                            collided_active = 1'b0;
+  int                            collided_waits = 0;
 
   // Queue followed by the unbounded reference (real calculator only)
   queue_t                        ref_queue = '1;
@@ -350,7 +353,7 @@ module cbtm_qstate_tb;
     // A feedback may issue while a scrub of its queue is in flight. It reads
     // the state from before the scrub and its write-back replaces the scrub.
     if (op.kind == CALC_FEEDBACK && qm[q].scrubs != 0
-        && cycle - qm[q].scrub_cycle <= CALC_LAT + 2) begin
+        && cycle - qm[q].scrub_cycle <= CALC_LAT + 1) begin
       qm[q].scrubs--;
       qm[q].full = qm[q].full_before_scrub;
       superseded_scrubs++;
@@ -389,6 +392,9 @@ module cbtm_qstate_tb;
         qm[q].arrived_valid = 1'b0;
         if (cycle - qm[q].arrived_cycle > act_use_max) begin
           act_use_max = cycle - qm[q].arrived_cycle;
+        end
+        if (collided_active && q == collided_queue && cycle - qm[q].arrived_cycle > ACT_OP_DELAY) begin
+          collided_waits++;
         end
         if (measure_flow && !flow_exempt[q]) begin
           flow_acts++;
@@ -532,7 +538,10 @@ module cbtm_qstate_tb;
         if (op.form_entry || op.switch_contract) begin
           fail("scrub op forms an entry or switches a contract");
         end
-        if (op.entry_out != (qm[q].stage != ST_NONE)) begin
+        // An activation taken in the scrub's grant cycle counts as an entry
+        // out, and its op follows one cycle after the scrub op.
+        if (op.entry_out != (qm[q].stage != ST_NONE)
+            && !(op.entry_out && qm[q].arrived_valid)) begin
           fail($sformatf("scrub of queue %0d with entry_out %0d in stage %s", q, op.entry_out,
                          qm[q].stage.name()));
         end
@@ -719,7 +728,7 @@ module cbtm_qstate_tb;
       end
 
       // Commit handshake
-      // A commit is applied at once when its op follows two cycles after the
+      // A commit is applied at once when its op follows one cycle after the
       // handshake, and is otherwise pending. An activation taken just before
       // the handshake shows its op only after it, so the choice is checked
       // then.
@@ -729,7 +738,7 @@ module cbtm_qstate_tb;
           commit_waits.delete(i);
           break;
         end
-        if (cycle >= qm[q].commit_cycle + 2) begin
+        if (cycle >= qm[q].commit_cycle + 1) begin
           if (qm[q].stage == ST_NONE) begin
             fail($sformatf("commit of idle queue %0d recorded as pending", q));
           end
@@ -1386,6 +1395,9 @@ module cbtm_qstate_tb;
     localparam int Backlogged = 16;
     int collisions_before = late_activations;
     int collisions;
+    collided_queue = Collided;
+    collided_active = 1'b1;
+    collided_waits = 0;
     for (int q = 0; q < Backlogged; q++) begin
       for (int i = 0; i < 80; i++) begin
         enqueue(queue_t'(q), 64, 1'b1);
@@ -1435,15 +1447,16 @@ module cbtm_qstate_tb;
     flow_running = 1'b0;
     step(4);
     measure_flow = 1'b0;
+    collided_active = 1'b0;
     collisions = late_activations - collisions_before;
-    $display("collision flow: %0d other activations (longest %0d cycles), %0d other feedbacks (longest %0d cycles), %0d arrivals after the feedback grant, %0d held",
-             flow_acts, flow_act_delay_max, flow_fbs, flow_fb_delay_max, collisions,
+    $display("collision flow: %0d other activations (longest %0d cycles), %0d other feedbacks (longest %0d cycles), %0d arrivals held by their own queue, %0d used after the feedback grant, %0d held",
+             flow_acts, flow_act_delay_max, flow_fbs, flow_fb_delay_max, collided_waits, collisions,
              flow_held_acts + flow_held_fbs);
     if (STAND_IN && (flow_acts < 100 || flow_fbs < 100)) begin
       fail("collision flow: too little traffic on the other queues");
     end
-    if (collisions == 0) begin
-      fail("collision flow: no arrival met the feedback of its queue after its grant");
+    if (collided_waits == 0) begin
+      fail("collision flow: no arrival was held by an op of its own queue");
     end
     pick_limit = NUM_QUEUES;
     drain(20_000);

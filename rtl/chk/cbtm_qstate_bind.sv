@@ -48,3 +48,23 @@ bind cbtm_qstate cbtm_qstate_checker #(
     .wheel_count(u_route.u_wheel_fifo.count),
     .group_count(u_route.u_group_fifo.count)
 );
+
+bind cbtm_qstate cbtm_handshake_checker #(
+    .WIDTH($bits(cbtm_pkg::entry_t))
+) u_to_wheel_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(to_wheel.valid),
+    .ready(to_wheel.ready),
+    .data (to_wheel.data)
+);
+
+bind cbtm_qstate cbtm_handshake_checker #(
+    .WIDTH($bits(cbtm_pkg::entry_t))
+) u_to_group_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(to_group.valid),
+    .ready(to_group.ready),
+    .data (to_group.data)
+);

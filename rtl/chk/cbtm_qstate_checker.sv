@@ -66,8 +66,8 @@ module cbtm_qstate_checker
   localparam logic [FB_CNT_W-1:0] FB_FULL = FB_CNT_W'(FEEDBACK_DEPTH);
   localparam int ROUTE_SUM_W = ROUTE_CNT_W + 1;
   localparam logic [ROUTE_SUM_W-1:0] ROUTE_FULL = ROUTE_SUM_W'(ENTRY_FIFO_DEPTH);
-  localparam int READ_TO_ISSUE = 2;  // RAM read to op register
-  localparam int WRITE_GAP = CALC_LAT + READ_TO_ISSUE;
+  localparam int WRITE_GAP = CALC_LAT + 1;  // write path reads one cycle before issue
+  localparam int ACT_WRITE_GAP = CALC_LAT + 2;  // activations read two cycles before issue
 
   typedef enum logic [1:0] {
     LOC_IDLE,
@@ -264,24 +264,27 @@ module cbtm_qstate_checker
   else $error("activation result does not match its op");
 
   // READ AFTER WRITE
-  // An op of either lane reads its state two cycles before issue, so no write
-  // op on the same queue may have issued in the CALC_LAT + 2 cycles before it.
+  // A write-path op reads its state one cycle before issue and an activation
+  // two cycles before, so no write op on the same queue may have issued in
+  // the CALC_LAT + 1 cycles before it, or from CALC_LAT + 2 to 2 cycles
+  // before an activation. A scrub granted in the cycle of an activation's read
+  // issues one cycle before it and is ordered after it.
   // The one exception is a feedback after a scrub. The scrub writes back
   // first and the feedback result replaces it.
-  logic   write_valid [WRITE_GAP];
-  logic   write_scrub [WRITE_GAP];
-  queue_t write_queue [WRITE_GAP];
+  logic   write_valid [ACT_WRITE_GAP];
+  logic   write_scrub [ACT_WRITE_GAP];
+  queue_t write_queue [ACT_WRITE_GAP];
   logic   raw_hit;
   logic   act_raw_hit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < WRITE_GAP; i++) begin
+      for (int i = 0; i < ACT_WRITE_GAP; i++) begin
         write_valid[i] <= 1'b0;
       end
     end else begin
       write_valid[0] <= op_valid;
-      for (int i = 1; i < WRITE_GAP; i++) begin
+      for (int i = 1; i < ACT_WRITE_GAP; i++) begin
         write_valid[i] <= write_valid[i-1];
       end
     end
@@ -290,7 +293,7 @@ module cbtm_qstate_checker
   always_ff @(posedge clk) begin
     write_queue[0] <= op_queue;
     write_scrub[0] <= op_kind == CALC_SCRUB;
-    for (int i = 1; i < WRITE_GAP; i++) begin
+    for (int i = 1; i < ACT_WRITE_GAP; i++) begin
       write_queue[i] <= write_queue[i-1];
       write_scrub[i] <= write_scrub[i-1];
     end
@@ -299,10 +302,10 @@ module cbtm_qstate_checker
   always_comb begin
     raw_hit = 1'b0;
     act_raw_hit = 1'b0;
-    for (int i = 0; i < WRITE_GAP; i++) begin
-      raw_hit = raw_hit || (write_valid[i] && (write_queue[i] == op_queue)
+    for (int i = 0; i < ACT_WRITE_GAP; i++) begin
+      raw_hit = raw_hit || (i < WRITE_GAP && write_valid[i] && (write_queue[i] == op_queue)
           && !(write_scrub[i] && op_kind == CALC_FEEDBACK));
-      act_raw_hit = act_raw_hit || (write_valid[i] && (write_queue[i] == act_op_queue));
+      act_raw_hit = act_raw_hit || (i > 0 && write_valid[i] && (write_queue[i] == act_op_queue));
     end
   end
 
