@@ -52,6 +52,7 @@ The checks below run on every test, whatever it drives:
 - At the end, ``IRQ_STATUS`` and ``irq`` are compared with what the model and
   the bench saw, and the three counters of every queue that had an enqueue
   handshake are read over AXI4-Lite and compared with the model's counts.
+  The scan stops after 20 mismatches, which already fail the run.
 - A cycle watchdog fails the run when nothing moves while descriptors are
   outstanding.
 
@@ -175,8 +176,9 @@ Top-level tests
        checked exactly
    * - ``top_one_slot``
      - default
-     - 8,192 entries due in one 2,048-tick slot, through wheel level 1, in
-       formation order, utilization 99.5 % or more
+     - 8,192 entries due in one 2,048-tick slot, most of them formed past
+       wheel level 0, sent in formation order with 99.5 % utilization or
+       more
    * - ``top_scale_256_c4``, ``top_scale_256_c8``, ``top_scale_1024_c4``,
        ``top_scale_1024_c8``, ``top_scale_8192_c4``, ``top_scale_8192_c8``
      - default
@@ -355,4 +357,7 @@ Not checked
 - An entry that waits in a heap for more than 2^46 ticks.
 - The 2 *L* bound for a 1 Mb/s contract. Only bounds of a few hundred
   thousand cycles are reached.
+- Departure reports one cycle after the handshake. The RTL of this branch
+  reports in the handshake cycle, so the bench has matched reports only at
+  a delay of 0.
 - Line and branch coverage, which is not measured yet.

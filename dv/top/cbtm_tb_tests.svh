@@ -1214,7 +1214,6 @@ task automatic test_burst(int sustained_packets);
   if (sustained < sustained_packets) tb_error($sformatf("burst: %0d packets at the sustained rate", sustained));
   traced[Q] = 0;
   wait_cycles(100);
-  watchdog_cycles = 200000;
   trace_log.delete();
 
   // Queue 40 keeps descriptors a sustained interval ahead, so a reset ends
@@ -1226,6 +1225,7 @@ task automatic test_burst(int sustained_packets);
                        total_departed, cbtm_policer_violations()));
   apply_reset();
   wait_ready();
+  watchdog_cycles = 200000;
   feed_stop = 0;
 endtask
 
