@@ -1237,9 +1237,9 @@ module cbtm_tb #(
     end
   endtask
 
-  // exact: the queue has been quiet for more than the 64-cycle window, so the
-  // model's count must be read. Otherwise the model's ordering interval
-  // applies.
+  // With exact set, the queue has been quiet for longer than the 64-cycle
+  // window and must read the model's count. Otherwise the model's ordering
+  // interval applies.
   task automatic check_counters(int q, bit exact, string what);
     reg_write(REG_COUNTER_SELECT, 32'(q));
     check_selected_counters(q, exact, what);

@@ -955,7 +955,7 @@ task automatic test_counters_live();
   counters_traffic(15000, 0);
   counters_traffic(15000, 5);
 
-  // quiet: a clear must leave exact zeros
+  // clears while quiet leave exact zeros
   feed_stop = 1;
   release_all();
   drain(400000);
