@@ -347,16 +347,25 @@ Not checked
   lies 1.18e11 ticks (23.6 million cycles) ahead, which is too long to
   simulate. ``top_slow_wheel_wrap`` uses a 1 Mb/s sustained rate with a
   faster peak, so its entry reaches level 2 but not the far end of it.
-- The scrubber. The model does not simulate it, and no test leaves a queue
+- The scrubber. The model does not simulate it, because with full buckets
+  it has no visible effect except on an entry that waits in the block for
+  more than 2^46 ticks, and no test reaches that. No test leaves a queue
   idle for the 2^45 ticks (7 million cycles) after which the scrubber acts
-  on it. A scrubber fault shows only if it changes a value it should have
-  left alone.
-- Order among queues of enabled groups. The model does not check it.
+  on it, so a scrubber fault shows only if it changes a value it should
+  have left alone.
+- Order in the few cases the model's order check leaves out: entries of a
+  class paused or stopped within the last 54 cycles plus the lookahead,
+  entries of an enabled group whose *E_g* lies beyond ``now`` + *R* or
+  that may be parked, and entries behind 1,024 others the check cannot
+  judge.
 - Group parking, the pick-time group check and same-queue runs, which are
   not built (S1, S2, S3, S5).
 - An entry that waits in a heap for more than 2^46 ticks.
 - The 2 *L* bound for a 1 Mb/s contract. Only bounds of a few hundred
-  thousand cycles are reached.
+  thousand cycles are reached. The rules themselves break the bound after a
+  large rate rise on a queue whose last frame was long and slow, because
+  the stored eligible time keeps the old peak product, so
+  ``top_commit_waiting`` gives the waiting packet a 64-byte frame.
 - Departure reports one cycle after the handshake. The RTL of this branch
   reports in the handshake cycle, so the bench has matched reports only at
   a delay of 0.
