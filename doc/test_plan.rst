@@ -52,6 +52,7 @@ The checks below run on every test, whatever it drives:
 - At the end, ``IRQ_STATUS`` and ``irq`` are compared with what the model and
   the bench saw, and the three counters of every queue that had an enqueue
   handshake are read over AXI4-Lite and compared with the model's counts.
+  The scan stops after 20 mismatches, which already fail the run.
 - A cycle watchdog fails the run when nothing moves while descriptors are
   outstanding.
 
@@ -175,8 +176,9 @@ Top-level tests
        checked exactly
    * - ``top_one_slot``
      - default
-     - 8,192 entries due in one 2,048-tick slot, through wheel level 1, in
-       formation order, utilization 99.5 % or more
+     - 8,192 entries due in one 2,048-tick slot, most of them formed past
+       wheel level 0, sent in formation order with 99.5 % utilization or
+       more
    * - ``top_scale_256_c4``, ``top_scale_256_c8``, ``top_scale_1024_c4``,
        ``top_scale_1024_c8``, ``top_scale_8192_c4``, ``top_scale_8192_c8``
      - default
@@ -345,14 +347,26 @@ Not checked
   lies 1.18e11 ticks (23.6 million cycles) ahead, which is too long to
   simulate. ``top_slow_wheel_wrap`` uses a 1 Mb/s sustained rate with a
   faster peak, so its entry reaches level 2 but not the far end of it.
-- The scrubber. The model does not simulate it, and no test leaves a queue
+- The scrubber. The model does not simulate it, because with full buckets
+  it has no visible effect except on an entry that waits in the block for
+  more than 2^46 ticks, and no test reaches that. No test leaves a queue
   idle for the 2^45 ticks (7 million cycles) after which the scrubber acts
-  on it. A scrubber fault shows only if it changes a value it should have
-  left alone.
-- Order among queues of enabled groups. The model does not check it.
+  on it, so a scrubber fault shows only if it changes a value it should
+  have left alone.
+- Order in the few cases the model's order check leaves out: entries of a
+  class paused or stopped within the last 54 cycles plus the lookahead,
+  entries of an enabled group whose *E_g* lies beyond ``now`` + *R* or
+  that may be parked, and entries behind 1,024 others the check cannot
+  judge.
 - Group parking, the pick-time group check and same-queue runs, which are
   not built (S1, S2, S3, S5).
 - An entry that waits in a heap for more than 2^46 ticks.
 - The 2 *L* bound for a 1 Mb/s contract. Only bounds of a few hundred
-  thousand cycles are reached.
+  thousand cycles are reached. The rules themselves break the bound after a
+  large rate rise on a queue whose last frame was long and slow, because
+  the stored eligible time keeps the old peak product, so
+  ``top_commit_waiting`` gives the waiting packet a 64-byte frame.
+- Departure reports one cycle after the handshake. The RTL of this branch
+  reports in the handshake cycle, so the bench has matched reports only at
+  a delay of 0.
 - Line and branch coverage, which is not measured yet.

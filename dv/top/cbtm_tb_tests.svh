@@ -955,7 +955,7 @@ task automatic test_counters_live();
   counters_traffic(15000, 0);
   counters_traffic(15000, 5);
 
-  // quiet: a clear must leave exact zeros
+  // clears while quiet leave exact zeros
   feed_stop = 1;
   release_all();
   drain(400000);
@@ -1214,7 +1214,6 @@ task automatic test_burst(int sustained_packets);
   if (sustained < sustained_packets) tb_error($sformatf("burst: %0d packets at the sustained rate", sustained));
   traced[Q] = 0;
   wait_cycles(100);
-  watchdog_cycles = 200000;
   trace_log.delete();
 
   // Queue 40 keeps descriptors a sustained interval ahead, so a reset ends
@@ -1226,6 +1225,7 @@ task automatic test_burst(int sustained_packets);
                        total_departed, cbtm_policer_violations()));
   apply_reset();
   wait_ready();
+  watchdog_cycles = 200000;
   feed_stop = 0;
 endtask
 
