@@ -204,9 +204,7 @@ The write path has no op register of its own: the op formed in cycle 1 goes
 to the calculator, whose input register takes that role. Op formation holds
 muxes and the 14-bit wire-length add only. The activation lane keeps its op
 register, so the enqueue-to-TVALID latency stays at 19 cycles and equal to
-``ARRIVAL_OFFSET_CYCLES``. The two changes take two cycles off the
-normal-path turnaround, which ``make test-top_turnaround`` measures at 17
-cycles (19 before).
+``ARRIVAL_OFFSET_CYCLES``.
 
 A commit to a queue with an entry out does not use the calculator. It writes
 the pending RAM and flag, and the next feedback of that queue applies the
@@ -271,11 +269,35 @@ writes of one cycle land in different banks. A three-entry flop buffer feeds
 the output. An entry that finds the RAM empty and nothing in flight from it
 is written straight into the buffer, so the unobstructed path does not see
 the registered RAM read. Otherwise one RAM read per cycle refills the buffer.
+An entry from the write path that finds its FIFO empty is also presented on
+the output in the cycle it leaves the calculator, and kept in the buffer only
+if it is not taken. It then goes ahead of an activation entry written in the
+same cycle, so the output holds steady. Activation entries always pass the
+buffer, which keeps the enqueue-to-TVALID latency at 19 cycles.
 Route credit counts the buffer, the read in flight and the RAM, and the
 fuller FIFO must have room for every entry-forming op in both calculators.
 We raised the depth from 20 to 24 because a FIFO that has fallen back to the
 RAM holds three entries where the flop version held one, and at 20 the
 credit then cut both lanes to 0.95 entries per cycle (``qstate`` dual case).
+
+The feedback bypass, the missing op register and the output bypass of the
+route FIFO take three cycles off the normal-path turnaround:
+
+============================================================  ======  =====
+Path (unobstructed, write path)                               Before  Now
+============================================================  ======  =====
+handshake to feedback granted                                 2       1
+feedback granted to entry out of the calculator               8       7
+entry out of the calculator to ``picked`` valid (direct)      4       3
+pick to TVALID                                                5       5
+handshake of packet *k* to TVALID of packet *k+1*             19      16
+============================================================  ======  =====
+
+``make test-top_turnaround`` measures 16 cycles and ``make test-top_latency``
+19 cycles from enqueue to TVALID. The output bypass puts the route decision
+(a 48-bit compare of *E* against ``now`` + *R*) and the group merge's take
+logic in one path from the calculator's result register into the merge and
+the FIFO buffer. It has not been timed yet.
 
 Timing wheel
 ~~~~~~~~~~~~

@@ -23,7 +23,9 @@ module cbtm_qstate_entry_fifo
   // Entries go to the RAM banks in turn, so two writes in one cycle always
   // land in different banks. A small flop buffer in front of the output
   // keeps the registered RAM read off the unobstructed path: an entry that
-  // finds the RAM empty goes straight into it.
+  // finds the RAM empty goes straight into it. The second writer is also
+  // presented in its own cycle when the FIFO is empty, and is kept only if
+  // the output does not take it.
   localparam int BANK_DEPTH = (DEPTH + 1) / 2;
   localparam int SEQ_W = $clog2(2 * BANK_DEPTH);
   localparam int BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
@@ -44,9 +46,13 @@ module cbtm_qstate_entry_fifo
   logic   [BUF_CNT_W-1:0] buffer_count;
   logic                   pop;
 
-  assign out_valid = (buffer_count != '0);
-  assign out_data = buffer[0];
-  assign pop = out_valid && out_ready;
+  logic                   bypass;
+  logic                   bypass_taken;
+
+  assign out_valid = (buffer_count != '0) || bypass;
+  assign out_data = (buffer_count != '0) ? buffer[0] : second_data;
+  assign pop = (buffer_count != '0) && out_ready;
+  assign bypass_taken = bypass && out_ready;
 
   // RAM STATE
   logic   [    SEQ_W-1:0] wr_seq;
@@ -72,6 +78,7 @@ module cbtm_qstate_entry_fifo
       && (room > buf_count_t'(first_valid));
   assign first_store = first_valid && !first_direct;
   assign second_store = second_valid && !second_direct;
+  assign bypass = second_valid && ram_empty && (buffer_count == '0);
 
   // BANK WRITES
   logic             bank_wr_en  [2];
@@ -169,11 +176,17 @@ module cbtm_qstate_entry_fifo
       buffer_next[tail] = read_data;
       tail = tail + 1'b1;
     end
+    // A presented second entry that was not taken goes first, so the output
+    // holds it steady.
+    if (bypass && !bypass_taken) begin
+      buffer_next[tail] = second_data;
+      tail = tail + 1'b1;
+    end
     if (first_direct) begin
       buffer_next[tail] = first_data;
       tail = tail + 1'b1;
     end
-    if (second_direct) begin
+    if (second_direct && !bypass) begin
       buffer_next[tail] = second_data;
       tail = tail + 1'b1;
     end
