@@ -508,14 +508,16 @@ static void packet_release(int i) {
 
 
 /* ENTRY FORMATION */
-static void form_entry(int qn) {
+/* A packet that was linked behind the previous one before that one's pop is
+   formed without its arrival terms. */
+static void form_entry_with(int qn, int use_arrival) {
   queue_t *q = &g_queues[qn];
   packet_t *p;
   entry_t *e = &q->entry;
   i128 arrival, raised, eligible, slack;
   if (q->count == 0 || q->presented) return;
   p = &g_packets[q->head];
-  arrival = p->arrival;
+  arrival = use_arrival ? p->arrival : MINUS_INF;
   memset(e, 0, sizeof *e);
   eligible = max_time(q->e_stored, arrival);
   raised = max_time(q->s_point, whole(arrival - (i128)q->act.tau));
@@ -536,6 +538,8 @@ static void form_entry(int qn) {
   e->own_debt = q->act.debt;
   e->debt = q->act.debt > q->charged_debt ? q->act.debt : q->charged_debt;
 }
+
+static void form_entry(int qn) { form_entry_with(qn, 1); }
 
 /* Waiting entries per group and class. While another entry of the same
    group and class waits, an entry may sit in the parked list behind it. The
@@ -1324,6 +1328,16 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   if (q->clamp_open && (eligible != port_time(e->eligible) || due != port_time(e->due)))
     resolve_clamp(qn, eligible, due, cycle);
   q->clamp_open = 0;
+
+  /* The pop of the previous packet happens at its pick, before its
+     presentation, so a packet enqueued up to that presentation may have been
+     linked behind it. */
+  if ((eligible != port_time(e->eligible) || due != port_time(e->due)) && q->had_hs &&
+      g_packets[pk].cycle <= q->present_cycle) {
+    entry_t with_arrival = *e;
+    form_entry_with(qn, 0);
+    if (eligible != port_time(e->eligible) || due != port_time(e->due)) *e = with_arrival;
+  }
 
   /* Entry fields */
   if (len != g_packets[pk].len)
