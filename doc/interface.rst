@@ -320,9 +320,16 @@ networks" (section 3.2), with TDT = *S* + τ, cells replaced by wire bytes, and
 the one-slot offsets replaced by the release lead and the stamp floor. Due
 dates beyond the horizon *H* tie and fall back to FIFO order.
 
-The rules give the same *E* and *D* whether the next packet was already queued
-when packet *k* departed or arrived later, so they can be computed from
-the arrival and departure times seen at the ports alone.
+A packet that is already linked behind packet *k* when packet *k* is popped
+takes no arrival terms: *E_{k+1}* = *E*\ :sub:`st` and *S*\* = *S*. The pop
+happens at the pick, which comes before the presentation of packet *k*, so
+a packet enqueued after that presentation always takes its arrival terms,
+and one enqueued earlier may take them or not. The difference only arises
+when the packet arrived within the arrival offset of the departure of packet
+*k*, because an earlier arrival lies before *E*\ :sub:`st`. Otherwise the
+rules give the same *E* and *D* whether the next packet was already queued
+when packet *k* departed or arrived later, so they can be computed from the
+arrival and departure times seen at the ports alone.
 
 A departure is late when
 
