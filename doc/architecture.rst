@@ -51,14 +51,15 @@ Units
 =====================  =====================================================  ==================================================
 Unit                   Modules                                                Holds
 =====================  =====================================================  ==================================================
-Register block         ``cbtm_regs``, ``_shadow``, ``_contract``, ``_mult``   AXI4-Lite slave, global registers, shadow configuration, commit checks, derived τ and *L*, interrupt
+Register block         ``cbtm_regs``, ``_shadow``, ``_contract``, ``_mult``,  AXI4-Lite slave, global registers, shadow configuration, commit checks, derived τ and *L*, interrupt, per-queue counters
+                       ``_counters``, ``_counter_bank``
 Descriptor store       ``cbtm_desc_store``, ``cbtm_desc_free``                descriptor data and links, per-queue lists, free list, depth and shared limits, rejects
 Queue state table      ``cbtm_qstate``, ``_activate``, ``_route``,            per-queue times and active contract (two copies), entry-out, arrival-mark and commit-pending flags, write-path arbiter, scrubber, entry routing
                        ``_entry_fifo``, ``_scrub``
 Calculator             ``cbtm_calc``, ``cbtm_calc_mult``                      the queue recurrence, contract switch, scrub clamp and entry formation, two instances
-Timing wheel           ``cbtm_wheel``, ``_scan``, ``_coarse``, ``_drain``,    three levels of 4,096 slots, payload RAM, released-list FIFO
+Timing wheel           ``cbtm_wheel``, ``_scan``, ``_coarse``, ``_drain``,    three levels of 4,096 slots (2,048 in the reduced build), payload RAM, released-list FIFO
                        ``_list_fifo``
-Group limiter          ``cbtm_group``, ``cbtm_group_mult``                    entry merge, group state and contracts, pick-time lookup, group commit and scrub
+Group limiter          ``cbtm_group``, ``cbtm_group_mult``                    entry merge with returned picks, group state and contracts, pick-time lookup, group commit and scrub
 Scheduler              ``cbtm_sched``, ``cbtm_sched_heap``                    one heap per class, strict priority select, entry payload
 Wire-time unit         ``cbtm_wire``                                          ``now``, pause and stop masks, projected wire end, pick gate
 Dispatch               ``cbtm_dispatch``, ``cbtm_dispatch_stamp``             picks, pop, stamp loop with the group recurrence, command output, feedback
@@ -641,15 +642,17 @@ activation taken to entry out of the calculator                     8
 entry out of the calculator to ``picked`` valid (direct path)        4
 pick to TVALID                                                      5
 enqueue handshake to TVALID, idle eligible queue, free wire         19
-handshake to feedback granted on the write path                     2
-feedback granted to entry out of the calculator                     8
-handshake of packet *k* to TVALID of packet *k+1* (turnaround)      19
+handshake to feedback granted on the write path                     1
+feedback granted to entry out of the calculator                     7
+entry out of the write path to ``picked`` valid                      3
+handshake of packet *k* to TVALID of packet *k+1* (turnaround)      16
 wheel slot release to ``released`` valid                            7
 pause input rising to the last new command of its class             13
 ==================================================================  ======
 
-The turnaround is above the 16-cycle figure in the specification, and the
-``top_turnaround`` test is listed as a known failure.
+The enqueue-to-TVALID figure is also the arrival offset of the
+specification (19 cycles), so a change of this path must change
+``ARRIVAL_OFFSET_CYCLES`` in ``rtl/cbtm_pkg.sv`` with it.
 
 RAMs
 ----
@@ -676,21 +679,23 @@ free FIFO                 ``cbtm_desc_free``        65,536 × 16      1R1W   rec
 state copy 1 and 2        ``cbtm_qstate``           8,192 × 353      1R1W   *S*, *E*\ :sub:`st`, δ\ :sub:`st`, contract, class, group, generation
 arrival mark              ``cbtm_qstate``           8,192 × 62       1R1W   length and arrival of a packet that came while an entry was out
 pending commit            ``cbtm_qstate``           8,192 × 185      1R1W   contract, class and group waiting for the next feedback
-L0 heads, tail copies     ``cbtm_wheel``            4,096 × 14       1R1W   slot list heads, and tails in two copies (three RAMs)
-L0 links                  ``cbtm_wheel``            8,704 × 14       1R1W   next node in a slot list
+L0 heads, tail copies     ``cbtm_wheel``            4,096 × 13       1R1W   slot list heads, and tails in two copies (three RAMs)
+L0 links                  ``cbtm_wheel``            8,192 × 13       1R1W   next node in a slot list
 entry payload             ``cbtm_wheel``            8,192 × 251      1R1W   ``entry_t`` of every queue in the wheel
-released lists            ``cbtm_wheel_list_fifo``  8,704 × 28       1R1W   (head, tail) of released lists and bypasses
-L1 heads                  ``cbtm_wheel_coarse``     4,096 × 26       1R1W   head node and *E* bits 22:11 for the cascade
-L1 links                  ``cbtm_wheel_coarse``     8,704 × 26       1R1W   next node and its *E* bits 22:11
-L2 heads                  ``cbtm_wheel_coarse``     4,096 × 38       1R1W   head node and *E* bits 34:11 for the cascade
-L2 links                  ``cbtm_wheel_coarse``     8,704 × 38       1R1W   next node and its *E* bits 34:11
-L1, L2 tail copies        ``cbtm_wheel_coarse``     4,096 × 14       1R1W   two per level (insert side, take side)
+released lists            ``cbtm_wheel_list_fifo``  8,192 × 26       1R1W   (head, tail) of released lists and bypasses
+L1 heads                  ``cbtm_wheel_coarse``     4,096 × 25       1R1W   head node and *E* bits 22:11 for the cascade
+L1 links                  ``cbtm_wheel_coarse``     8,192 × 25       1R1W   next node and its *E* bits 22:11
+L2 heads                  ``cbtm_wheel_coarse``     4,096 × 37       1R1W   head node and *E* bits 34:11 for the cascade
+L2 links                  ``cbtm_wheel_coarse``     8,192 × 37       1R1W   next node and its *E* bits 34:11
+L1, L2 tail copies        ``cbtm_wheel_coarse``     4,096 × 13       1R1W   two per level (insert side, take side)
 group contract            ``cbtm_group``            512 × 137        1R1W   enable, generation, *I_s*, *I_p*, τ
 group state, 2 copies     ``cbtm_group``            512 × 113        1R1W   *S_g*, *E_g*, full flag (pick lookups, scrubber)
 scrubber τ copy           ``cbtm_group``            512 × 48         1R1W   τ\ *_g* of the active contract, for the full test
 waiting commands          ``cbtm_dispatch``         8 × 533          1R1W   picked entry with tie stamp and carried descriptor, group contract terms
-scheduler payload         ``cbtm_sched``            8,192 × 251      1R1W   ``entry_t`` of every queue in a heap
-heap level 6 to 12        ``cbtm_sched_heap``       32–2,048 × 488   1R1W   sibling node pairs, 2\ :sup:`m−1` words at level *m*, 7 RAMs per class
+scheduler payload         ``cbtm_sched``            8,192 × 374      1R1W   ``sched_entry_t`` (entry, tie stamp, carried descriptor) of every queue in a heap
+heap level 5 to 11        ``cbtm_sched_heap``       16–1,024 × 484   1R1W   sibling node pairs, 7 RAMs per class
+route FIFO banks          ``cbtm_qstate_entry_fifo``  4 × 12 × 251   1R1W   two banks per route FIFO, written in turn
+counters                  ``cbtm_regs_counter_bank``  8,192 × 64, 2 × 8,192 × 32  1R1W   conforming wire bytes, drops, late departures
 ========================  ========================  ===============  =====  =======================================================
 
 We kept more copies than one RAM per structure would need, each to give a
@@ -711,15 +716,13 @@ Ordering and hazards
   seen by the pop through the enqueue-side forwarding register, and then
   neither reports it. The freed descriptor can be allocated to the enqueue in
   the same cycle.
-- **Same-queue hits in the queue state table are held, not forwarded.** A
-  write-path op or activation whose queue is in any of the eight stages from
-  read to write-back waits. Two feedbacks of one queue never meet, because a
-  queue has at most one entry, so holds arise only around rare ops (commit,
-  scrub, status read) and activations. We held rather than forwarded through
-  the six calculator stages. The cost is head-of-line blocking, because the
-  feedback and activation FIFOs are served in order: a feedback held by a
-  scrub of its queue holds every feedback behind it (``qstate_rate`` in the
-  known issues).
+- **Same-queue hits in the queue state table.** Two feedbacks of one queue
+  never meet, because a queue has at most one entry. A feedback is never
+  held: a scrub of its queue in flight writes first, and the feedback's
+  result replaces it. An activation whose queue has an op in flight waits in
+  the activation park while activations of other queues pass it, and a
+  commit waits for an op of its own queue (up to seven cycles) on the single
+  commit port.
 - **Activation against feedback.** An offered activation goes ahead of a
   feedback of its own queue. If the queue has an entry out, the activation
   only sets the arrival mark and is accepted without credit. A feedback with
@@ -763,8 +766,9 @@ FIFO or buffer                 Depth                    Sizing
 activation, reject (desc)      4 each, flops            enqueue accepted only while two slots are free, for the entry in stage 1
 free-list prefetch             2, flops                 behind the 65,536-entry RAM FIFO, which holds every descriptor
 feedback (qstate)              16, flops                ``FEEDBACK_DEPTH``, under credit counted in dispatch
-route to wheel, to group       20 each, flops           two writes per cycle, reserved at issue, so the fuller FIFO has room for every op in a calculator
-released lists (wheel)         8,704, RAM               one list per node at most, so it never holds back the scan
+route to wheel, to group       24 each, RAM banks       two writes per cycle, reserved at issue, so the fuller FIFO has room for every op in a calculator
+drop (desc)                    4, flops                 the same rule as the reject FIFO
+released lists (wheel)         8,192, RAM               one list per node at most, so it never holds back the scan
 list and drain outputs         2 each, skid
 dispatch pop responses         8                        one per pick not yet presented, so pop responses need no backpressure
 dispatch commands              8, RAM                   the same limit
@@ -774,14 +778,14 @@ merge, sched slot, dispatch    1 each                   group merge register, sc
 =================================  ==============================================================
 Hand-off                           Backpressure
 =================================  ==============================================================
-``s_axis_enq``                     yes (reject stream stalled, activation FIFO full, commit slot, init)
-``act``                            yes (same-queue hold of up to 8 cycles, no route credit)
+``s_axis_enq``                     yes (reject stream stalled, activation or drop FIFO full, commit slot, init)
+``act``                            yes, only while the ten-entry activation park is full
 ``pop`` request, response          never after init (request ready is ``sys_ready``), response has none
 ``calc`` (both lanes)              never
 ``fb``                             never, dispatch sends only against credit
 ``to_wheel``                       yes, for a cycle when a cascade takes its turn at stage 0
 ``to_group``, ``released``         yes, the merge takes one per cycle and alternates
-``to_sched``                       never (ready from the cycle after reset)
+``to_sched``                       for one cycle at most, after an arrival into the class of a held scheduler entry that has to make way, never two cycles in a row
 ``picked``                         yes (pick gate, stop, group hold, in-flight limit, credit, pause)
 ``grp``, ``wire_link``, ``tm``     no handshake
 queue commit, group commit         yes (a queue commit until granted, at most 8 cycles, a group commit while the previous one runs)
@@ -796,7 +800,9 @@ group limiter → scheduler → dispatch. It cannot deadlock for these reasons:
   returns as the route FIFOs drain. When one slot is left the two lanes take
   it in turn, so neither starves.
 - The group FIFO drains through the merge into the scheduler, whose insert
-  port never blocks. The wheel FIFO drains into stage 0, which moves at least
+  port is never low for two cycles in a row, so the merge moves at least
+  every other cycle. Returned picks take the merge first, and there are at
+  most eight of them per pause. The wheel FIFO drains into stage 0, which moves at least
   every other cycle, and the wheel output drains through the merge.
 - No heap, wheel list or list FIFO can overflow, because each holds at most
   one entry per queue (or node).
@@ -950,8 +956,7 @@ Not built yet
 - Group parking: parked lists per group and class, group timers on a wheel of
   their own, parked-head return and the pause-aware wake. Group conformance
   holds by the stamp floor alone.
-- The pick-time group check with provisional charges, which sends a failing
-  pick back to its parked list without popping it.
+- The load-time group check, which sends a command of a group far from
+  eligible back to its parked list.
 - Same-queue runs (run registers that compete with the heap roots), so a fast
   queue still goes around the normal loop between packets.
-- Per-queue counters of conforming bytes, drops and late departures.
