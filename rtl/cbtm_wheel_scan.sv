@@ -126,17 +126,23 @@ module cbtm_wheel_scan
   function automatic logic [JUMP_W-1:0] words_to_next(
       logic [WORDS-1:0] occupied, logic [WORD_INDEX_W-1:0] base, logic commit_valid,
       logic [WORD_INDEX_W-1:0] commit_word);
-    logic [2*WORDS-1:0] twice;
-    logic [ WORD_W-1:0] ahead;
-    logic [ WORD_W-1:0] first;
+    logic [     2*WORDS-1:0] twice;
+    logic [      WORD_W-1:0] ahead;
+    logic [      WORD_W-1:0] first;
+    logic [       BIT_W-1:0] commit_offset;
+    logic [      JUMP_W-1:0] distance;
     twice = {occupied, occupied};
     ahead = '0;
     ahead[WORDS-1:0] = twice[{1'b0, base+1'b1}+:WORDS];
+    commit_offset = '0;
+    commit_offset[WORD_INDEX_W-1:0] = commit_word - base - 1'b1;
     if (commit_valid) begin
-      ahead[commit_word-base-1'b1] = 1'b1;
+      ahead[commit_offset] = 1'b1;
     end
     first = lowest_one(ahead);
-    return (|ahead) ? JUMP_W'(encode(first)) + 1'b1 : FULL_LAP;
+    distance = '0;
+    distance[BIT_W-1:0] = encode(first);
+    return (|ahead) ? distance + 1'b1 : FULL_LAP;
   endfunction
 
   function automatic logic [JUMP_W-1:0] smaller(logic [JUMP_W-1:0] a, logic [JUMP_W-1:0] b);

@@ -168,6 +168,9 @@ module cbtm_dispatch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       return_valid |-> return_data.desc.valid && return_data.desc.rsp.queue == return_data.entry.queue)
   else $error("returned entry without its own descriptor");
+
+  assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> !$isunknown(return_data))
+  else $error("returned entry is unknown while valid");
   // A new return is loaded in the cycle its class is seen paused.
   logic [NUM_CLASSES-1:0] paused_before;
   logic                   return_fresh;
