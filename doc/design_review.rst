@@ -36,7 +36,7 @@ First review
      - No group token. Group conformance is held by the stamp floor, the
        group recurrence is updated between presentations, and a same-queue
        run serves a lone fast queue.
-     - ``dispatch`` measures one group at the link rate with 64-byte frames. The lone 200 Gb/s queue needs the same-queue run, which is not built, so the 100 Gb/s case of ``top_r1_rate`` fails. Four 50 Gb/s groups at full load: not yet covered
+     - ``dispatch`` measures one group at the link rate with 64-byte frames (298.8 Mpps). The turnaround is now 16 cycles (``top_turnaround``), but the lone 200 Gb/s queue still needs the same-queue run, which is not built, so the 100 Gb/s case of ``top_r1_rate`` fails. Four 50 Gb/s groups at full load: not yet covered
    * - R3
      - A group token held by a low-priority entry, or by an entry of a paused
        class, blocks the group's other queues without bound.
@@ -56,8 +56,11 @@ First review
        previous bucket point, so every packet raises ``irq``.
      - medium
      - Lateness is judged against max(*S_k* + τ, *E_k*), and an arrival
-       raises *S* for the due date.
-     - ``top_r5_sparse`` (across the 48-bit wrap), ``calc``
+       raises *S* for the due date. The arrival time is the enqueue handshake
+       plus the 19-cycle unobstructed latency to presentation, so a sparse
+       packet that arrives just behind a jumbo frame of a higher class is not
+       judged on its own pipeline latency.
+     - ``top_r5_sparse`` (across the 48-bit wrap), ``top_timely``, ``calc``
    * - R6
      - 8,192 queues that each find their queue empty need three state events
        per packet against one per cycle, which caps the block at 107 Mpps.
@@ -122,7 +125,7 @@ Second review
      - high
      - Keep next packets that come due within the turnaround in a small set
        of registers that compete with the heap roots.
-     - not yet covered. The run registers are not built. The 100 Gb/s case of ``top_r1_rate`` shows the cap
+     - not yet covered. The run registers are not built, so the 100 Gb/s case of ``top_r1_rate`` still shows the cap of the 16-cycle turnaround
    * - S3
      - 512 groups at 400 Mb/s, each with 16 backlogged queues, need a queue
        entry and a group timer from the wheel per packet, 1.86 drains per
