@@ -673,6 +673,87 @@ module cbtm_dispatch_tb;
     if (!tm.stop) stop_since <= cycle + 1;
   end
 
+  // PAUSE AND STOP MASKS
+  // Each class is paused in the cycle after a pause input mapped to it is
+  // high, and reset clears both masks.
+  logic [NUM_CLASSES-1:0] paused_expect;
+  logic                   stop_expect;
+  bit                     masks_known = 1'b0;
+  int                     mask_checks = 0;
+
+  always @(posedge clk) begin
+    if (masks_known) begin
+      mask_checks++;
+      if (tm.class_paused != paused_expect || tm.stop != stop_expect) begin
+        fail($sformatf("pause mask %b stop %b, expected %b %b (rst_n %b)", tm.class_paused,
+                       tm.stop, paused_expect, stop_expect, rst_n));
+      end
+    end
+    paused_expect = '0;
+    stop_expect   = 1'b0;
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int p = 0; p < 8; p++) begin
+          if (pfc_pause[p] && int'(cfg.global_cfg.pause_map[p]) == c) paused_expect[c] = 1'b1;
+        end
+      end
+      stop_expect = global_stop;
+    end
+    masks_known = 1'b1;
+  end
+
+  // PICK GATE
+  // The gate is predicted from the wire link as the wire unit sees it: the
+  // wire end of launched frames, kept no earlier than now, plus the wire time
+  // of picks reserved and not yet launched or cancelled. A launch or cancel
+  // counts from the next cycle, a reserve in its own cycle.
+  time_t           gate_wire_free;
+  longint unsigned gate_pending;
+  bit              gate_expect;
+  bit              gate_known = 1'b0;
+  logic [31:0]     gate_lookahead_last;
+  int              gate_checks = 0;
+  int              gate_closed = 0;  // checked cycles with the gate closed by the lookahead
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_wire_free = START;
+      gate_pending = 0;
+      gate_expect = 1'b0;
+      gate_known = 1'b1;
+    end else if (gate_known) begin
+      longint unsigned reserve;
+      longint signed reach;
+      time_t now_next;
+
+      // A lookahead written by the sequence below can race the edge, so the
+      // cycle after a change is not checked.
+      if (cfg.global_cfg.lookahead == gate_lookahead_last) begin
+        gate_checks++;
+        if (wire_link.pick_allowed != gate_expect) begin
+          fail($sformatf("pick gate %b, expected %b (pending %0d ticks)", wire_link.pick_allowed,
+                         gate_expect, gate_pending));
+        end
+      end
+
+      now_next = tm.now + time_t'(TICKS_PER_CYCLE);
+      reserve = wire_link.reserve_valid ? 64 * longint'(wire_link.reserve_wire) : 0;
+      reach = view(gate_wire_free, now_next) + longint'(gate_pending + reserve);
+      gate_expect = !global_stop && reach < longint'(cfg.global_cfg.lookahead);
+      if (!global_stop && !gate_expect) gate_closed++;
+
+      gate_pending += reserve;
+      if (wire_link.cancel_valid) gate_pending -= 64 * longint'(wire_link.cancel_wire);
+      if (wire_link.launch_valid) begin
+        gate_pending -= 64 * longint'(wire_link.launch_wire);
+        gate_wire_free = wire_link.launch_time + time_t'(64 * longint'(wire_link.launch_wire));
+      end else if (view(gate_wire_free, now_next) < 0) begin
+        gate_wire_free = now_next;
+      end
+    end
+    gate_lookahead_last = cfg.global_cfg.lookahead;
+  end
+
   // COMMAND RAM COVERAGE
   // Heads read from the command RAM, heads forwarded from a write in the
   // cycle before, and the deepest backlog of waiting commands
@@ -1113,6 +1194,10 @@ module cbtm_dispatch_tb;
     $display("%0d cycles, %0d scrub writes, %0d checked, %0d skipped, %0d marked full", cycle,
              scrub_writes, scrub_checked, scrub_skipped, scrub_fills);
     if (scrub_checked < 8) fail($sformatf("only %0d scrub writes checked", scrub_checked));
+    if (mask_checks < cycle - 10) fail($sformatf("pause masks checked in %0d cycles", mask_checks));
+    $display("pick gate checked in %0d cycles, closed by the lookahead in %0d", gate_checks,
+             gate_closed);
+    if (gate_checks < cycle - 20 || gate_closed == 0) fail("pick gate not exercised");
     $display("command heads: %0d from the RAM, %0d forwarded, deepest backlog %0d", ram_heads,
              forwarded_heads, deepest_backlog);
     if (ram_heads == 0 || forwarded_heads == 0 || deepest_backlog < 4) begin
