@@ -491,6 +491,9 @@ module cbtm_dispatch_tb;
       presented_last <= disp.tvalid;
       handshake_last <= disp.tvalid && disp.tready;
 
+      // Hold wire_free at now once behind
+      if (view(wire_free, tm.now) < 0) wire_free = tm.now;
+
       // New presentation
       if (disp.tvalid && (!presented_last || handshake_last)) begin
         command_t c;
@@ -752,6 +755,23 @@ module cbtm_dispatch_tb;
       end
     end
     gate_lookahead_last = cfg.global_cfg.lookahead;
+  end
+
+  // WINDOW EDGE MONITOR
+  // Time of the last handshake, and a count of frames whose wire end lands
+  // exactly 2^43 ahead of the next cycle's now
+  time_t handshake_now;
+  int    edge_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && disp.tvalid && disp.tready) begin
+      handshake_now = tm.now;
+      if (wire_link.launch_valid
+          && wire_link.launch_time + time_t'(64 * longint'(wire_link.launch_wire))
+             == tm.now + time_t'(2 * TICKS_PER_CYCLE) + time_t'(WINDOW)) begin
+        edge_hits++;
+      end
+    end
   end
 
   // COMMAND RAM COVERAGE
@@ -1166,6 +1186,43 @@ module cbtm_dispatch_tb;
     repeat (100) @(posedge clk);
     global_stop <= 1'b0;
     drain(20000);
+
+    // Wire end at the window edge
+    // A frame of w = 1,020 wire bytes that departs at a = E_q in cycle t,
+    // with now = n, ends at a + 65,280. With E_q = n + 10,000 + 2^43 - 65,280
+    // the end lies exactly 2^43 ahead of n + 10,000, which is the next now in
+    // cycle t + 1. An end 2^43 ahead counts as behind, so wire_free must be
+    // held at now from cycle t + 1 on, the pick gate must stay open, and the
+    // frames that follow, whose eligible times are already behind, must be
+    // stamped at now. E_q is 2^43 - 55,280 ahead of n, inside the window, so
+    // the edge frame leaves at E_q. The delay from the pick to the handshake
+    // is measured first with one frame on the idle unit.
+    // This phase fails on the current design and runs only with +window_edge.
+    if ($test$plusargs("window_edge")) begin
+      longint delay;
+      time_t pick_now;
+      int wire_bytes;
+      int departures_before;
+      ready_percent = 100;
+      pick_gap_percent = 0;
+      @(posedge clk);
+      departures_before = departures;
+      pick_now = tm.now;
+      add_pick(60, 0, 0, 200, 0);
+      drain(2000);
+      if (departures != departures_before + 1) fail("window edge: delay not measured");
+      delay = view(handshake_now, pick_now);
+
+      wire_bytes = 1000 + WIRE_EXTRA;
+      edge_hits = 0;
+      @(posedge clk);
+      add_pick(61, 0, 0, 1000, delay + 2 * TICKS_PER_CYCLE + longint'(WINDOW) - 64 * wire_bytes);
+      for (int i = 0; i < 6; i++) add_pick(62 + i, 0, 0, 64 + i, 0);
+      drain(2000);
+      $display("wire window edge: handshake %0d cycles after the pick, %0d ends at the edge",
+               delay / TICKS_PER_CYCLE, edge_hits);
+      if (edge_hits != 1) fail("wire end never landed exactly on the window edge");
+    end
 
     // Entries pass the group limiter unchanged, first back to back, then with gaps
     for (int pass = 0; pass < 2; pass++) begin

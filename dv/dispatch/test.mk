@@ -18,3 +18,10 @@ $(DISPATCH_BUILD)/Vcbtm_dispatch_tb: $(DISPATCH_SOURCES)
 test-dispatch: $(DISPATCH_BUILD)/Vcbtm_dispatch_tb
 	$< $(DISPATCH_RUN_ARGS) +pop_latency=2
 	$< $(DISPATCH_RUN_ARGS) +pop_latency=3
+
+# Wire end exactly at the edge of the ahead window. It fails on the current
+# design, so it is not in TESTS.
+.PHONY: test-dispatch-window-edge
+
+test-dispatch-window-edge: $(DISPATCH_BUILD)/Vcbtm_dispatch_tb
+	$< $(DISPATCH_RUN_ARGS) +pop_latency=2 +window_edge

@@ -1462,6 +1462,177 @@ module cbtm_qstate_tb;
     drain(20_000);
   endtask
 
+  // ROUTE CREDIT
+  // Entries enter the FIFO the model routes them to when they leave a
+  // stand-in calculator, and leave it at the output handshake. Every forming
+  // op inside a calculator holds credit, so the fuller FIFO plus those ops
+  // never exceeds the depth. The real calculator routes by its own
+  // arithmetic, so only the stand-in build keeps these counts.
+  localparam int ROUTE_DEPTH = 24;
+
+  int route_fill[2] = '{0, 0};  // group, wheel
+  int route_forming = 0;
+  int route_fill_max = 0;
+  int route_act_forms = 0;
+  int route_fb_forms = 0;
+
+  function automatic int route_fuller();
+    return (route_fill[0] > route_fill[1]) ? route_fill[0] : route_fill[1];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      route_fill = '{0, 0};
+      route_forming = 0;
+    end else if (STAND_IN) begin
+      if (calc_activate.op_valid && calc_activate.op.form_entry) begin
+        route_forming++;
+        route_act_forms++;
+      end
+      if (calc.op_valid && calc.op.form_entry) begin
+        route_forming++;
+        route_fb_forms++;
+      end
+      if (calc_activate.res_valid && calc_activate.res.entry_valid) begin
+        route_forming--;
+        route_fill[int'(qm[calc_activate.res.entry.queue].expect_far)]++;
+      end
+      if (calc.res_valid && calc.res.entry_valid) begin
+        route_forming--;
+        route_fill[int'(qm[calc.res.entry.queue].expect_far)]++;
+      end
+      if (to_wheel.valid && to_wheel.ready) route_fill[1]--;
+      if (to_group.valid && to_group.ready) route_fill[0]--;
+
+      if (route_fuller() > route_fill_max) route_fill_max = route_fuller();
+      if (route_fill[0] > ROUTE_DEPTH || route_fill[1] > ROUTE_DEPTH) begin
+        fail($sformatf("route FIFOs hold %0d and %0d entries, depth %0d", route_fill[1],
+                       route_fill[0], ROUTE_DEPTH));
+      end
+      if (route_fuller() + route_forming > ROUTE_DEPTH) begin
+        fail($sformatf("route credit overdrawn: %0d forming ops with the fuller FIFO at %0d",
+                       route_forming, route_fuller()));
+      end
+    end
+  end
+
+  int route_next = 0;
+
+  // Activates the next idle queue below the loop queues.
+  task automatic route_activate(bit far);
+    for (int tries = 0; tries < 200; tries++) begin
+      automatic queue_t q = queue_t'(route_next);
+      route_next = (route_next + 1) % 200;
+      if (lists[q].size() == 0 && qm[q].stage == ST_NONE && !qm[q].arrived_valid
+          && !qm[q].fb_sent) begin
+        enqueue(q, len_t'(64 + route_next), far);
+        return;
+      end
+    end
+    fail("route credit: no idle queue to activate");
+  endtask
+
+  function automatic int feedbacks_waiting();
+    int waiting = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (qm[q].fb_sent && !qm[q].fb_data.last) waiting++;
+    end
+    return waiting;
+  endfunction
+
+  // One stall: the stalled outputs take nothing for 234 cycles while fresh
+  // queues are activated and the loop queues' feedbacks keep arriving. The
+  // stalled FIFO must fill to exactly the depth and both lanes must then
+  // stop. When the outputs run again, both lanes must form within a few
+  // cycles, because their demand is still waiting.
+  task automatic route_stall(string name, bit wheel_stalled, bit group_stalled);
+    localparam int Restart = 12;
+    int acts_before;
+    int fbs_before;
+    int acts_stopped;
+    int fbs_stopped;
+    int start;
+    int stalled_fill;
+    route_fill_max = 0;
+    acts_before = route_act_forms;
+    fbs_before = route_fb_forms;
+    wheel_ready_percent = wheel_stalled ? 0 : 100;
+    group_ready_percent = group_stalled ? 0 : 100;
+    for (int i = 0; i < 64; i++) begin
+      // A running output drains its own traffic, so with one output stalled
+      // only every fourth activation goes to the running one.
+      if (wheel_stalled && group_stalled) begin
+        route_activate(i[0]);
+      end else begin
+        route_activate((i % 4 == 3) ? group_stalled : wheel_stalled);
+      end
+      step(1);
+    end
+    step(150);
+
+    stalled_fill = wheel_stalled ? route_fill[1] : route_fill[0];
+    acts_stopped = route_act_forms;
+    fbs_stopped = route_fb_forms;
+    $display("route credit, %s: %0d activations and %0d feedbacks formed, fuller FIFO at %0d",
+             name, route_act_forms - acts_before, route_fb_forms - fbs_before, route_fill_max);
+    if (stalled_fill != ROUTE_DEPTH || route_forming != 0) begin
+      fail($sformatf("route credit, %s: stalled FIFO at %0d with %0d ops forming, expected %0d and 0",
+                     name, stalled_fill, route_forming, ROUTE_DEPTH));
+    end
+    if (route_act_forms == acts_before || route_fb_forms == fbs_before) begin
+      fail($sformatf("route credit, %s: a lane formed nothing against the stall", name));
+    end
+    if (!(act.valid && !act.ready) || feedbacks_waiting() == 0) begin
+      fail($sformatf("route credit, %s: no activation or forming feedback left waiting", name));
+    end
+
+    step(20);
+    if (route_act_forms != acts_stopped || route_fb_forms != fbs_stopped) begin
+      fail($sformatf("route credit, %s: ops formed with the stalled FIFO full", name));
+    end
+
+    wheel_ready_percent = 100;
+    group_ready_percent = 100;
+    start = cycle;
+    while ((route_act_forms == acts_stopped || route_fb_forms == fbs_stopped)
+           && cycle - start < 200) begin
+      step(1);
+    end
+    $display("route credit, %s: both lanes formed again %0d cycles after the outputs ran", name,
+             cycle - start);
+    if (cycle - start > Restart) begin
+      fail($sformatf("route credit, %s: lanes restarted after %0d cycles, bound %0d", name,
+                     cycle - start, Restart));
+    end
+    step(60);
+  endtask
+
+  task automatic case_route_credit();
+    localparam int Loop = 24;
+    int pick_percent_before = pick_percent;
+    int fb_delay_before = fb_delay_max;
+    if (!STAND_IN) begin
+      return;
+    end
+    for (int q = 200; q < 200 + Loop; q++) begin
+      for (int i = 0; i < 40; i++) begin
+        enqueue(queue_t'(q), len_t'(100 + i), 1'b1);
+      end
+    end
+    auto_pick = 1'b1;
+    pick_percent = 100;
+    picks_per_cycle = 2;
+    fb_delay_max = 30;
+    step(60);
+    route_stall("both outputs", 1'b1, 1'b1);
+    route_stall("wheel output", 1'b1, 1'b0);
+    route_stall("group output", 1'b0, 1'b1);
+    picks_per_cycle = 1;
+    pick_percent = pick_percent_before;
+    fb_delay_max = fb_delay_before;
+    drain(20_000);
+  endtask
+
 `ifdef QSTATE_REAL_CALC
   // FULL BUCKET AGAINST THE UNBOUNDED REFERENCE
   // One 1 Mb/s queue with a 16 MiB burst. Every entry of it is compared with
@@ -1649,6 +1820,7 @@ module cbtm_qstate_tb;
     case_dual_rate();
     case_scrub_collision();
     case_collision_flow();
+    case_route_credit();
 
     random_traffic(20_000, 60, 20);
     drain(20_000);
