@@ -111,16 +111,23 @@ module cbtm_wire
   // The projected wire end is wire_free plus every pick not yet launched,
   // this cycle's reserve included. The gap opened by a launch in this cycle
   // reaches the gate one cycle late.
+  // A wire end that the window counts as behind is taken as now_next, and
+  // the select comes after the sum so that the window test stays off the
+  // adder path.
   time_t reach;
+  time_t reach_held;
+  time_t reach_gate;
   logic  pick_allowed;
 
   assign reach = wire_free + TIME_W'(pending_now) + TIME_W'(reserve_ticks) - now_next;
+  assign reach_held = TIME_W'(pending_now) + TIME_W'(reserve_ticks);
+  assign reach_gate = (wire_free_offset >= AHEAD_WINDOW) ? reach_held : reach;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_allowed <= 1'b0;
     end else begin
-      pick_allowed <= !global_stop && ($signed(reach) < $signed(TIME_W'(cfg.global_cfg.lookahead)));
+      pick_allowed <= !global_stop && ($signed(reach_gate) < $signed(TIME_W'(cfg.global_cfg.lookahead)));
     end
   end
 

@@ -1197,8 +1197,10 @@ module cbtm_dispatch_tb;
     // stamped at now. E_q is 2^43 - 55,280 ahead of n, inside the window, so
     // the edge frame leaves at E_q. The delay from the pick to the handshake
     // is measured first with one frame on the idle unit.
-    // This phase fails on the current design and runs only with +window_edge.
-    if ($test$plusargs("window_edge")) begin
+    // The frames that follow the edge frame run only with +window_edge,
+    // because the stamp unit does not yet hold its copy of the wire end at
+    // the edge (a known failure). Without them the phase checks the pick gate.
+    begin
       longint delay;
       time_t pick_now;
       int wire_bytes;
@@ -1217,7 +1219,9 @@ module cbtm_dispatch_tb;
       edge_hits = 0;
       @(posedge clk);
       add_pick(61, 0, 0, 1000, delay + 2 * TICKS_PER_CYCLE + longint'(WINDOW) - 64 * wire_bytes);
-      for (int i = 0; i < 6; i++) add_pick(62 + i, 0, 0, 64 + i, 0);
+      if ($test$plusargs("window_edge")) begin
+        for (int i = 0; i < 6; i++) add_pick(62 + i, 0, 0, 64 + i, 0);
+      end
       drain(2000);
       $display("wire window edge: handshake %0d cycles after the pick, %0d ends at the edge",
                delay / TICKS_PER_CYCLE, edge_hits);

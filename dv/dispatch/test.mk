@@ -19,8 +19,10 @@ test-dispatch: $(DISPATCH_BUILD)/Vcbtm_dispatch_tb
 	$< $(DISPATCH_RUN_ARGS) +pop_latency=2
 	$< $(DISPATCH_RUN_ARGS) +pop_latency=3
 
-# Wire end exactly at the edge of the ahead window. It fails on the current
-# design, so it is not in TESTS.
+# Wire end exactly at the edge of the ahead window, with frames right behind
+# it. It fails on the current design and is listed as a known failure.
+TESTS += dispatch-window-edge
+
 .PHONY: test-dispatch-window-edge
 
 test-dispatch-window-edge: $(DISPATCH_BUILD)/Vcbtm_dispatch_tb
