@@ -158,141 +158,16 @@ Limits of the estimate
 Results
 -------
 
-The full-size figures were measured by ``make synth`` (Yosys and OpenSTA took
-about 110 minutes together). The RTL was read at the start of that run, and
-``cbtm_pkg.sv``, ``cbtm_sched.sv`` and ``cbtm_sched_heap.sv`` have changed
-since, so the scheduler figures must be measured again. That run used an
-earlier revision of ``syn/synth.tcl`` which named the nine original units, so
-``u_calc_activate`` was flattened into ``cbtm_top``. Its paths are still
-reported under its own name, because the report groups endpoints by instance
-prefix. The reduced build (``rtl/cbtm_reduced.f``) went through the current
-scripts with the commands that ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
-runs, in about 25 minutes.
+Both builds were measured with the per-part flow on a shared machine, at the
+slow corner with a 3,125 ps clock. Neither has a failing endpoint. The
+full-size run measured commit ``8de2f52`` and took 75 minutes with three parts
+at a time. The reduced build run measured commit ``466ff1f`` and took about
+30 minutes with two parts at a time. The RTL changed after those commits in
+the queue state table (the shorter write path and the route FIFO bypass), the
+group full flag and the pick gate of the wire unit, so those paths are not
+covered by these figures.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Full size
-     - Reduced build
-   * - cells
-     - 2,246,963
-     - 913,972
-   * - flops
-     - 326,527
-     - 147,528
-   * - RAM macros
-     - 87 of 29 shapes
-     - 39 of 24 shapes
-   * - area, total
-     - 1.897 mm2
-     - 0.189 mm2
-   * - area, RAM stand-ins
-     - 1.596 mm2
-     - 0.062 mm2
-   * - worst slack
-     - -819.2 ps
-     - -718.4 ps
-   * - total negative slack
-     - -52,692 ps
-     - -73,898 ps
-
-Worst slack per unit of the full-size design at the slow corner, 3,125 ps:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst slack (ps)
-     - Failing endpoints
-     - Worst path
-   * - ``dispatch``
-     - -819.2
-     - 255
-     - ``m_axis_disp_tready`` to ``disp.tdata``
-   * - ``wire``
-     - -393.0
-     - 39
-     - ``m_axis_disp_tready`` to ``wire_free``
-   * - ``wheel``
-     - -220.4
-     - 19
-     - ``release_slot`` to ``u_scan.budget``
-   * - outputs
-     - -22.7
-     - 1
-     - ``m_axis_disp_tready`` to ``dep_valid``
-   * - ``group``
-     - 463.9
-     - 0
-     - ``commit_s_point`` to the write data of the state check RAM
-   * - ``calc_activate``
-     - 495.2
-     - 0
-     - ``cand_frac`` to ``s2_moved_ceil_bias``
-   * - ``calc``
-     - 506.0
-     - 0
-     - ``cand_frac`` to ``s2_clamp``
-   * - ``qstate``
-     - 777.5
-     - 0
-     - ``u_wheel/scan_point`` to ``u_route.u_wheel_fifo.count``
-   * - ``desc_store``
-     - 1,240.4
-     - 0
-     - ``p1_queue`` to ``u_free.rd_ptr``
-   * - ``sched``
-     - 1,255.2
-     - 0
-     - heap ``child_last_addr`` to the write data of a heap RAM
-   * - ``regs``
-     - 1,536.7
-     - 0
-     - ``u_desc_store/u_act_fifo.rd_ptr`` to ``axil.bresp``
-
-The failing paths are the same in both builds:
-
-- ``dispatch``: the DMA ready input arrives at 1,250 ps, forms the output
-  handshake, updates the group recurrence in ``u_stamp`` (``e_new``,
-  ``next_group_eligible``) and loads the next command word (``disp.tdata``)
-  in the same cycle. All 255 failing endpoints are behind
-  ``m_axis_disp_tready``.
-- ``wire``: the same handshake drives ``wire_link.launch_valid`` into the wire
-  unit, which selects the launch time and adds the wire length to form
-  ``wire_free``. The 48-bit add starts after about 700 ps of handshake and
-  stamp logic and takes about 1.5 ns.
-- ``wheel``: inside ``u_scan`` the registered release slot selects a word of
-  the occupancy bitmap (about 200 loads, driven through an abc buffer chain of
-  about 1.1 ns). A find-first-set gives the candidate distance, which is
-  compared with the budget limit and subtracted in
-  ``budget <= budget + horizon_step - advance``, all in one cycle (75 cells).
-- outputs: ``m_axis_disp_tready`` reaches the ``dep_valid`` output through the
-  handshake and a buffer chain, a port-to-port path that gets 625 ps.
-
-The dispatch and wire paths must be pipelined, for example by computing both
-departure candidates ahead of the handshake and registering ``dep_valid``, and
-the scan loop of the wheel must be split before the design can meet 320 MHz.
-They are listed in ``doc/known_issues.rst``.
-
-Arrays built from flops above the flow's 4,096-bit limit
-(``build/synth/flop_arrays.txt``, full-size widths, all of them also above the
-limit in the reduced build):
-
-- heap level 5 of every class (``g_store[5].g_flops.mem``), 16 x 488 bits
-- the two route FIFOs of ``cbtm_qstate``, 20 x 251 bits each
-- ``slots`` in ``cbtm_dispatch``, 8 x 522 bits
-
-Units of the reduced build
---------------------------
-
-These figures were measured by
-``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` at commit
-``3175a3e`` (256 queues, 64 groups, four classes, 4,096 descriptors, 4,096
-wheel slots per level). It took 26 minutes on a shared machine with other
-builds running. A layout run on ASAP7 needs about 18 GB for 60,000 cells, so
-every unit must stay below that figure to be placed and routed on its own.
-The scheduler, the queue state table and the wheel do not.
+Full size, ``make synth``, commit ``8de2f52``:
 
 .. list-table::
    :header-rows: 1
@@ -304,134 +179,328 @@ The scheduler, the queue state table and the wheel do not.
      - RAM bits
      - Area (um2)
      - Worst slack (ps)
-   * - ``calc``
-     - 27,610
-     - 5,624
-     - 0
-     - 0
-     - 4,453
-     - 507.7
-   * - ``calc_activate``
-     - 27,329
-     - 5,624
-     - 0
-     - 0
-     - 4,414
-     - 524.6
-   * - ``desc_store``
-     - 4,662
-     - 875
-     - 7
-     - 373,504
-     - 16,345
-     - 1,415.5
-   * - ``dispatch``
-     - 43,154
-     - 7,830
-     - 0
-     - 0
-     - 6,372
-     - -808.4
-   * - ``group``
-     - 13,497
-     - 1,719
-     - 3
-     - 23,104
-     - 2,884
-     - 632.2
-   * - ``qstate``
-     - 93,332
-     - 17,375
-     - 4
-     - 240,896
-     - 23,406
-     - 801.8
-   * - ``regs``
-     - 4,942
-     - 878
-     - 2
-     - 40,320
-     - 2,403
-     - 1,505.5
-   * - ``sched``, with its heaps
-     - 614,379
-     - 93,801
-     - 9
-     - 264,192
-     - 94,176
-     - 1,410.4
-   * - ``sched`` alone
-     - 2,187
-     - 109
-     - 1
-     - 92,160
-     - 4,110
-     -
-   * - each class heap
-     - 153,048
-     - 23,423
-     - 2
-     - 43,008
-     - 22,517
-     -
-   * - ``wheel``
-     - 85,658
-     - 13,690
-     - 14
-     - 567,104
-     - 35,896
-     - -270.7
-   * - ``wire``
-     - 1,794
-     - 179
-     - 0
-     - 0
-     - 239
-     - -416.5
    * - logic in ``cbtm_top``
      - 3
      - 1
      - 0
      - 0
      - 0.5
-     - 1,688.0
+     - 1650.1
+   * - ``calc``
+     - 27,507
+     - 5,678
+     - 0
+     - 0
+     - 4445.3
+     - 553.0
+   * - ``calc_activate``
+     - 27,507
+     - 5,678
+     - 0
+     - 0
+     - 4445.3
+     - 553.0
+   * - ``desc_store``
+     - 5,807
+     - 1,048
+     - 7
+     - 7,266,304
+     - 305932.6
+     - 1267.4
+   * - ``dispatch``
+     - 38,281
+     - 6,179
+     - 1
+     - 4,264
+     - 5808.3
+     - 538.6
+   * - ``group``
+     - 14,517
+     - 1,821
+     - 3
+     - 184,832
+     - 9781.2
+     - 405.8
+   * - ``qstate``
+     - 209,275
+     - 33,968
+     - 8
+     - 7,819,024
+     - 357552.3
+     - 520.1
+   * - ``regs``
+     - 8,148
+     - 1,600
+     - 5
+     - 2,208,768
+     - 93953.8
+     - 1197.9
+   * - ``sched``
+     - 1,397,547
+     - 173,211
+     - 57
+     - 10,931,712
+     - 638565.7
+     - 1290.4
+   * - ``sched`` alone
+     - 4,007
+     - 115
+     - 1
+     - 3,063,808
+     - 129075.8
+     - 
+   * - ``sched_heap0``
+     - 173,936
+     - 21,637
+     - 7
+     - 983,488
+     - 63674.8
+     - 
+   * - ``sched_heap1``
+     - 173,936
+     - 21,637
+     - 7
+     - 983,488
+     - 63674.8
+     - 
+   * - ``sched_heap2``
+     - 174,449
+     - 21,637
+     - 7
+     - 983,488
+     - 63697.7
+     - 
+   * - ``sched_heap3``
+     - 174,449
+     - 21,637
+     - 7
+     - 983,488
+     - 63697.7
+     - 
+   * - ``sched_heap4``
+     - 174,449
+     - 21,637
+     - 7
+     - 983,488
+     - 63697.7
+     - 
+   * - ``sched_heap5``
+     - 174,449
+     - 21,637
+     - 7
+     - 983,488
+     - 63697.7
+     - 
+   * - ``sched_heap6``
+     - 173,936
+     - 21,637
+     - 7
+     - 983,488
+     - 63674.8
+     - 
+   * - ``sched_heap7``
+     - 173,936
+     - 21,637
+     - 7
+     - 983,488
+     - 63674.8
+     - 
+   * - ``wheel``
+     - 93,534
+     - 13,919
+     - 14
+     - 3,642,368
+     - 165760.4
+     - 1259.5
+   * - ``wire``
+     - 1,673
+     - 150
+     - 0
+     - 0
+     - 222.2
+     - 480.0
    * - total
-     - 916,360
-     - 147,596
-     - 39
-     - 1,509,120
-     - 190,588
-     - -808.4
+     - 1,823,799
+     - 243,253
+     - 95
+     - 32,057,272
+     - 1586467.6
+     - 405.8
 
-Several units hold far more flops than the state they keep, because buffers,
+Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
+``466ff1f`` (2,048 wheel slots per level):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - RAM macros
+     - RAM bits
+     - Area (um2)
+     - Worst slack (ps)
+   * - logic in ``cbtm_top``
+     - 3
+     - 1
+     - 0
+     - 0
+     - 0.5
+     - 1668.2
+   * - ``calc``
+     - 27,415
+     - 5,624
+     - 0
+     - 0
+     - 4426.2
+     - 489.7
+   * - ``calc_activate``
+     - 27,626
+     - 5,624
+     - 0
+     - 0
+     - 4452.2
+     - 560.3
+   * - ``desc_store``
+     - 4,935
+     - 914
+     - 7
+     - 373,504
+     - 16381.4
+     - 1465.8
+   * - ``dispatch``
+     - 37,460
+     - 5,997
+     - 1
+     - 4,152
+     - 5675.4
+     - 442.7
+   * - ``group``
+     - 14,695
+     - 1,794
+     - 4
+     - 26,304
+     - 3143.0
+     - 346.6
+   * - ``qstate``
+     - 50,921
+     - 9,870
+     - 8
+     - 252,512
+     - 17996.6
+     - 876.3
+   * - ``regs``
+     - 7,801
+     - 1,514
+     - 5
+     - 73,088
+     - 4216.7
+     - 1252.6
+   * - ``sched``
+     - 423,578
+     - 59,617
+     - 9
+     - 177,408
+     - 63618.1
+     - 1419.1
+   * - ``sched`` alone
+     - 2,190
+     - 109
+     - 1
+     - 92,160
+     - 4111.0
+     - 
+   * - ``sched_heap0``
+     - 105,347
+     - 14,877
+     - 2
+     - 21,312
+     - 14876.8
+     - 
+   * - ``sched_heap1``
+     - 105,347
+     - 14,877
+     - 2
+     - 21,312
+     - 14876.8
+     - 
+   * - ``sched_heap2``
+     - 105,347
+     - 14,877
+     - 2
+     - 21,312
+     - 14876.8
+     - 
+   * - ``sched_heap3``
+     - 105,347
+     - 14,877
+     - 2
+     - 21,312
+     - 14876.8
+     - 
+   * - ``wheel``
+     - 52,642
+     - 7,630
+     - 14
+     - 295,680
+     - 19540.1
+     - 1419.1
+   * - ``wire``
+     - 1,610
+     - 146
+     - 0
+     - 0
+     - 215.4
+     - 642.7
+   * - total
+     - 648,686
+     - 98,731
+     - 48
+     - 1,202,648
+     - 139665.6
+     - 346.6
+
+The worst path of each unit at full size:
+
+- ``group`` (405.8 ps): the commit conversion, from ``commit_s_point`` to the
+  registered eligible time of the lookup response.
+- ``wire`` (480.0 ps): the stamp unit's ``cur_at_stamp`` through the
+  handshake select into ``wire_free``.
+- ``qstate`` (520.1 ps): the feedback FIFO read pointer through the arrival
+  mark lookup.
+- ``dispatch`` (538.6 ps): the command RAM read into the next-stage
+  registers.
+- ``calc`` and ``calc_activate`` (553.0 ps): the bucket-point candidates into
+  the clamp flags of stage 2.
+
+No array built from flops is above the flow's 4,096-bit limit in either build
+(``build/synth/flop_arrays.txt``). The largest are heap level 4 (8 x 484
+bits per class) and the feedback FIFO of the queue state table (16 x 235
+bits).
+
+The reduced build is still too large for the layout flow in one place. Every
+unit is under 60,000 cells except the scheduler, whose four class heaps have
+105,347 cells each. A heap has one pipeline stage per level, and every stage
+registers a whole sibling-pair word twice (the stage input and the last write
+kept for forwarding) and compares eight 96-bit keys, so its size follows the
+number of levels and the word width more than the number of entries. Going
+down to 16 queues still leaves one heap at about 50,000 cells, so sizing alone
+does not bring the scheduler under the limit, and it is listed in
+``doc/known_issues.rst``.
+
+Several units hold more flops than the state they keep, because buffers,
 pipeline copies and bitmaps are built from flops while the per-queue state
 sits in RAM macros:
 
-- Each class heap keeps 256 entries of 104 bits (due date, tie stamp and
-  queue), about 26,600 bits, but has 23,423 flops next to 43,008 RAM bits.
-  Levels 1 to 5 are flops (``FLOP_LEVELS``), 31 sibling-pair words of 448 bits
-  or 13,888 flops. Every level below the root also registers a whole word
-  twice, once as the stage input (``stage_word``) and once as the last write
-  kept for forwarding (``last_word``), which adds about 6,300 flops, and the
-  flop levels register their read data (2,240 flops). The tree is
-  ``$clog2(NUM_QUEUES / 2 + 1)`` = 8 levels deep, which gives 510 item places
-  for 256 entries.
-- ``qstate`` keeps its per-queue state in four RAM macros, and most of its
-  flops are buffers whose depth follows the calculator latency and
-  ``FEEDBACK_DEPTH`` rather than the queue count: the two route FIFOs
-  (``u_route.u_wheel_fifo`` and ``u_route.u_group_fifo``, 20 x 242 bits each,
-  9,680 flops), the feedback FIFO (``fb_slots``, 16 x 235 bits) and the
-  operation shadow of the calculator pipeline (``pipe_meta``, 1,584 bits). The
-  three per-queue flag vectors (``entry_out``, ``arrival_mark`` and
-  ``commit_pending``) are also flops, 768 in this build and 24,576 at full
-  size.
-- ``wheel`` has 13,690 flops for 320 nodes. The occupancy bitmaps of its three
-  levels take 3 x 4,096 of them, and they scale with the slots per level, not
-  with the number of queues. Each bit also has its own set and clear logic and
-  sits behind a 4,096-way read select.
-- ``dispatch`` holds eight waiting commands of 513 bits (``slots``, 4,104
-  flops), the entry carried through its check latency (``lookup_entry``, 968
-  bits) and eight popped descriptors (552 bits).
-- ``calc`` and ``calc_activate`` keep the per-queue times in ``qstate``. Their
-  5,624 flops each are mostly the registers of the six pipeline stages, which
-  carry the whole operation from stage to stage.
+- Each class heap keeps its root and levels 1 to 4 in flops, and every level
+  registers its stage word and its last write, as above.
+- ``qstate`` has the three per-queue flag vectors (``entry_out``,
+  ``arrival_mark`` and ``commit_pending``, 24,576 flops at full size), the
+  feedback FIFO (16 x 235 bits), the ten-entry activation park and the
+  operation shadow of the calculator pipeline.
+- ``wheel`` has three occupancy bitmaps of one bit per slot (12,288 flops at
+  full size, 6,144 in the reduced build), each with its own set and clear
+  logic.
+- ``calc`` and ``calc_activate`` keep no per-queue state. Their 5,678 flops
+  each are the registers of the six pipeline stages, which carry the whole
+  operation from stage to stage.

@@ -1161,7 +1161,10 @@ static void counter_bounds(const queue_t *q, int which, uint64_t addr_cycle, uin
     int64_t latest = (int64_t)(c->response < data_cycle ? c->response : data_cycle);
     if (c->first > data_cycle) continue;
     if (latest > cut) cut = latest;
-    if (c->response < addr_cycle && (int64_t)c->first - 1 > base) base = (int64_t)c->first - 1;
+    /* Events up to the read delay before the clear may still be counted
+       after it */
+    if (c->response < addr_cycle && (int64_t)c->first - 1 - COUNTER_READ_DELAY > base)
+      base = (int64_t)c->first - 1 - COUNTER_READ_DELAY;
   }
   *low = events_between(q, which, cut, sure, 0);
   *high = events_between(q, which, base, (int64_t)data_cycle, !exact);

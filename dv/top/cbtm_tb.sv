@@ -1255,7 +1255,9 @@ module cbtm_tb #(
         tb_error($sformatf("%s: %s counter of queue %0d answered SLVERR", what, counter_name(which), q));
       end else if (exact) begin
         longint unsigned expected = cbtm_model_counter_expected(q, which);
-        if (value != expected) begin
+        // An event close before a clear may be counted on either side of it,
+        // and the model's interval decides those.
+        if (value != expected && cbtm_model_counter_check(q, which, value, ar_cycle, r_cycle) == 0) begin
           counter_mismatches++;
           tb_error($sformatf("%s: %s counter of queue %0d reads %0d, model expects %0d", what, counter_name(which),
                              q, value, expected));

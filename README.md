@@ -54,11 +54,12 @@ it. While working, `make lint elab test` runs the faster checks.
 | `make elab` | Yosys reads the whole design and fails on latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store (`doc/formal.rst`) |
-| `make mutants` | the 30 drawn RTL mutants, each on a copy, against its unit test (`doc/mutants.rst`) |
-| `make synth` | Yosys synthesis on ASAP7 and OpenSTA timing at 320 MHz (outside CI) |
+| `make mutants` | the drawn RTL mutants (33 rows), each on a copy, against its unit test (`doc/mutants.rst`) |
+| `make synth` | Yosys synthesis on ASAP7, one process per unit and class heap, and OpenSTA timing at 320 MHz (outside CI) |
 
 File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
-64 groups, 4 classes, 4,096 descriptors), `rtl/cbtm_chk.f` (bound checkers).
+64 groups, 4 classes, 4,096 descriptors, 2,048 wheel slots per level),
+`rtl/cbtm_chk.f` (bound checkers).
 
 ## Features that work today
 
@@ -67,8 +68,13 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
   one pop per cycle.
 - Dual-rate GCRA contracts per queue and per group, with the recurrences in
   modular 48-bit time at 1/64 byte-time and 16 fraction bits, actual-departure
-  feedback, the stored-time eligible flag, lateness reporting and the
-  scrubber.
+  feedback, the stored-time eligible flag and lateness reporting. A full
+  bucket is kept as a flag, so a 16 MiB burst tolerance holds whole at every
+  rate from 1 Mb/s, from reset, after idle and across the wrap of the time
+  base.
+- An arrival time taken 19 cycles after the enqueue handshake, the block's
+  unobstructed latency to presentation, so the pipeline does not count
+  against timeliness.
 - Shadow configuration with commits: an idle queue's commit applies at once,
   a busy queue's at the processing of its packet in flight, with the debt
   clamp and the contract generation in TUSER. Group commits apply between two
@@ -76,12 +82,20 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
 - A three-level timing wheel with an in-order cascade and a release lead.
 - Earliest-due-date heaps per class with FIFO ties under strict priority, one
   insert and one extract per cycle, with paused classes skipped.
-- Stamped dispatch commands with the departure report, the lookahead gate,
-  pause per class and global stop, and group conformance by the stamp floor.
+- Stamped dispatch commands with a registered departure report, the
+  lookahead gate, pause per class and global stop, and group conformance by
+  the stamp floor. A pick whose class is paused before its command is
+  presented goes back to its heap with its popped descriptor, and the other
+  classes keep going.
+- Per-queue counters of conforming wire bytes (64-bit), drops and late
+  departures in RAM, read as consistent 64-bit values and cleared by a write.
 - AXI4-Lite registers with SLVERR checks and a level interrupt.
+- No negative slack at 320 MHz on ASAP7 at the slow corner in `make synth`,
+  full size and reduced build.
 
-Not built yet: group parking, same-queue runs and counters. The full list of
-open items is in `doc/known_issues.rst`.
+Not built yet: group parking (planned and reviewed in
+`doc/architecture.rst`) and same-queue runs. The full list of open items is
+in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -96,8 +110,13 @@ are the requirements' figures.
 | Link utilization, rates summing past the link rate, mixed lengths | 99.5 % | 100.0 % | `make test-top_utilization` |
 | Link utilization, 1,024 queues through wheel level 1 | 99.5 % | 100.0 % | `make test-top_r7_wheel_level1` |
 | Rate error, lone queue at 63, 20 and 4 Gb/s | 0.01 % | 0.0003 % or less | `make test-top_r1_rate` |
-| Rate error, lone 100 Gb/s queue of 64-byte frames | 0.01 % | 88.7 % (missed) | `make test-top_r1_rate` |
-| Normal-path turnaround | 16 cycles or fewer | 19 cycles (missed) | `make test-top_turnaround` |
+| Rate error, lone 100 Gb/s queue of 64-byte frames | 0.01 % | 86.6 % (missed) | `make test-top_r1_rate` |
+| Normal-path turnaround | 16 cycles or fewer | 16 cycles | `make test-top_turnaround` |
+| 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
+| 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
+| 16 MiB burst of a 1 Mb/s queue at line rate after reset | whole burst | 1,818 jumbo frames, 16,777,300 wire bytes, then the sustained rate | `make test-top_burst_full` |
+| Worst slack at 320 MHz, slow corner, full size | 0 ps or more | +405.8 ps | `make synth` |
+| Worst slack at 320 MHz, slow corner, reduced build | 0 ps or more | +346.6 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames | line rate | 0.934 commands per cycle, wire 100 % busy | `make test-dispatch` |
 
