@@ -110,10 +110,10 @@ module cbtm_wire
   // PICK GATE
   // The projected wire end is wire_free plus every pick not yet launched,
   // this cycle's reserve included. The gap opened by a launch in this cycle
-  // reaches the gate one cycle late.
-  // A wire end that the window counts as behind is taken as now_next, and
-  // the select comes after the sum so that the window test stays off the
-  // adder path.
+  // reaches the gate one cycle late. A wire end that the window counts as
+  // behind is taken as now_next, and that select comes after the sum so
+  // that the window test stays off the adder path, which starts at the
+  // wire_free register.
   time_t reach;
   time_t reach_held;
   time_t reach_gate;
