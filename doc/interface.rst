@@ -76,7 +76,7 @@ reset.
    * - ``dep_valid``, ``dep_queue``, ``dep_time``
      - out
      - 1, 16, 48
-     - departure report, valid for one cycle at each dispatch handshake
+     - departure report, valid for one cycle, one cycle after each dispatch handshake
    * - ``pfc_pause``
      - in
      - 8
@@ -356,9 +356,12 @@ the scrubber set full in the meantime.
 Group recurrence
 ~~~~~~~~~~~~~~~~
 
-A group keeps *S_g* and *E_g*, both set to the scrubber's floor by the init
-sweep as for queues. Every departure of a packet
-of an enabled group *g*, with departure *a* and wire length *w*, updates
+A group keeps *S_g*, *E_g* and a full flag. The init sweep sets full, the
+scrubber sets it once *S_g* + τ\ *_g* is behind ``now``, and a departure of
+the group clears it. While full is set, max(*a* − τ\ *_g*, *S_g*) is
+*a* − τ\ *_g* and *E_g* is not part of the stamp. Every departure of a
+packet of an enabled group *g*, with departure *a* and wire length *w*,
+updates
 
 - *S_g* = max(*a* − τ\ *_g*, *S_g*) + *w* · *I_s,g*
 - *E_g* = max(*a* + ⌈*w* · *I_p,g*⌉, ⌈*S_g*⌉)
