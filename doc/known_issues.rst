@@ -21,6 +21,13 @@ Failing tests
        feedback loop between two of its packets, because same-queue runs are
        not built, so it delivers a small share of its rate. The 63, 20 and
        4 Gb/s cases meet the target.
+   * - ``dispatch-window-edge``
+     - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
+       as behind by the window rule. The wire unit takes it as ``now``, but
+       the stamp unit keeps its own copy of the wire end and counts it down
+       into the window, so the frame right behind it is stamped behind
+       ``now``. The edge cannot be reached in the full design, where eligible
+       times stay within the largest debt limit (2^42.8 ticks) of ``now``.
 
 Missed targets
 --------------
