@@ -160,14 +160,17 @@ Results
 
 Both builds were measured with the per-part flow on a shared machine, at the
 slow corner with a 3,125 ps clock. Neither has a failing endpoint. The
-full-size run measured commit ``8de2f52`` and took 75 minutes with three parts
-at a time. The reduced build run measured commit ``466ff1f`` and took about
-30 minutes with two parts at a time. The RTL changed after those commits in
-the queue state table (the shorter write path and the route FIFO bypass), the
-group full flag and the pick gate of the wire unit, so those paths are not
-covered by these figures.
+full-size run measured commit ``6dfdd85``, whose RTL differs from the final
+design in one comment only, and
+took 42 minutes with four parts at a time. An earlier full-size run of commit
+``8de2f52``, before the last changes to the queue state table, the group full
+flag and the pick gate, gave +405.8 ps. The reduced build run measured commit
+``466ff1f`` and took about 30 minutes with two parts at a time. The RTL
+changed after that commit in the queue state table (the shorter write path
+and the route FIFO bypass) and the pick gate of the wire unit, so the reduced
+figures do not cover those paths.
 
-Full size, ``make synth``, commit ``8de2f52``:
+Full size, ``make synth``, commit ``6dfdd85``:
 
 .. list-table::
    :header-rows: 1
@@ -185,21 +188,21 @@ Full size, ``make synth``, commit ``8de2f52``:
      - 0
      - 0
      - 0.5
-     - 1650.1
+     - 1637.6
    * - ``calc``
-     - 27,507
-     - 5,678
+     - 28,623
+     - 5,802
      - 0
      - 0
-     - 4445.3
-     - 553.0
+     - 4610.9
+     - 563.5
    * - ``calc_activate``
-     - 27,507
-     - 5,678
+     - 28,623
+     - 5,802
      - 0
      - 0
-     - 4445.3
-     - 553.0
+     - 4610.9
+     - 563.5
    * - ``desc_store``
      - 5,807
      - 1,048
@@ -208,32 +211,32 @@ Full size, ``make synth``, commit ``8de2f52``:
      - 305932.6
      - 1267.4
    * - ``dispatch``
-     - 38,281
-     - 6,179
+     - 38,529
+     - 6,189
      - 1
      - 4,264
-     - 5808.3
-     - 538.6
+     - 5820.7
+     - 511.4
    * - ``group``
-     - 14,517
-     - 1,821
-     - 3
-     - 184,832
-     - 9781.2
-     - 405.8
+     - 14,930
+     - 1,826
+     - 4
+     - 210,432
+     - 10900.4
+     - 405.7
    * - ``qstate``
-     - 209,275
-     - 33,968
+     - 228,320
+     - 32,985
      - 8
-     - 7,819,024
-     - 357552.3
-     - 520.1
+     - 7,835,408
+     - 359649.1
+     - 549.7
    * - ``regs``
-     - 8,148
+     - 8,160
      - 1,600
      - 5
      - 2,208,768
-     - 93953.8
+     - 93955.1
      - 1197.9
    * - ``sched``
      - 1,397,547
@@ -306,26 +309,26 @@ Full size, ``make synth``, commit ``8de2f52``:
      - 63674.8
      - 
    * - ``wheel``
-     - 93,534
-     - 13,919
+     - 93,604
+     - 13,905
      - 14
-     - 3,642,368
-     - 165760.4
-     - 1259.5
+     - 3,510,272
+     - 160203.3
+     - 1297.5
    * - ``wire``
-     - 1,673
+     - 1,772
      - 150
      - 0
      - 0
-     - 222.2
-     - 480.0
+     - 234.5
+     - 567.2
    * - total
-     - 1,823,799
-     - 243,253
-     - 95
-     - 32,057,272
-     - 1586467.6
-     - 405.8
+     - 1,845,918
+     - 242,519
+     - 96
+     - 31,967,160
+     - 1584483.7
+     - 405.7
 
 Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
 ``466ff1f`` (2,048 wheel slots per level):
@@ -462,15 +465,14 @@ Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
 
 The worst path of each unit at full size:
 
-- ``group`` (405.8 ps): the commit conversion, from ``commit_s_point`` to the
-  registered eligible time of the lookup response.
-- ``wire`` (480.0 ps): the stamp unit's ``cur_at_stamp`` through the
-  handshake select into ``wire_free``.
-- ``qstate`` (520.1 ps): the feedback FIFO read pointer through the arrival
+- ``group`` (405.7 ps): the commit conversion, from ``commit_s_point`` to the
+  group state of the lookup pipeline.
+- ``dispatch`` (511.4 ps) and ``wire`` (567.2 ps): the stamp unit's
+  ``cur_at_stamp`` through the handshake select into the group terms of the
+  next departure and into ``wire_free``.
+- ``qstate`` (549.7 ps): the feedback FIFO read pointer through the arrival
   mark lookup.
-- ``dispatch`` (538.6 ps): the command RAM read into the next-stage
-  registers.
-- ``calc`` and ``calc_activate`` (553.0 ps): the bucket-point candidates into
+- ``calc`` and ``calc_activate`` (563.5 ps): the bucket-point candidates into
   the clamp flags of stage 2.
 
 No array built from flops is above the flow's 4,096-bit limit in either build
