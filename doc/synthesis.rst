@@ -160,7 +160,7 @@ Results
 
 Both builds were measured with the per-part flow on a shared machine, at the
 slow corner with a 3,125 ps clock. Neither has a failing endpoint. The
-full-size run measured commit ``6dfdd85``, whose RTL differs from the final
+full-size run measured commit ``d979f11``, whose RTL differs from the final
 design in one comment only, and
 took 42 minutes with four parts at a time. An earlier full-size run of commit
 ``8de2f52``, before the last changes to the queue state table, the group full
@@ -170,7 +170,7 @@ changed after that commit in the queue state table (the shorter write path
 and the route FIFO bypass) and the pick gate of the wire unit, so the reduced
 figures do not cover those paths.
 
-Full size, ``make synth``, commit ``6dfdd85``:
+Full size, ``make synth``, commit ``d979f11``:
 
 .. list-table::
    :header-rows: 1
