@@ -29,7 +29,10 @@ eligibility, so the stamped departure times conform to every contract.
 
 - `doc/interface.rst`: ports, stream layouts, registers, time base and
   recurrences, ordering rules. This is the specification.
-- `doc/architecture.rst`: the design as built.
+- `doc/architecture.rst`: the design as built, and the reviewed plan for
+  group parking.
+- `doc/test_plan.rst`: every test, what it covers and what stays unchecked.
+- `doc/formal.rst` and `doc/mutants.rst`: the proofs and the mutant table.
 - `doc/design_review.rst`: review findings, fixes and the tests that cover them.
 - `doc/known_issues.rst`: failing tests, missed targets and features not built.
 - `doc/synthesis.rst`: the synthesis and timing flow and its results.
