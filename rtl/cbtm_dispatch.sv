@@ -5,7 +5,7 @@ module cbtm_dispatch
     input  logic                             clk,
     input  logic                             rst_n,
            cbtm_sched_entry_if.sink          picked,
-           cbtm_sched_entry_if.source        returned,
+           cbtm_return_if.source             returned,
            cbtm_pop_if.client                pop,
            cbtm_axis_if.source               disp,
     output logic                             dep_valid,
@@ -370,8 +370,8 @@ module cbtm_dispatch
   // to its heap through the group limiter with its tie stamp and popped
   // descriptor, so commands of other classes behind it keep moving. Its wire
   // reservation, in-flight count and feedback credit are given back.
-  logic         return_valid;
-  sched_entry_t return_data;
+  logic    return_valid;
+  return_t return_data;
 
   assign send_back = next_valid && next_paused && (!return_valid || returned.ready);
 
@@ -388,18 +388,23 @@ module cbtm_dispatch
   always_ff @(posedge clk) begin
     if (send_back) begin
       return_data <= '{
-          entry: next_entry,
-          tie: next_tie,
-          desc: '{
-              valid: 1'b1,
-              rsp: '{
-                  queue: next_queue,
-                  handle: next_handle,
-                  len: next_len,
-                  last: next_last,
-                  next_len: next_next_len
+          item: '{
+              entry: next_entry,
+              tie: next_tie,
+              charge: '0,
+              desc: '{
+                  valid: 1'b1,
+                  rsp: '{
+                      queue: next_queue,
+                      handle: next_handle,
+                      len: next_len,
+                      last: next_last,
+                      next_len: next_next_len
+                  }
               }
-          }
+          },
+          bounce: 1'b0,
+          group_eligible: '0
       };
     end
   end
@@ -500,6 +505,8 @@ module cbtm_dispatch
   assign grp.upd_group = written_group;
   assign grp.upd_s_point = written_s_point;
   assign grp.upd_eligible = written_eligible;
+  assign grp.upd_class = '0;
+  assign grp.upd_charge = '0;
 
   // FEEDBACK AND DEPARTURE REPORT
   // Both leave one cycle after the handshake. The data registers load in

@@ -6,7 +6,7 @@ module cbtm_group
     input logic                rst_n,
           cbtm_entry_if.sink   direct,
           cbtm_entry_if.sink   released,
-          cbtm_sched_entry_if.sink returned,
+          cbtm_return_if.sink  returned,
           cbtm_sched_entry_if.source to_sched,
           cbtm_group_if.group  grp,
           cbtm_cfg_if.group    cfg,
@@ -83,11 +83,12 @@ module cbtm_group
   always_ff @(posedge clk) begin
     if (merge_take) begin
       if (returned.valid) begin
-        merge_data <= returned.data;
+        merge_data <= returned.data.item;
       end else begin
         merge_data <= '{
             entry: take_released ? released.data : direct.data,
             tie: tm.now,
+            charge: '0,
             desc: '0
         };
       end
@@ -333,6 +334,12 @@ module cbtm_group
   assign grp.rsp_s_point = lookup_state_3.s_point;
   assign grp.rsp_eligible = lookup_state_3.eligible;
   assign grp.rsp_full = lookup_state_3.full;
+  assign grp.rsp_pending = 1'b0;
+
+  // GROUP STATUS
+  assign cfg.group_status_valid = 1'b0;
+  assign cfg.group_status_pending = 1'b0;
+  assign cfg.group_status_gen = '0;
 
   // COMMIT
   // A commit is recorded at once, then picks are held until dispatch has

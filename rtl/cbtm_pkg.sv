@@ -78,6 +78,9 @@ package cbtm_pkg;
   localparam int WHEEL_LEVEL_SHIFT = WHEEL_SLOT_W;
   localparam int WHEEL_SPAN_W = LIMIT_W + 1;
 
+  // GROUP PARKING
+  localparam int CHARGE_W = 38;  // ceil(w * I_s) of a group in whole ticks, below 2^38
+
   // FLOW CONTROL
   localparam int FEEDBACK_DEPTH = 16;  // feedback FIFO in the queue state table
 
@@ -100,6 +103,7 @@ package cbtm_pkg;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [GEN_W-1:0] gen_t;
   typedef logic [HANDLE_W-1:0] handle_t;
+  typedef logic [CHARGE_W-1:0] charge_t;
 
   typedef enum logic [7:0] {
     REJ_NONE           = 8'd0,
@@ -173,8 +177,16 @@ package cbtm_pkg;
   typedef struct packed {
     entry_t     entry;
     time_t      tie;  // FIFO order among equal due dates, set at group admission
+    charge_t    charge;  // ceil(w * I_s) of the group, set at admission, zero for a disabled group
     held_desc_t desc;
   } sched_entry_t;
+
+  // An entry that dispatch gives back to the group limiter
+  typedef struct packed {
+    sched_entry_t item;
+    logic         bounce;  // to the head of its parked list, otherwise to its heap
+    time_t        group_eligible;  // exact E_g of the group at the bounce
+  } return_t;
 
   typedef struct packed {
     queue_t   queue;

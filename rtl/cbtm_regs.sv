@@ -585,6 +585,8 @@ module cbtm_regs
   // QUEUE STATUS
   assign cfg.queue_status_req = status_req;
   assign cfg.queue_status_queue = queue_select;
+  assign cfg.group_status_req = 1'b0;
+  assign cfg.group_status_group = '0;
 
   // INTERRUPT
   logic [IRQ_W-1:0] irq_set;

@@ -72,7 +72,7 @@ module cbtm_top #(
   cbtm_entry_if released ();
   cbtm_sched_entry_if to_sched ();
   cbtm_sched_entry_if picked ();
-  cbtm_sched_entry_if returned ();
+  cbtm_return_if returned ();
   cbtm_group_if grp ();
   cbtm_wire_if wire_link ();
   cbtm_count_if cnt ();

@@ -20,7 +20,7 @@ module cbtm_dispatch_tb;
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
   cbtm_sched_entry_if picked ();
-  cbtm_sched_entry_if returned ();
+  cbtm_return_if returned ();
   cbtm_entry_if direct ();
   cbtm_entry_if released ();
   cbtm_sched_entry_if to_sched ();
@@ -213,7 +213,7 @@ module cbtm_dispatch_tb;
   endfunction
 
   function automatic sched_entry_t as_sched(command_t c);
-    return '{entry: c.entry, tie: c.tie, desc: '{valid: c.carried, rsp: c.carried ? c.pop : '0}};
+    return '{entry: c.entry, tie: c.tie, charge: '0, desc: '{valid: c.carried, rsp: c.carried ? c.pop : '0}};
   endfunction
 
   // The stand-in scheduler offers, in each cycle, the oldest returned entry
@@ -395,15 +395,15 @@ module cbtm_dispatch_tb;
         if (direct.valid && direct.ready || released.valid && released.ready) begin
           fail("entry input taken ahead of a returned entry");
         end
-        merge_expect = returned.data;
+        merge_expect = returned.data.item;
         taken++;
       end
       if (direct.valid && direct.ready) begin
-        merge_expect = '{entry: direct.data, tie: tm.now, desc: '0};
+        merge_expect = '{entry: direct.data, tie: tm.now, charge: '0, desc: '0};
         taken++;
       end
       if (released.valid && released.ready) begin
-        merge_expect = '{entry: released.data, tie: tm.now, desc: '0};
+        merge_expect = '{entry: released.data, tie: tm.now, charge: '0, desc: '0};
         taken++;
       end
       if (taken > 1) fail("two entries merged in one cycle");
@@ -559,9 +559,9 @@ module cbtm_dispatch_tb;
           command_t c;
           c = expect_cmd[k];
           c.carried = 1'b1;
-          if (returned.data != as_sched(c)) begin
+          if (returned.data.item != as_sched(c)) begin
             fail($sformatf("returned queue %0d handle %0d, expected queue %0d handle %0d",
-                           returned.data.entry.queue, returned.data.desc.rsp.handle,
+                           returned.data.item.entry.queue, returned.data.item.desc.rsp.handle,
                            c.entry.queue, c.pop.handle));
           end
           if (!tm.class_paused[c.entry.cls]) begin

@@ -324,7 +324,7 @@ module cbtm_sched_tb;
         pick = int'($urandom_range(free_queues.size() - 1));
         q = free_queues[pick];
         free_queues.delete(pick);
-        offer = '{entry: random_entry(q, c, tm.now), tie: tie_at(cycle), desc: random_desc()};
+        offer = '{entry: random_entry(q, c, tm.now), tie: tie_at(cycle), charge: '0, desc: random_desc()};
         offer_pending = 1'b1;
       end
     end
@@ -347,7 +347,7 @@ module cbtm_sched_tb;
         last_insert_due = offer.entry.due;
       end
     end else begin
-      ins.data = '{entry: random_entry('0, 0, tm.now), tie: tie_at(cycle), desc: random_desc()};
+      ins.data = '{entry: random_entry('0, 0, tm.now), tie: tie_at(cycle), charge: '0, desc: random_desc()};
     end
 
     // ins.ready may fall for one cycle after an arrival into the class of a

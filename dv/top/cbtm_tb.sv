@@ -1394,6 +1394,8 @@ module cbtm_tb #(
     $finish;
   endtask
 
+`include "cbtm_tb_park.svh"
+`include "cbtm_tb_rate.svh"
 `include "cbtm_tb_tests.svh"
 
   // MAIN

@@ -1540,7 +1540,10 @@ task automatic run_test(string name);
     "top_r7_wheel_level1": test_r7_wheel_level1(1024, 60000);
     "top_slow_wheel_wrap": test_slow_wheel_wrap();
     default: begin
-      tb_error($sformatf("unknown test %s", name));
+      bit found;
+      run_park_test(name, found);
+      if (!found) run_rate_test(name, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase
 endtask

@@ -26,7 +26,7 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .pop_valid     (pop.req_valid),
     .return_valid  (returned.valid),
     .return_ready  (returned.ready),
-    .return_data   (returned.data)
+    .return_data   (returned.data.item)
 );
 
 bind cbtm_dispatch cbtm_handshake_checker #(
@@ -50,7 +50,7 @@ bind cbtm_dispatch cbtm_handshake_checker #(
 );
 
 bind cbtm_dispatch cbtm_handshake_checker #(
-    .WIDTH($bits(cbtm_pkg::sched_entry_t))
+    .WIDTH($bits(cbtm_pkg::return_t))
 ) u_return_checker (
     .clk  (clk),
     .rst_n(rst_n),

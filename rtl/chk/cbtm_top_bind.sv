@@ -13,7 +13,7 @@ bind cbtm_top cbtm_location_checker u_location_checker (
     .pick_queue      (picked.data.entry.queue),
     .return_valid    (returned.valid),
     .return_ready    (returned.ready),
-    .return_queue    (returned.data.entry.queue),
+    .return_queue    (returned.data.item.entry.queue),
     .feedback_valid  (fb.valid),
     .feedback_queue  (fb.data.queue)
 );

@@ -27,6 +27,16 @@ interface cbtm_cfg_if;
   logic          queue_status_pending;
   gen_t          queue_status_gen;
 
+  // Group status read
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic          group_status_req;
+  group_t        group_status_group;
+  logic          group_status_valid;
+  logic          group_status_pending;
+  gen_t          group_status_gen;
+`pragma diagnostic pop
+
   // Unit status
   logic          desc_init_done;
   logic          qstate_init_done;
@@ -42,6 +52,8 @@ interface cbtm_cfg_if;
       output group_commit_valid, output group_commit, input group_commit_ready,
       output queue_status_req, output queue_status_queue,
       input queue_status_valid, input queue_status_pending, input queue_status_gen,
+      output group_status_req, output group_status_group,
+      input group_status_valid, input group_status_pending, input group_status_gen,
       input desc_in_use, input reject_event, input late_event
   );
   modport desc(
@@ -59,6 +71,8 @@ interface cbtm_cfg_if;
   modport group(
       input global_cfg, input sys_ready,
       input group_commit_valid, input group_commit, output group_commit_ready,
+      input group_status_req, input group_status_group,
+      output group_status_valid, output group_status_pending, output group_status_gen,
       output group_init_done
   );
   modport user(input global_cfg, input sys_ready);

@@ -16,12 +16,18 @@ interface cbtm_group_if;
   spoint_t  rsp_s_point;  // includes every write up to the cycle before rsp_valid
   time_t    rsp_eligible;
   logic     rsp_full;  // S_g + tau_g behind now, so S_g and E_g do not count
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic     rsp_pending;  // a commit of the group waits, so the command goes back at its load
 
   // Group state after a departure, written two cycles after the handshake
   logic     upd_valid;
   group_t   upd_group;
   spoint_t  upd_s_point;
   time_t    upd_eligible;
+  class_t   upd_class;  // class and charge of the departed entry, retired from the group's charges
+  charge_t  upd_charge;
+`pragma diagnostic pop
 
   // Commit hold
   logic     hold;  // a commit waits, take no picks
@@ -40,10 +46,13 @@ interface cbtm_group_if;
       input rsp_s_point,
       input rsp_eligible,
       input rsp_full,
+      input rsp_pending,
       output upd_valid,
       output upd_group,
       output upd_s_point,
       output upd_eligible,
+      output upd_class,
+      output upd_charge,
       input hold,
       output idle
   );
@@ -60,10 +69,13 @@ interface cbtm_group_if;
       output rsp_s_point,
       output rsp_eligible,
       output rsp_full,
+      output rsp_pending,
       input upd_valid,
       input upd_group,
       input upd_s_point,
       input upd_eligible,
+      input upd_class,
+      input upd_charge,
       output hold,
       input idle
   );
@@ -80,10 +92,13 @@ interface cbtm_group_if;
       input rsp_s_point,
       input rsp_eligible,
       input rsp_full,
+      input rsp_pending,
       input upd_valid,
       input upd_group,
       input upd_s_point,
       input upd_eligible,
+      input upd_class,
+      input upd_charge,
       input hold,
       input idle
   );

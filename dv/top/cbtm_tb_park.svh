@@ -1,0 +1,6 @@
+task automatic run_park_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

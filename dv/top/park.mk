@@ -1,0 +1,1 @@
+# Group parking tests

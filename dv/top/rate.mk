@@ -1,0 +1,1 @@
+# Rate accuracy tests
