@@ -3,12 +3,13 @@ TESTS += calc calc_debt_window calc_full_bucket calc_random_chain
 CALC_SOURCES := rtl/cbtm_pkg.sv rtl/if/cbtm_calc_if.sv rtl/cbtm_calc_mult.sv rtl/cbtm_calc.sv \
 	rtl/chk/cbtm_calc_checker.sv rtl/chk/cbtm_calc_bind.sv dv/calc/cbtm_calc_tb.sv \
 	dv/calc/calc_ref.c
+CALC_INCLUDES := dv/calc/cbtm_calc_ref_imports.svh
 CALC_SIM := $(BUILD)/calc/Vcbtm_calc_tb
 CALC_RUN := +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
-$(CALC_SIM): $(CALC_SOURCES)
+$(CALC_SIM): $(CALC_SOURCES) $(CALC_INCLUDES)
 	@mkdir -p $(BUILD)/calc
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module cbtm_calc_tb --Mdir $(BUILD)/calc \
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module cbtm_calc_tb --Mdir $(BUILD)/calc -Idv/calc \
 		-o Vcbtm_calc_tb -CFLAGS -O2 $(CALC_SOURCES)
 
 test-calc: $(CALC_SIM)

@@ -47,7 +47,7 @@ QSTATE_CALC_SOURCES := $(filter-out dv/qstate/cbtm_qstate_calc_model.sv,$(QSTATE
 
 test-qstate_calc:
 	@mkdir -p $(QSTATE_BUILD)/calc
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) +define+CBTM_REDUCED +define+QSTATE_REAL_CALC \
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) +define+CBTM_REDUCED +define+QSTATE_REAL_CALC -Idv/calc \
 		--top-module cbtm_qstate_tb --Mdir $(QSTATE_BUILD)/calc/obj -o Vcbtm_qstate_tb \
 		$(QSTATE_CALC_SOURCES) >$(QSTATE_BUILD)/calc/build.log 2>&1 \
 		|| { tail -n 40 $(QSTATE_BUILD)/calc/build.log; exit 1; }
