@@ -30,6 +30,7 @@ rtl/cbtm_qstate_route.sv
 rtl/cbtm_qstate_scrub.sv
 rtl/cbtm_qstate_activate.sv
 rtl/cbtm_qstate_entry_fifo.sv
+rtl/cbtm_qstate_issue.sv
 rtl/cbtm_calc.sv
 rtl/cbtm_calc_mult.sv
 rtl/cbtm_wheel.sv

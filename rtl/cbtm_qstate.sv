@@ -30,27 +30,6 @@ module cbtm_qstate
     gen_t         gen;
   } state_word_t;
 
-  typedef struct packed {
-    contract_t contract;
-    class_t    cls;
-    group_t    group;
-  } pending_t;
-
-  typedef struct packed {
-    len_t  len;
-    time_t arrival;
-  } mark_t;
-
-  // Carried beside a write-path op until its result is written back
-  typedef struct packed {
-    logic      clear_out;
-    queue_t    queue;
-    contract_t contract;
-    class_t    cls;
-    group_t    group;
-    gen_t      gen;
-  } meta_t;
-
   typedef enum logic [2:0] {
     WP_NONE,
     WP_FEEDBACK,
@@ -83,43 +62,31 @@ module cbtm_qstate
   assign cfg.qstate_init_done = init_done;
 
   // PER-QUEUE FLAGS
-  logic       [NUM_QUEUES-1:0] entry_out;
-  logic       [NUM_QUEUES-1:0] arrival_mark;
-  logic       [NUM_QUEUES-1:0] commit_pending;
+  logic   [NUM_QUEUES-1:0] entry_out;
+  logic   [NUM_QUEUES-1:0] arrival_mark;
+  logic   [NUM_QUEUES-1:0] commit_pending;
 
-  // IN-FLIGHT TABLE
-  // Write-path ops only: stage 1 (read and issue), then one slot per
-  // calculator stage. The last slot is the write-back cycle.
-  logic                        s1_valid;
-  calc_kind_e                  s1_kind;
-  queue_t                      s1_queue;
-  logic                        s1_form;
-  logic                        s1_use_mark;
-  logic                        s1_switch;
-  time_t                       s1_departure;
-  time_t                       s1_carried_eligible;
-  product_t                    s1_carried_sustain;
-  product_t                    s1_carried_peak;
-  len_t                        s1_next_len;
-  pending_t                    s1_commit;
-
-  logic                        pipe_valid          [CALC_LAT];
-  meta_t                       pipe_meta           [CALC_LAT];
-
-  logic                        wb_valid;
-  meta_t                       wb_meta;
-
-  assign wb_valid = pipe_valid[CALC_LAT-1];
-  assign wb_meta  = pipe_meta[CALC_LAT-1];
+  // IN-FLIGHT OPS
+  logic                    flight_valid   [CALC_LAT+1];
+  queue_t                  flight_queue   [CALC_LAT+1];
 
   function automatic logic in_flight(queue_t queue);
     logic hit;
-    hit = s1_valid && (s1_queue == queue);
-    for (int i = 0; i < CALC_LAT; i++) begin
-      hit = hit || (pipe_valid[i] && (pipe_meta[i].queue == queue));
+    hit = 1'b0;
+    for (int i = 0; i < CALC_LAT + 1; i++) begin
+      hit = hit || (flight_valid[i] && (flight_queue[i] == queue));
     end
     return hit;
   endfunction
+
+  // WRITE-BACK
+  logic      wb_valid;
+  logic      wb_clear_out;
+  queue_t    wb_queue;
+  contract_t wb_contract;
+  class_t    wb_cls;
+  group_t    wb_group;
+  gen_t      wb_gen;
 
   // FEEDBACK FIFO
   // Dispatch sends feedback only against credit, so this FIFO has no ready.
@@ -232,33 +199,32 @@ module cbtm_qstate
   );
 
   // REQUESTS
-  logic     commit_busy;
-  logic     status_busy;
-  logic     scrub_busy;
+  logic    commit_busy;
+  logic    status_busy;
+  logic    scrub_busy;
 
-  logic     act_take;
-  logic     act_mark;
-  logic     act_waiting;
-  act_t     act_packet;
-  logic     act_credit;
+  logic    act_take;
+  logic    act_mark;
+  logic    act_waiting;
+  act_t    act_packet;
+  logic    act_credit;
 
-  queue_t   fb_queue;
-  logic     fb_form;
-  logic     fb_credit;
-  logic     fb_forming;
-  logic     fb_turn;
-  logic     fb_want;
+  queue_t  fb_queue;
+  logic    fb_form;
+  logic    fb_credit;
+  logic    fb_forming;
+  logic    fb_turn;
+  logic    fb_want;
 
-  queue_t   commit_queue;
-  logic     commit_hold;
-  logic     commit_want;
-  logic     commit_grant;
-  pending_t commit_data;
+  queue_t  commit_queue;
+  logic    commit_hold;
+  logic    commit_want;
+  logic    commit_grant;
 
-  logic     status_want;
-  logic     scrub_want;
+  logic    status_want;
+  logic    scrub_want;
 
-  wp_sel_e  wp_grant;
+  wp_sel_e wp_grant;
 
   assign fb_queue = fb_head.queue;
   assign commit_queue = cfg.queue_commit.queue;
@@ -298,16 +264,6 @@ module cbtm_qstate
 
   assign commit_hold = entry_out[commit_queue];
   assign commit_want = run && cfg.queue_commit_valid && !commit_busy;
-  assign commit_data = '{
-          contract: '{
-              sustain: cfg.queue_commit.cfg.sustain,
-              peak: cfg.queue_commit.cfg.peak,
-              tau: cfg.queue_commit.derived.tau,
-              debt_limit: cfg.queue_commit.derived.debt_limit
-          },
-          cls: class_t'(cfg.queue_commit.cfg.cls),
-          group: group_t'(cfg.queue_commit.cfg.group)
-      };
 
   assign status_want = run && status_valid && !status_busy;
   assign scrub_want = run && scrub_request && !scrub_busy;
@@ -342,8 +298,8 @@ module cbtm_qstate
       if (act_take) begin
         entry_out[act_packet.queue] <= 1'b1;
       end
-      if (wb_valid && wb_meta.clear_out) begin
-        entry_out[wb_meta.queue] <= 1'b0;
+      if (wb_valid && wb_clear_out) begin
+        entry_out[wb_queue] <= 1'b0;
       end
       if (act_mark) begin
         arrival_mark[act_packet.queue] <= 1'b1;
@@ -392,10 +348,10 @@ module cbtm_qstate
     if (!sweep_active) begin
       state_write_data = '{
           times: calc.res.times,
-          contract: wb_meta.contract,
-          cls: wb_meta.cls,
-          group: wb_meta.group,
-          gen: wb_meta.gen
+          contract: wb_contract,
+          cls: wb_cls,
+          group: wb_group,
+          gen: wb_gen
       };
     end
   end
@@ -426,78 +382,22 @@ module cbtm_qstate
       .rd_data(copy2_data)
   );
 
-  // MARK AND PENDING RAMS
-  // Both are read only while their flag is set, and the flag is set only by a
-  // write, so neither needs the init sweep.
-  mark_t    mark_data;
-  pending_t pending_data;
-
-  cbtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(mark_t))
-  ) u_mark (
-      .clk    (clk),
-      .wr_en  (act_mark),
-      .wr_addr(act_packet.queue),
-      .wr_data({act_packet.len, act_packet.arrival}),
-      .rd_en  (fb_grant),
-      .rd_addr(fb_queue),
-      .rd_data(mark_data)
-  );
-
-  cbtm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
-      .WIDTH($bits(pending_t))
-  ) u_pending (
-      .clk    (clk),
-      .wr_en  (commit_grant && commit_hold),
-      .wr_addr(commit_queue),
-      .wr_data(commit_data),
-      .rd_en  (fb_grant),
-      .rd_addr(fb_queue),
-      .rd_data(pending_data)
-  );
-
-  // STAGE 1
+  // STATUS ANSWER
   logic s1_status;
   logic s1_status_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid  <= 1'b0;
       s1_status <= 1'b0;
     end else begin
-      s1_valid  <= read_copy1 && !status_grant;
       s1_status <= status_grant;
     end
   end
 
   always_ff @(posedge clk) begin
     s1_status_pending <= commit_pending[status_queue];
-    s1_departure <= fb_head.departure;
-    s1_carried_eligible <= fb_head.eligible;
-    s1_carried_sustain <= fb_head.prod_sustain;
-    s1_carried_peak <= fb_head.prod_peak;
-    s1_next_len <= fb_head.next_len;
-    s1_commit <= commit_data;
-    s1_queue <= read_queue;
-    s1_kind <= CALC_FEEDBACK;
-    if (wp_grant == WP_COMMIT) begin
-      s1_kind <= CALC_COMMIT;
-    end else if (wp_grant == WP_SCRUB) begin
-      s1_kind <= CALC_SCRUB;
-    end
-    s1_form <= 1'b0;
-    s1_use_mark <= 1'b0;
-    s1_switch <= 1'b0;
-    if (fb_grant) begin
-      s1_form     <= fb_form;
-      s1_use_mark <= fb_head.last && arrival_mark[fb_queue];
-      s1_switch   <= commit_pending[fb_queue];
-    end
   end
 
-  // STATUS ANSWER
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cfg.queue_status_valid <= 1'b0;
@@ -513,94 +413,51 @@ module cbtm_qstate
     end
   end
 
-  // OP FORMATION
-  calc_op_t op_next;
-  meta_t    meta_next;
-  len_t     frame_len;
-
-  always_comb begin
-    frame_len = s1_use_mark ? mark_data.len : s1_next_len;
-
-    op_next = '0;
-    op_next.kind = s1_kind;
-    op_next.queue = s1_queue;
-    op_next.cls = copy1_data.cls;
-    op_next.group = copy1_data.group;
-    op_next.gen = copy1_data.gen;
-    op_next.now = tm.now;
-    op_next.overhead = cfg.global_cfg.overhead;
-    op_next.times = copy1_data.times;
-    op_next.contract = copy1_data.contract;
-    op_next.form_entry = s1_form;
-    // Sampled one cycle after the grant, so that an activation taken in the
-    // grant cycle counts. Later ones wait for the scrub.
-    op_next.entry_out = entry_out[s1_queue];
-    if (s1_form) begin
-      op_next.wire_len = frame_len + len_t'(WIRE_EXTRA) + len_t'(cfg.global_cfg.overhead);
-    end
-
-    case (s1_kind)
-      CALC_FEEDBACK: begin
-        op_next.departure = s1_departure;
-        op_next.carried_eligible = s1_carried_eligible;
-        op_next.carried_sustain = s1_carried_sustain;
-        op_next.carried_peak = s1_carried_peak;
-        op_next.arrival = s1_use_mark ? mark_data.arrival : s1_departure;
-        if (s1_switch) begin
-          op_next.switch_contract = 1'b1;
-          op_next.next_contract = pending_data.contract;
-          op_next.cls = pending_data.cls;
-          op_next.group = pending_data.group;
-          op_next.gen = copy1_data.gen + 1'b1;
-        end
-      end
-      CALC_COMMIT: begin
-        op_next.switch_contract = 1'b1;
-        op_next.next_contract = s1_commit.contract;
-        op_next.cls = s1_commit.cls;
-        op_next.group = s1_commit.group;
-        op_next.gen = copy1_data.gen + 1'b1;
-      end
-      default: begin
-      end
-    endcase
-
-    meta_next = '{
-        clear_out: (s1_kind == CALC_FEEDBACK) && !s1_form,
-        queue: s1_queue,
-        contract: op_next.switch_contract ? op_next.next_contract : copy1_data.contract,
-        cls: op_next.cls,
-        group: op_next.group,
-        gen: op_next.gen
-    };
-  end
-
-  // CALCULATOR SHADOW
-  // The op goes to the calculator straight from stage 1. Its input register
-  // is the op register, and the op formation in front of it holds no adder
-  // wider than the wire length.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int i = 0; i < CALC_LAT; i++) begin
-        pipe_valid[i] <= 1'b0;
-      end
-    end else begin
-      pipe_valid[0] <= s1_valid;
-      for (int i = 1; i < CALC_LAT; i++) begin
-        pipe_valid[i] <= pipe_valid[i-1];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pipe_meta[0] <= meta_next;
-    for (int i = 1; i < CALC_LAT; i++) begin
-      pipe_meta[i] <= pipe_meta[i-1];
-    end
-  end
-
-  assign calc.op_valid = s1_valid;
-  assign calc.op = op_next;
+  // WRITE-PATH ISSUE
+  cbtm_qstate_issue #(
+      .CALC_LAT(CALC_LAT)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (read_copy1 && !status_grant),
+      .fb_grant     (fb_grant),
+      .commit_grant (commit_grant),
+      .scrub_grant  (scrub_grant),
+      .read_queue   (read_queue),
+      .fb_queue     (fb_queue),
+      .fb_departure (fb_head.departure),
+      .fb_eligible  (fb_head.eligible),
+      .fb_sustain   (fb_head.prod_sustain),
+      .fb_peak      (fb_head.prod_peak),
+      .fb_last      (fb_head.last),
+      .fb_next_len  (fb_head.next_len),
+      .fb_form      (fb_form),
+      .fb_marked    (arrival_mark[fb_queue]),
+      .fb_switch    (commit_pending[fb_queue]),
+      .commit       (cfg.queue_commit),
+      .pending_write(commit_grant && commit_hold),
+      .mark         (act_mark),
+      .packet       (act_packet),
+      .times        (copy1_data.times),
+      .contract     (copy1_data.contract),
+      .cls          (copy1_data.cls),
+      .group        (copy1_data.group),
+      .gen          (copy1_data.gen),
+      .entry_out    (entry_out),
+      .now          (tm.now),
+      .overhead     (cfg.global_cfg.overhead),
+      .op_valid     (calc.op_valid),
+      .op           (calc.op),
+      .flight_valid (flight_valid),
+      .flight_queue (flight_queue),
+      .wb_valid     (wb_valid),
+      .wb_clear_out (wb_clear_out),
+      .wb_queue     (wb_queue),
+      .wb_contract  (wb_contract),
+      .wb_cls       (wb_cls),
+      .wb_group     (wb_group),
+      .wb_gen       (wb_gen)
+  );
 
   // ACTIVATION LANE
   // An activation waits for a feedback or commit of its queue that is in
@@ -609,11 +466,9 @@ module cbtm_qstate
   queue_t hold_queue[HOLD_SLOTS];
 
   always_comb begin
-    hold_valid[0] = s1_valid;
-    hold_queue[0] = s1_queue;
-    for (int i = 0; i < CALC_LAT; i++) begin
-      hold_valid[i+1] = pipe_valid[i];
-      hold_queue[i+1] = pipe_meta[i].queue;
+    for (int i = 0; i < CALC_LAT + 1; i++) begin
+      hold_valid[i] = flight_valid[i];
+      hold_queue[i] = flight_queue[i];
     end
     hold_valid[CALC_LAT+1] = fb_grant || commit_grant;
     hold_queue[CALC_LAT+1] = read_queue;
@@ -631,20 +486,20 @@ module cbtm_qstate
       .hold_queue (hold_queue),
       .credit     (act_credit),
       .waiting    (act_waiting),
-      .clear_valid(wb_valid && wb_meta.clear_out),
-      .clear_queue(wb_meta.queue),
+      .clear_valid(wb_valid && wb_clear_out),
+      .clear_queue(wb_queue),
       .take       (act_take),
       .mark       (act_mark),
       .packet     (act_packet),
-      .times   (copy2_data.times),
-      .contract(copy2_data.contract),
-      .cls     (copy2_data.cls),
-      .group   (copy2_data.group),
-      .gen     (copy2_data.gen),
-      .now     (tm.now),
-      .overhead(cfg.global_cfg.overhead),
-      .op_valid(calc_activate.op_valid),
-      .op      (calc_activate.op)
+      .times      (copy2_data.times),
+      .contract   (copy2_data.contract),
+      .cls        (copy2_data.cls),
+      .group      (copy2_data.group),
+      .gen        (copy2_data.gen),
+      .now        (tm.now),
+      .overhead   (cfg.global_cfg.overhead),
+      .op_valid   (calc_activate.op_valid),
+      .op         (calc_activate.op)
   );
 
   // LATE DEPARTURES

@@ -17,6 +17,7 @@ QSTATE_SOURCES := \
 	rtl/cbtm_qstate_scrub.sv \
 	rtl/cbtm_qstate_activate.sv \
 	rtl/cbtm_qstate_entry_fifo.sv \
+	rtl/cbtm_qstate_issue.sv \
 	rtl/chk/cbtm_fifo_checker.sv \
 	rtl/chk/cbtm_handshake_checker.sv \
 	rtl/chk/cbtm_prim_bind.sv \
