@@ -55,7 +55,7 @@ Register block         ``cbtm_regs``, ``_shadow``, ``_contract``, ``_mult``,  AX
                        ``_counters``, ``_counter_bank``
 Descriptor store       ``cbtm_desc_store``, ``cbtm_desc_free``                descriptor data and links, per-queue lists, free list, depth and shared limits, rejects
 Queue state table      ``cbtm_qstate``, ``_activate``, ``_route``,            per-queue times and active contract (two copies), entry-out, arrival-mark and commit-pending flags, write-path arbiter, scrubber, entry routing
-                       ``_entry_fifo``, ``_scrub``
+                       ``_entry_fifo``, ``_scrub``, ``_issue``
 Calculator             ``cbtm_calc``, ``cbtm_calc_mult``                      the queue recurrence, contract switch, scrub clamp and entry formation, two instances
 Timing wheel           ``cbtm_wheel``, ``_scan``, ``_coarse``, ``_drain``,    three levels of 4,096 slots (2,048 in the reduced build), payload RAM, released-list FIFO
                        ``_list_fifo``
@@ -664,39 +664,39 @@ No RAM content is relied on after reset. The per-queue and per-group state
 RAMs are written by init sweeps, and the rest are read only where a flop,
 count or pointer says the word is valid.
 
-========================  ========================  ===============  =====  =======================================================
-RAM                       Module                    Depth × width    Ports  What it holds
-========================  ========================  ===============  =====  =======================================================
-queue shadow              ``cbtm_regs_shadow``      8,192 × 135      1R1W   shadow queue configuration (``queue_cfg_t``)
-group shadow              ``cbtm_regs_shadow``      512 × 106        1R1W   shadow group configuration
-enqueue side              ``cbtm_desc_store``       8,192 × 67       1R1W   enable, limit, enqueue count, tail, first
-enqueue mirror            ``cbtm_desc_store``       8,192 × 33       1R1W   enqueue count and first, for the pop pipeline
-dequeue side              ``cbtm_desc_store``       8,192 × 34       1R1W   head, head valid, pop count
-dequeue mirror            ``cbtm_desc_store``       8,192 × 17       1R1W   pop count, for the enqueue pipeline
-descriptor data           ``cbtm_desc_store``       65,536 × 46      1R1W   handle, length
-descriptor link           ``cbtm_desc_store``       65,536 × 30      1R1W   next descriptor and its length
-free FIFO                 ``cbtm_desc_free``        65,536 × 16      1R1W   recycled descriptor numbers
-state copy 1 and 2        ``cbtm_qstate``           8,192 × 353      1R1W   *S*, *E*\ :sub:`st`, δ\ :sub:`st`, contract, class, group, generation
-arrival mark              ``cbtm_qstate``           8,192 × 62       1R1W   length and arrival of a packet that came while an entry was out
-pending commit            ``cbtm_qstate``           8,192 × 185      1R1W   contract, class and group waiting for the next feedback
-L0 heads, tail copies     ``cbtm_wheel``            4,096 × 13       1R1W   slot list heads, and tails in two copies (three RAMs)
-L0 links                  ``cbtm_wheel``            8,192 × 13       1R1W   next node in a slot list
-entry payload             ``cbtm_wheel``            8,192 × 251      1R1W   ``entry_t`` of every queue in the wheel
-released lists            ``cbtm_wheel_list_fifo``  8,192 × 26       1R1W   (head, tail) of released lists and bypasses
-L1 heads                  ``cbtm_wheel_coarse``     4,096 × 25       1R1W   head node and *E* bits 22:11 for the cascade
-L1 links                  ``cbtm_wheel_coarse``     8,192 × 25       1R1W   next node and its *E* bits 22:11
-L2 heads                  ``cbtm_wheel_coarse``     4,096 × 37       1R1W   head node and *E* bits 34:11 for the cascade
-L2 links                  ``cbtm_wheel_coarse``     8,192 × 37       1R1W   next node and its *E* bits 34:11
-L1, L2 tail copies        ``cbtm_wheel_coarse``     4,096 × 13       1R1W   two per level (insert side, take side)
-group contract            ``cbtm_group``            512 × 137        1R1W   enable, generation, *I_s*, *I_p*, τ
-group state, 2 copies     ``cbtm_group``            512 × 113        1R1W   *S_g*, *E_g*, full flag (pick lookups, scrubber)
-scrubber τ copy           ``cbtm_group``            512 × 48         1R1W   τ\ *_g* of the active contract, for the full test
-waiting commands          ``cbtm_dispatch``         8 × 533          1R1W   picked entry with tie stamp and carried descriptor, group contract terms
-scheduler payload         ``cbtm_sched``            8,192 × 374      1R1W   ``sched_entry_t`` (entry, tie stamp, carried descriptor) of every queue in a heap
-heap level 5 to 11        ``cbtm_sched_heap``       16–1,024 × 484   1R1W   sibling node pairs, 7 RAMs per class
-route FIFO banks          ``cbtm_qstate_entry_fifo``  4 × 12 × 251   1R1W   two banks per route FIFO, written in turn
-counters                  ``cbtm_regs_counter_bank``  8,192 × 64, 2 × 8,192 × 32  1R1W   conforming wire bytes, drops, late departures
-========================  ========================  ===============  =====  =======================================================
+=====================  ==========================  ==========================  =====  =================================================================================
+RAM                    Module                      Depth × width               Ports  What it holds
+=====================  ==========================  ==========================  =====  =================================================================================
+queue shadow           ``cbtm_regs_shadow``        8,192 × 135                 1R1W   shadow queue configuration (``queue_cfg_t``)
+group shadow           ``cbtm_regs_shadow``        512 × 106                   1R1W   shadow group configuration
+enqueue side           ``cbtm_desc_store``         8,192 × 67                  1R1W   enable, limit, enqueue count, tail, first
+enqueue mirror         ``cbtm_desc_store``         8,192 × 33                  1R1W   enqueue count and first, for the pop pipeline
+dequeue side           ``cbtm_desc_store``         8,192 × 34                  1R1W   head, head valid, pop count
+dequeue mirror         ``cbtm_desc_store``         8,192 × 17                  1R1W   pop count, for the enqueue pipeline
+descriptor data        ``cbtm_desc_store``         65,536 × 46                 1R1W   handle, length
+descriptor link        ``cbtm_desc_store``         65,536 × 30                 1R1W   next descriptor and its length
+free FIFO              ``cbtm_desc_free``          65,536 × 16                 1R1W   recycled descriptor numbers
+state copy 1 and 2     ``cbtm_qstate``             8,192 × 353                 1R1W   *S*, *E*\ :sub:`st`, δ\ :sub:`st`, contract, class, group, generation
+arrival mark           ``cbtm_qstate_issue``       8,192 × 62                  1R1W   length and arrival of a packet that came while an entry was out
+pending commit         ``cbtm_qstate_issue``       8,192 × 185                 1R1W   contract, class and group waiting for the next feedback
+L0 heads, tail copies  ``cbtm_wheel``              4,096 × 13                  1R1W   slot list heads, and tails in two copies (three RAMs)
+L0 links               ``cbtm_wheel``              8,192 × 13                  1R1W   next node in a slot list
+entry payload          ``cbtm_wheel``              8,192 × 251                 1R1W   ``entry_t`` of every queue in the wheel
+released lists         ``cbtm_wheel_list_fifo``    8,192 × 26                  1R1W   (head, tail) of released lists and bypasses
+L1 heads               ``cbtm_wheel_coarse``       4,096 × 25                  1R1W   head node and *E* bits 22:11 for the cascade
+L1 links               ``cbtm_wheel_coarse``       8,192 × 25                  1R1W   next node and its *E* bits 22:11
+L2 heads               ``cbtm_wheel_coarse``       4,096 × 37                  1R1W   head node and *E* bits 34:11 for the cascade
+L2 links               ``cbtm_wheel_coarse``       8,192 × 37                  1R1W   next node and its *E* bits 34:11
+L1, L2 tail copies     ``cbtm_wheel_coarse``       4,096 × 13                  1R1W   two per level (insert side, take side)
+group contract         ``cbtm_group``              512 × 137                   1R1W   enable, generation, *I_s*, *I_p*, τ
+group state, 2 copies  ``cbtm_group``              512 × 113                   1R1W   *S_g*, *E_g*, full flag (pick lookups, scrubber)
+scrubber τ copy        ``cbtm_group``              512 × 48                    1R1W   τ\ *_g* of the active contract, for the full test
+waiting commands       ``cbtm_dispatch``           8 × 533                     1R1W   picked entry with tie stamp and carried descriptor, group contract terms
+scheduler payload      ``cbtm_sched``              8,192 × 374                 1R1W   ``sched_entry_t`` (entry, tie stamp, carried descriptor) of every queue in a heap
+heap level 5 to 11     ``cbtm_sched_heap``         16–1,024 × 484              1R1W   sibling node pairs, 7 RAMs per class
+route FIFO banks       ``cbtm_qstate_entry_fifo``  4 × 12 × 251                1R1W   two banks per route FIFO, written in turn
+counters               ``cbtm_regs_counter_bank``  8,192 × 64, 2 × 8,192 × 32  1R1W   conforming wire bytes, drops, late departures
+=====================  ==========================  ==========================  =====  =================================================================================
 
 We kept more copies than one RAM per structure would need, each to give a
 second pipeline its own read port: the two state copies (write path and

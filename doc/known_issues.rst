@@ -137,7 +137,6 @@ Design
   that packet's pop takes no arrival terms, so the specification leaves open
   which rule applies to a packet enqueued between the pick and the
   presentation of its predecessor.
-- ``rtl/cbtm_qstate.sv`` is 665 lines, past the 600-line split guide.
 
 Verification
 ~~~~~~~~~~~~
