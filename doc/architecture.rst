@@ -950,6 +950,359 @@ Reset clears the flops (non-empty, timer armed, request set, pending flags),
 so no RAM content is read before it is written. The class charge RAM is
 cleared by the group init sweep.
 
+Same-queue runs (planned)
+-------------------------
+
+This section is the plan for same-queue runs. It has not been reviewed and
+is not built yet. A backlogged queue that keeps winning is served from a run
+register in dispatch, so its packets no longer go around the 16-cycle loop
+through the queue state table, the route FIFOs and the scheduler. The run
+register holds the queue's next linked packet, already popped, and competes
+at the pick with the scheduler's root. A run pick then goes down the
+ordinary pick pipeline (group lookup, wire reserve, command RAM, next stage,
+output), so nothing after the pick changes except the stamp unit, which
+takes the queue's eligible time from the previous departure in the same way
+as it already takes the group's.
+
+Every departure of a run still sends its feedback to the queue state table,
+which runs the full recurrence, writes *S*, *E*\ :sub:`st` and δ\ :sub:`st`,
+counts the packet and tests it for lateness. A flag on the feedback tells the
+table that the run holds the queue's next packet, so no entry is formed and
+entry-out stays set. The table therefore always holds the exact state, and a
+run can be ended at any point by letting the table form the next entry.
+
+Storage
+~~~~~~~
+
+There are four run slots (``RUN_SLOTS``), in flops. Four cover a lone queue
+at line rate and leave room for a few fast queues beside it. When all slots
+are busy a queue takes the normal path.
+
+=========================  ======================  =====  ===========================================================
+Structure                  Depth × width           Kind   What it holds
+=========================  ======================  =====  ===========================================================
+run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* after the last forming feedback of each queue
+slot control               4 × about 120           flops  queue, class, group, generation, state, idle count, stop and final marks
+descriptor ring            4 × 16 × 170            flops  pop responses (handle, length, ``last``, next length, ``more``) with *P_s* and *P_p*, from the pop to the departure
+chain registers            4 × about 260           flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *D̃* of the next unpicked packet
+exact registers            4 × 112                 flops  *S* and *E* after the last departure of the slot's queue, from the stamp unit
+group registers            4 × 80                  flops  *E_g* of the slot's group and the charges of its picked run packets
+=========================  ======================  =====  ===========================================================
+
+The seed RAM is written by the queue state table's write path whenever a
+feedback forms an entry, with the state it has just written and the active
+contract. Entries gain a ``seeded`` bit, set only by such a formation, so the
+seed RAM is read only where it has been written and needs no init.
+An entry formed by an activation is not seeded, so a queue coming out of idle
+sends its first packet by the normal path and can start a run with its second.
+
+Each ring has three pointers: popped, picked and departed. A run pick reads at
+the picked pointer and carries the descriptor as a returned entry does today,
+so it issues no pop. One shared pair of ``cbtm_calc_mult`` multipliers forms
+*w* · *I_s* and *w* · *I_p* for each run pop response (one per cycle at most)
+and writes them into the ring two cycles later.
+
+Starting a run
+~~~~~~~~~~~~~~
+
+A slot is allocated at the pick of a heap entry when all of these hold:
+
+- the entry is seeded, and ⌈\ *P_p*\ ⌉ is below 80,000 ticks (16 cycles), so
+  the next packet comes due within the turnaround at the peak rate
+- the entry's tie stamp is less than 2\ :sup:`44` ticks old, because the seed
+  RAM is not clamped by the scrubber
+- its pop response will show a linked packet (``more`` above zero), and a
+  slot is free
+
+The pick itself is unchanged. The seed read is issued at the pick and returns
+one cycle later. The slot is allocated when the pop response arrives at P+2.
+If ``more`` is zero the slot is not allocated, and the packet leaves on the
+normal path.
+
+Pops ahead of the pick
+~~~~~~~~~~~~~~~~~~~~~~
+
+The pop response gains a field ``more``, the queue's depth after the pop,
+saturated at 7. The descriptor store has it in pop stage 1 (enqueue count
+less the new pop count) and registers it. A slot issues a pop for its queue
+when its ring has room and the last ``more`` it saw exceeds the pops it has in
+flight. The pop port takes a pick's pop first. A run pick carries its
+descriptor, so in a cycle with a run pick the port is free for a refill.
+Same-queue pops in consecutive cycles already forward the new head from the
+link RAM in pop stage 1, so one queue can be popped in every cycle.
+
+A pop response is the packet's whole descriptor record, so run packets keep
+the rules of the feedback: ``last`` and ``next_len`` come from the ring entry.
+Because a run pops a packet only after a response has shown it to be linked,
+every run packet was linked behind its predecessor when that predecessor was
+popped, and takes no arrival terms (the linked-packet rule of
+``doc/interface.rst``). A response with ``more`` = 0 ends the run after the
+packet it returned.
+
+The short recurrence
+~~~~~~~~~~~~~~~~~~~~
+
+The queue recurrence is split in two. The provisional chain in the slot
+orders the packets, and the exact lane in the stamp unit gives the values
+that reach the port and the wire.
+
+The chain computes, for the next unpicked packet *j* + 1 of the slot, the
+values it would have if packet *j* departed exactly at its eligible time:
+
+    *S̃*\ :sub:`j+1` = max(*Ẽ*\ :sub:`j` − τ, *S̃*\ :sub:`j`) + *P_s,j*
+
+    *Ẽ*\ :sub:`j+1` = max(*Ẽ*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉, ⌈\ *S̃*\ :sub:`j+1`\ ⌉)
+
+    *D̃*\ :sub:`j+1` = *Ẽ*\ :sub:`j+1` + min(max(⌈\ *S̃*\ :sub:`j+1`\ ⌉ + τ − *Ẽ*\ :sub:`j+1`, δ\ :sub:`j+1`), *H*)
+
+The chain starts from the first packet's *E* and the seed *S*, and restarts
+from the exact registers whenever a run packet is rewound. One step takes one
+cycle: the keep and restart candidates of *S̃*, their ceilings and
+*Ẽ*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉ are added in parallel, and the compares select. The
+register *Ẽ* − τ is formed beside *Ẽ*, so the bucket test of the next step is
+one compare. *D̃* and the gate terms take a second, pipelined stage, which
+adds latency but not throughput. The chain runs ahead of the picks as far as
+the ring holds products.
+
+The exact lane sits in ``cbtm_dispatch_stamp`` beside the group lane and has
+the same structure. At every departure of a run queue it takes *a* and forms
+*S*\ :sub:`j+1` and *F*\ :sub:`j+1`, which is the packet's *E* because the
+packet is linked. When the next command is the same queue's and is loaded in
+the cycle of that departure, *E* is not formed first. Its terms (peak end
+*a* + ⌈\ *P_p*\ ⌉ and the two bucket candidates) join the stamp maximum
+directly, as the group's terms already do. The queue's peak end replaces the
+wire end in that case, since ⌈\ *w* · *I_p*\ ⌉ ≥ 64 *w*. Departures one and two
+cycles back are chained, and older ones come from the slot's exact registers.
+The TUSER *E* of a run packet is the maximum of the same terms, formed beside
+the stamp.
+
+==================================================  ==========================================  ===============================================
+Quantity                                            Computed in                                 When
+==================================================  ==========================================  ===============================================
+*P_s* and *P_p* of a run packet                     shared multipliers of the run slots         two cycles after its pop response
+*S̃* and *Ẽ* of the next unpicked packet             slot chain                                  one cycle per step
+*D̃* and the gate terms                              slot chain, second stage                    one cycle after the step
+group products, *E_g* and the group recurrence      group lookup and the stamp unit             as for every pick and departure
+*E* and the stamp of a run packet                   stamp unit, queue lane                      in the load cycle, from terms
+*S* and *E* after a departure                       stamp unit, queue lane, into the slot       written two cycles after the handshake
+*S*, *E*\ :sub:`st`, δ\ :sub:`st`, late flag        queue state table, from the feedback        seven cycles after the grant, as today
+==================================================  ==========================================  ===============================================
+
+The result equals the normal path's because both evaluate the same rules on
+the same operands. The contract is the one of the slot's generation (a commit
+ends the run, below), the products are exact, the departure is the real *a*,
+and the packet is linked, so *E* = *F* and *S*\* = *S*. The window compares,
+the full flag and the ceilings are those of ``cbtm_calc``. The queue state
+table repeats the recurrence from the feedback, and a checker compares its
+written *E*\ :sub:`st` with the *E* used at the load for every run packet.
+
+*D̃* equals the recurrence's *D* whenever *a_j* = *E_j*. This holds for a
+rate-limited queue whose packets are presented with their stamp on *E* and
+taken at once. When a packet leaves later (busy wire, group floor, TREADY
+low), *D̃* is earlier than *D*. We keep *D̃* as the run packet's due date for
+both the order and TUSER, because an exact *D* would need the departure
+before the pick and a six-term maximum in the load cycle. This is the one
+rule in which a run differs from an insert followed by an extract, and it is
+stated in ``doc/interface.rst``.
+
+Competing at the pick
+~~~~~~~~~~~~~~~~~~~~~
+
+A slot offers its next packet while:
+
+- its descriptor and products are in the ring and *D̃* is formed
+- *Ẽ* is within *R* of ``now``, the rule by which the wheel releases entries
+- its class is not paused, and no stop or run end is marked
+- the group's *E_g*, plus the charges of the slot's picked run packets not yet
+  departed, is within *R* of ``now``
+
+These terms are registered one cycle ahead. The slots are ranked among
+themselves one cycle ahead as well, by class and *D̃*. In the pick cycle the
+best slot is compared with the registered ``picked.data``, and it wins when
+its class is more urgent, or when the class is equal and *D̃* is smaller. On
+equal due dates the heap entry wins, because a run packet counts as the
+newest insert. When the slot wins, ``picked.ready`` is low and the root stays
+in the scheduler's output slot, and the slot's entry drives the pop, group
+lookup and wire reserve inputs through one more mux. The gate, in-flight,
+credit and group hold terms apply unchanged. The loop from pick to the next
+root is not lengthened, because the scheduler sees only a pick that was not
+taken.
+
+The group limiter needs the run charges for *E_p*. Each slot publishes its
+group, class and outstanding charge (the sum of ⌈\ *w* · *I_s,g*\ ⌉ of its
+picked, undeparted packets) in registers, and the admission and return
+pipelines add the charges of matching slots of unpaused classes. The charge of
+a run packet is taken from the group lookup response at P+3, so it enters
+*E_p* three cycles after its pick.
+
+Ending a run
+~~~~~~~~~~~~
+
+A run ends in one of two ways, and in both the queue state table forms the
+next entry from its exact state:
+
+- If a run packet of the queue is picked and not yet departed, the last one is
+  marked final. Its feedback is sent without the run flag, so the table
+  clears entry-out or forms the next entry as for any departure.
+- Otherwise the slot sends a run-end op through the feedback FIFO, under
+  credit. The table forms the entry from the stored state with the length of
+  the ring's head packet, with *E* = *E*\ :sub:`st` and *S*\* = *S*, and
+  applies a pending commit first (a new calculator op, ``CALC_RESUME``).
+
+Descriptors left in the ring stay in the slot, which stays allocated to the
+queue until they are used. A pick of that queue, from any source, takes the
+ring head in place of a pop. The pick compares its queue with the four slots,
+which adds one 13-bit compare per slot in front of ``pop.req_valid``.
+
+==============================================  ==========================================================
+Cause                                           Effect
+==============================================  ==========================================================
+``more`` = 0 in a response                      ends after that packet, whose ``last`` is set
+a chain step of 16 cycles or more               ends, the queue no longer comes due within the turnaround
+queue commit of the slot's queue                ends at once, see below
+group test fails                                ends, the next entry is admitted and parks
+bounce at the load, or a pending group commit   the packet is rewound, and the run ends
+no run pick for 1,024 cycles                    ends, which frees slots held by losing or paused queues
+==============================================  ==========================================================
+
+Pause, stop and rewind
+~~~~~~~~~~~~~~~~~~~~~~
+
+A paused class is masked at the pick for run slots as for heap roots. A run
+command that reaches the next stage after the 12-cycle cutoff is not sent on
+``returned``, because later packets of the same queue may be behind it. It
+is rewound instead: the slot moves its picked pointer back to the packet, and
+every later command of the queue in dispatch is dropped when it reaches the
+next stage (commands carry a ring index for this). Each rewound or dropped
+command gives back its wire reservation, in-flight count and credit as
+``send_back`` does today. The chain restarts from the exact registers. When
+the pause ends within 1,024 cycles, the run continues, and the packet
+competes with its due date from the real departure. A global stop holds the
+next stage as today and does not rewind.
+
+Commits, group parking and the scrubber
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A queue in a run has entry-out set, so a commit to it is always recorded as
+pending by the queue state table. Dispatch snoops the accepted queue commit
+on ``cfg`` and stops the slot from the next cycle. A run pick in the commit
+cycle is ordered before the commit. Packets already picked keep their
+generation, and the final feedback or the run-end op applies the pending
+commit and forms the next entry under the new one.
+
+A group that cannot pass stops its runs through the group test. The next
+entry is formed by the queue state table and the group limiter parks it like
+any other, so parking needs no path of its own for runs. A run packet that
+fails the load check (*E_g* beyond ``now`` + Λ, or a pending group commit) is
+rewound and its run ended, so its entry is appended to its (*g*, *c*) list
+rather than pushed onto its head. A group commit waits for dispatch to be
+idle of the group, and run packets count as picked.
+
+The queue scrubber sees a running queue as one with entry-out set and only
+clamps. The slot's own copies of *S*, *E* and *E_g* live at most 1,024 cycles
+without a departure, far inside the clamp distance. A reset clears the slot
+flags and ring pointers, and the seed RAM needs no init.
+
+One-entry rule
+~~~~~~~~~~~~~~
+
+From the run-starting pick to the final feedback or run-end op, the queue's
+one entry is its slot, and the queue has no entry in the route FIFOs, the
+wheel, the parked lists or the heaps. Its picked run packets are commands in
+dispatch, as a picked entry is today, and leave in ring order.
+``cbtm_location_checker`` gains a run state per queue and asserts:
+
+- at most one slot per queue, and no slot for a queue with an entry outside
+  dispatch
+- no entry is formed for the queue while the run flag is on its feedbacks
+- exactly one final feedback or run-end op per run
+- run packets of a queue are presented in pop order, and each descriptor
+  departs once
+
+Cases
+~~~~~
+
+The lone 100 Gb/s queue of 64-byte frames has *w* = 84 and *I_p* = *I_s* =
+128, so packets are 10,752 ticks (2.15 cycles) apart. Packet 1 comes by an
+activation and packet 2 by the normal path. The pick of packet 2 at P starts
+the run, and the pop response at P+2 shows ``more`` ≥ 1. In steady state, with
+*j* picked in cycle *t*:
+
+========  ==========================================================================
+Cycle     Run of one queue
+========  ==========================================================================
+*t* − 5   refill pop of *j*
+*t* − 3   response of *j* into the ring
+*t* − 1   products of *j* in the ring, chain step gives *Ẽ*\ :sub:`j+1`
+*t*       *Ẽ*\ :sub:`j` within *R*, slot beats an empty ``picked``, pick with carried descriptor, group lookup, refill pop
+*t* + 4   next stage, *E* of *j* chained from the departure of *j* − 1 one or two cycles back
+*t* + 5   TVALID, stamp *p* = *E_j* because the wire ends at *a*\ :sub:`j−1` + 5,376, handshake, *a_j* = *p*
+*t* + 6   feedback with the run flag, exact *S* and *E* into the slot
+*t* + 13  state written in the queue state table, no entry formed
+========  ==========================================================================
+
+Picks are spaced by the *R* gate on *Ẽ* and come every 2.15 cycles on
+average, and *a_j* = *E_j* throughout, so the queue runs at its set rate.
+
+When a class-0 entry arrives while the queue runs in class 3, the scheduler
+shows it on ``picked`` one cycle after its load and it wins the next pick.
+The run packets already picked (one to three) go out first, as any picked
+entry would, and the slot waits until class 0 is empty.
+
+For a commit in cycle *c*, the slot stops at *c* + 1. If packet *j* is picked
+and not departed, it is marked final, and its feedback applies the commit and
+forms packet *j* + 1 under the new generation. That entry takes the normal
+path, and its pick takes its descriptor from the ring. Otherwise the run-end
+op does the same at once.
+
+For a pause of class 3 rising in cycle *c*, picks of the slot stop at *c* + 2
+with the registered mask. Commands reaching the next stage from the 12th cycle
+of the mask are rewound, and later ones are dropped. After the pause the slot
+competes again from the exact state, or ends after 1,024 cycles.
+
+For a group that becomes over-rate mid-run, *E_g* plus the run charges passes
+``now`` + *R*, the slot stops offering, and the last picked packet is marked
+final. Its feedback forms the next entry, the limiter finds *E_p* beyond
+``now`` + *R*, parks it and arms the group timer. When the timer returns the
+entry, its pick can start a new run.
+
+Throughput
+~~~~~~~~~~
+
+A lone 200 Gb/s queue of 64-byte frames needs one packet per 1.075 cycles
+(5,376 ticks of wire per 5,000-tick cycle). The slot can be picked in every
+cycle, since the ring refills by one pop per cycle and the chain makes one
+step per cycle. The output takes a run packet in the cycle its predecessor
+departs. Picks are then limited by the lookahead gate alone, which gives the
+line rate. With a chain step of two cycles the same queue would reach
+107 Gb/s, so closing the chain in one cycle is required for this case.
+
+A 100 Gb/s queue of 64-byte frames beside 1,000 slow queues of its class
+competes by *D̃* with the class root at every pick. Whenever the configured
+rates leave it room, EDF serves it by its due dates as it would serve an
+entry inserted into the heap, and the 16-cycle cap no longer applies. Its
+delivered rate is then set by the recurrence as on the normal path.
+
+Neither figure has been measured, because nothing is built. The targets are
+the requirements', measured by ``make test-top_r1_rate`` and the new
+top-level run tests.
+
+Timing paths
+~~~~~~~~~~~~
+
+============================================  ===============================================================
+Path                                          Treatment
+============================================  ===============================================================
+slot against root at the pick                 slot gates and ranking registered one cycle ahead, one class compare and one 48-bit signed compare against flops, then the existing pick muxes
+chain step                                    one-cycle loop, candidates in parallel, *Ẽ* − τ carried as a register, *D̃* one stage later
+stamp maximum with the queue lane             two more terms, the wire end dropped when the queue's own peak end is present, pairs of terms that do not depend on TREADY reduced one cycle early
+TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp
+ring-hit test in front of ``pop.req_valid``   four 13-bit compares against flops
+``more`` in the pop response                  a subtraction already in pop stage 1, registered
+============================================  ===============================================================
+
+The chain step and the stamp maximum are the paths to time first.
+
 Not built yet
 -------------
 

@@ -485,10 +485,56 @@ holds by the stamp floor alone (see ``doc/known_issues.rst``).
   ``GROUP_STATUS`` (0x0224, [0] ``PENDING``, [15:8] contract generation)
   reads it as pending. A commit that disables a group sends its parked
   entries to their heaps in list order.
-- A queue whose next packet comes due within the turnaround keeps it in one
-  of a small set of run registers that compete with the heap roots by class,
-  due date and tie order, so a fast small-packet queue that shares its class
-  still reaches its set rate.
+
+Same-queue runs
+~~~~~~~~~~~~~~~
+
+The rules in this section are specified but not built yet. Today every
+packet goes around the feedback loop (see ``doc/known_issues.rst``).
+
+A queue can be served from one of four run registers, so that it sends its
+packets closer together than the normal-path turnaround. A run packet is
+picked from its run register instead of a class heap, and is presented with
+the stamp rule above. Its *E* is exactly the value of the queue recurrence
+from the real departure of the packet before it, so the conformance of the
+queue and its group, the late rule and the counters are unchanged.
+
+- A run starts at the pick of an entry that was formed by a departure (not
+  the first packet after idle), whose peak product ⌈*P_p*⌉ is below 80,000
+  ticks, that was admitted less than 2^44 ticks earlier, whose queue holds at
+  least one more packet at that pick, and only while a run register is free.
+  Otherwise the packet takes the normal path.
+- Every later packet of a run is a packet that was linked behind the one
+  before it when that one was popped, so it takes no arrival terms. A run
+  ends when its queue has no linked packet left, and the next packet is then
+  activated or marked as usual.
+- A run packet competes with the heap roots by class first and due date
+  second. On equal due dates a heap entry is picked first. The due date of a
+  run packet, used for this order and reported in TUSER, is computed as if
+  the packet before it had departed at its own eligible time. It equals the
+  recurrence's *D* when that packet departed at its *E*, and is earlier
+  otherwise. TUSER *E* is always the recurrence's.
+- Packets of a run depart in enqueue order, and packets of a run can be
+  presented in consecutive cycles.
+- A run pops up to 16 descriptors ahead of its picks. A popped descriptor no
+  longer counts toward the depth and shared limits.
+- A commit of a queue in a run ends the run. Packets of the queue picked up
+  to the cycle of the commit keep the old generation. There are at most nine
+  of them when the commit's write response returns (eight picked and one
+  presented), and ``QUEUE_STATUS.PENDING`` reads 1 until the next entry is
+  formed under the new generation.
+- A pause of the run's class stops its picks at the cutoff of the pause rule.
+  A run packet picked before the pause and not presented by the cutoff
+  stays with its run, ahead of the queue's later packets, and keeps its order.
+  A run that makes no pick for 1,024 cycles (for example under a longer
+  pause or stop) ends, and the queue's next entry then waits in its heap or
+  in the wheel like any other.
+- A global stop holds run packets as it holds other picks.
+- A run ends when its group could not send the next packet within *R*, and
+  when a run packet fails the group check at the output stage. The next entry
+  is then admitted to the group limiter at the tail of its parked list. A
+  group commit also ends the runs of the group.
+- Reset discards runs with every other entry.
 
 Pause and stop
 ~~~~~~~~~~~~~~
