@@ -968,7 +968,8 @@ Every departure of a run still sends its feedback to the queue state table,
 which runs the full recurrence, writes *S*, *E*\ :sub:`st` and δ\ :sub:`st`,
 counts the packet and tests it for lateness. A flag on the feedback tells the
 table that the run holds the queue's next packet, so no entry is formed and
-entry-out stays set. The table therefore always holds the exact state, and a
+entry-out stays set. A set arrival mark is also left for the final feedback.
+The table therefore always holds the exact state, and a
 run can be ended at any point by letting the table form the next entry.
 
 Storage
@@ -981,7 +982,7 @@ are busy a queue takes the normal path.
 =========================  ======================  =====  ===========================================================
 Structure                  Depth × width           Kind   What it holds
 =========================  ======================  =====  ===========================================================
-run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* after the last forming feedback of each queue
+run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* of each queue, as in the state copies
 slot control               4 × about 120           flops  queue, class, group, generation, state, idle count, stop and final marks
 descriptor ring            4 × 16 × 170            flops  pop responses (handle, length, ``last``, next length, ``more``) with *P_s* and *P_p*, from the pop to the departure
 chain registers            4 × about 260           flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *D̃* of the next unpicked packet
@@ -989,12 +990,11 @@ exact registers            4 × 112                 flops  *S* and *E* after the
 group registers            4 × 80                  flops  *E_g* of the slot's group and the charges of its picked run packets
 =========================  ======================  =====  ===========================================================
 
-The seed RAM is written by the queue state table's write path whenever a
-feedback forms an entry, with the state it has just written and the active
-contract. Entries gain a ``seeded`` bit, set only by such a formation, so the
-seed RAM is read only where it has been written and needs no init.
-An entry formed by an activation is not seeded, so a queue coming out of idle
-sends its first packet by the normal path and can start a run with its second.
+The seed RAM is a third copy of part of the state word. It sits in dispatch
+and is written by the queue state table in every cycle in which the two state
+copies are written (write path and init sweep), so it always equals them.
+Dispatch reads it at every pick. The only write that can meet an entry
+between its formation and its pick is a scrub clamp, which changes no result.
 
 Each ring has three pointers: popped, picked and departed. A run pick reads at
 the picked pointer and carries the descriptor as a returned entry does today,
@@ -1007,17 +1007,17 @@ Starting a run
 
 A slot is allocated at the pick of a heap entry when all of these hold:
 
-- the entry is seeded, and ⌈\ *P_p*\ ⌉ is below 80,000 ticks (16 cycles), so
-  the next packet comes due within the turnaround at the peak rate
-- the entry's tie stamp is less than 2\ :sup:`44` ticks old, because the seed
-  RAM is not clamped by the scrubber
+- ⌈\ *P_p*\ ⌉ of the entry is below 80,000 ticks (16 cycles), so the next
+  packet comes due within the turnaround at the peak rate
 - its pop response will show a linked packet (``more`` above zero), and a
   slot is free
 
 The pick itself is unchanged. The seed read is issued at the pick and returns
 one cycle later. The slot is allocated when the pop response arrives at P+2.
 If ``more`` is zero the slot is not allocated, and the packet leaves on the
-normal path.
+normal path. If the starting packet is later sent back by a pause, the run
+ends at once, and the ring keeps what it has popped for the queue's later
+picks (below).
 
 Pops ahead of the pick
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1062,7 +1062,9 @@ cycle: the keep and restart candidates of *S̃*, their ceilings and
 register *Ẽ* − τ is formed beside *Ẽ*, so the bucket test of the next step is
 one compare. *D̃* and the gate terms take a second, pipelined stage, which
 adds latency but not throughput. The chain runs ahead of the picks as far as
-the ring holds products.
+the ring holds products. When the exact registers are written after a
+departure and the next packet's exact *E* differs from the chain's, the chain
+restarts from them for the packets not yet picked.
 
 The exact lane sits in ``cbtm_dispatch_stamp`` beside the group lane and has
 the same structure. At every departure of a run queue it takes *a* and forms
@@ -1096,10 +1098,12 @@ the full flag and the ceilings are those of ``cbtm_calc``. The queue state
 table repeats the recurrence from the feedback, and a checker compares its
 written *E*\ :sub:`st` with the *E* used at the load for every run packet.
 
-*D̃* equals the recurrence's *D* whenever *a_j* = *E_j*. This holds for a
-rate-limited queue whose packets are presented with their stamp on *E* and
-taken at once. When a packet leaves later (busy wire, group floor, TREADY
-low), *D̃* is earlier than *D*. We keep *D̃* as the run packet's due date for
+*D̃* is never later than the recurrence's *D*, because *E* and *D* do not
+fall when a departure is later. It equals *D* when every earlier packet of
+the run departed at its *E*, which holds for a rate-limited queue whose
+packets are presented with their stamp on *E* and taken at once. When a
+packet leaves later (busy wire, group floor, TREADY low), the packets picked
+before its departure was known carry a *D̃* earlier than *D*. We keep *D̃* as the run packet's due date for
 both the order and TUSER, because an exact *D* would need the departure
 before the pick and a six-term maximum in the load cycle. This is the one
 rule in which a run differs from an insert followed by an extract, and it is
@@ -1199,8 +1203,9 @@ rather than pushed onto its head. A group commit waits for dispatch to be
 idle of the group, and run packets count as picked.
 
 The queue scrubber sees a running queue as one with entry-out set and only
-clamps. The slot's own copies of *S*, *E* and *E_g* live at most 1,024 cycles
-without a departure, far inside the clamp distance. A reset clears the slot
+clamps, and its write reaches the seed RAM like any other. The slot's own copies of *S*, *E* and *E_g* live at most 1,024 cycles
+without a departure, far inside the clamp distance (2\ :sup:`48` −
+2\ :sup:`45` − τ, at least 2\ :sup:`44.8` ticks). A reset clears the slot
 flags and ring pointers, and the seed RAM needs no init.
 
 One-entry rule
@@ -1223,9 +1228,10 @@ Cases
 ~~~~~
 
 The lone 100 Gb/s queue of 64-byte frames has *w* = 84 and *I_p* = *I_s* =
-128, so packets are 10,752 ticks (2.15 cycles) apart. Packet 1 comes by an
-activation and packet 2 by the normal path. The pick of packet 2 at P starts
-the run, and the pop response at P+2 shows ``more`` ≥ 1. In steady state, with
+128, so packets are 10,752 ticks (2.15 cycles) apart. Packet 1 of a backlog
+comes by an activation. Its pick at P starts the run, because the pop
+response at P+2 shows ``more`` ≥ 1. The first refill pop goes out at P+3, so
+packet 2 can be picked from the slot at about P+8. In steady state, with
 *j* picked in cycle *t*:
 
 ========  ==========================================================================

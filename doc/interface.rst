@@ -499,11 +499,10 @@ the stamp rule above. Its *E* is exactly the value of the queue recurrence
 from the real departure of the packet before it, so the conformance of the
 queue and its group, the late rule and the counters are unchanged.
 
-- A run starts at the pick of an entry that was formed by a departure (not
-  the first packet after idle), whose peak product ⌈*P_p*⌉ is below 80,000
-  ticks, that was admitted less than 2^44 ticks earlier, whose queue holds at
-  least one more packet at that pick, and only while a run register is free.
-  Otherwise the packet takes the normal path.
+- A run starts at the pick of an entry whose peak product ⌈*P_p*⌉ is below
+  80,000 ticks, when its queue holds at least one more packet at that pick
+  and a run register is free. Otherwise the next packet takes the normal
+  path.
 - Every later packet of a run is a packet that was linked behind the one
   before it when that one was popped, so it takes no arrival terms. A run
   ends when its queue has no linked packet left, and the next packet is then
@@ -511,9 +510,10 @@ queue and its group, the late rule and the counters are unchanged.
 - A run packet competes with the heap roots by class first and due date
   second. On equal due dates a heap entry is picked first. The due date of a
   run packet, used for this order and reported in TUSER, is computed as if
-  the packet before it had departed at its own eligible time. It equals the
-  recurrence's *D* when that packet departed at its *E*, and is earlier
-  otherwise. TUSER *E* is always the recurrence's.
+  the earlier packets of the run that had not departed at its pick departed
+  at their eligible times. It is never later than the recurrence's *D*, and
+  equals it when every earlier packet of the run departed at its own *E*.
+  TUSER *E* is always the recurrence's.
 - Packets of a run depart in enqueue order, and packets of a run can be
   presented in consecutive cycles.
 - A run pops up to 16 descriptors ahead of its picks. A popped descriptor no
