@@ -1026,7 +1026,8 @@ The pop response gains a field ``more``, the queue's depth after the pop,
 saturated at 7. The descriptor store has it in pop stage 1 (enqueue count
 less the new pop count) and registers it. A slot issues a pop for its queue
 when its ring has room and the last ``more`` it saw exceeds the pops it has in
-flight. The pop port takes a pick's pop first. A run pick carries its
+flight. The pop port takes a pick's pop first, and the slots take turns for
+the rest. A run pick carries its
 descriptor, so in a cycle with a run pick the port is free for a refill.
 Same-queue pops in consecutive cycles already forward the new head from the
 link RAM in pop stage 1, so one queue can be popped in every cycle.
@@ -1047,20 +1048,22 @@ orders the packets, and the exact lane in the stamp unit gives the values
 that reach the port and the wire.
 
 The chain computes, for the next unpicked packet *j* + 1 of the slot, the
-values it would have if packet *j* departed exactly at its eligible time:
+values it would have if packet *j* departed at *â*\ :sub:`j` = max(*Ẽ*\ :sub:`j`,
+``now``), a lower bound of its departure:
 
-    *S̃*\ :sub:`j+1` = max(*Ẽ*\ :sub:`j` − τ, *S̃*\ :sub:`j`) + *P_s,j*
+    *S̃*\ :sub:`j+1` = max(*â*\ :sub:`j` − τ, *S̃*\ :sub:`j`) + *P_s,j*
 
-    *Ẽ*\ :sub:`j+1` = max(*Ẽ*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉, ⌈\ *S̃*\ :sub:`j+1`\ ⌉)
+    *Ẽ*\ :sub:`j+1` = max(*â*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉, ⌈\ *S̃*\ :sub:`j+1`\ ⌉)
 
     *D̃*\ :sub:`j+1` = *Ẽ*\ :sub:`j+1` + min(max(⌈\ *S̃*\ :sub:`j+1`\ ⌉ + τ − *Ẽ*\ :sub:`j+1`, δ\ :sub:`j+1`), *H*)
 
 The chain starts from the first packet's *E* and the seed *S*, and restarts
 from the exact registers whenever a run packet is rewound. One step takes one
 cycle: the keep and restart candidates of *S̃*, their ceilings and
-*Ẽ*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉ are added in parallel, and the compares select. The
-register *Ẽ* − τ is formed beside *Ẽ*, so the bucket test of the next step is
-one compare. *D̃* and the gate terms take a second, pipelined stage, which
+*â*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉ are added in parallel, and the compares select.
+The chain keeps its times as offsets from ``now``, as the stamp unit does, so
+the floor at ``now`` is a sign test. The register *Ẽ* − τ is formed beside
+*Ẽ*, so the bucket test of the next step is one compare. *D̃* and the gate terms take a second, pipelined stage, which
 adds latency but not throughput. The chain runs ahead of the picks as far as
 the ring holds products. When the exact registers are written after a
 departure and the next packet's exact *E* differs from the chain's, the chain
@@ -1098,12 +1101,14 @@ the full flag and the ceilings are those of ``cbtm_calc``. The queue state
 table repeats the recurrence from the feedback, and a checker compares its
 written *E*\ :sub:`st` with the *E* used at the load for every run packet.
 
-*D̃* is never later than the recurrence's *D*, because *E* and *D* do not
-fall when a departure is later. It equals *D* when every earlier packet of
+*D̃* is never later than the recurrence's *D*, because *â* is never later
+than the departure and *E* and *D* do not fall when a departure is later. It equals *D* when every earlier packet of
 the run departed at its *E*, which holds for a rate-limited queue whose
 packets are presented with their stamp on *E* and taken at once. When a
 packet leaves later (busy wire, group floor, TREADY low), the packets picked
-before its departure was known carry a *D̃* earlier than *D*. We keep *D̃* as the run packet's due date for
+before its departure was known carry a *D̃* earlier than *D*, by at most the
+time from the chain step to that departure. The floor at ``now`` keeps this
+short even when the queue runs far behind its *E*. We keep *D̃* as the run packet's due date for
 both the order and TUSER, because an exact *D* would need the departure
 before the pick and a six-term maximum in the load cycle. This is the one
 rule in which a run differs from an insert followed by an extract, and it is

@@ -509,10 +509,11 @@ queue and its group, the late rule and the counters are unchanged.
   activated or marked as usual.
 - A run packet competes with the heap roots by class first and due date
   second. On equal due dates a heap entry is picked first. The due date of a
-  run packet, used for this order and reported in TUSER, is computed as if
-  the earlier packets of the run that had not departed at its pick departed
-  at their eligible times. It is never later than the recurrence's *D*, and
-  equals it when every earlier packet of the run departed at its own *E*.
+  run packet, used for this order and reported in TUSER, is computed with a
+  lower bound in place of the departure of each earlier packet of the run
+  that had not departed when it was picked. It is never later than the
+  recurrence's *D*, and equals it when every earlier packet of the run
+  departed at its own *E*.
   TUSER *E* is always the recurrence's.
 - Packets of a run depart in enqueue order, and packets of a run can be
   presented in consecutive cycles.
