@@ -977,7 +977,8 @@ Storage
 
 There are four run slots (``RUN_SLOTS``), in flops. Four cover a lone queue
 at line rate and leave room for a few fast queues beside it. When all slots
-are busy a queue takes the normal path.
+are busy a queue takes the normal path. The limit this sets is given under
+Throughput below.
 
 =========================  ======================  =====  ===========================================================
 Structure                  Depth × width           Kind   What it holds
@@ -1293,6 +1294,13 @@ competes by *D̃* with the class root at every pick. Whenever the configured
 rates leave it room, EDF serves it by its due dates as it would serve an
 entry inserted into the heap, and the 16-cycle cap no longer applies. Its
 delivered rate is then set by the recurrence as on the normal path.
+
+Four slots serve four queues faster than one packet per 16 cycles at once.
+Rates that fit the link allow up to 15 such queues with 64-byte frames, and a
+fifth one stays capped by the turnaround (13.4 Gb/s at 64 bytes), which
+misses the rate target. ``RUN_SLOTS`` is therefore a parameter. Sixteen
+slots would cover every configuration whose rates fit the link, at about
+3,400 flops per slot, and only the pick's slot ranking grows with the count.
 
 Neither figure has been measured, because nothing is built. The targets are
 the requirements', measured by ``make test-top_r1_rate`` and the new
