@@ -500,7 +500,7 @@ from the real departure of the packet before it, so the conformance of the
 queue and its group, the late rule and the counters are unchanged.
 
 - A run starts at the pick of an entry whose peak product ⌈*P_p*⌉ is below
-  80,000 ticks, when its queue holds at least one more packet at that pick
+  80,000 ticks (16 cycles), when its queue holds at least one more packet at that pick
   and a run register is free. Otherwise the next packet takes the normal
   path.
 - Every later packet of a run is a packet that was linked behind the one
@@ -517,17 +517,19 @@ queue and its group, the late rule and the counters are unchanged.
   TUSER *E* is always the recurrence's.
 - Packets of a run depart in enqueue order, and packets of a run can be
   presented in consecutive cycles.
-- A run pops up to 16 descriptors ahead of its picks. A popped descriptor no
-  longer counts toward the depth and shared limits.
+- A queue in a run can have up to 16 descriptors popped and not yet
+  departed. A popped descriptor no longer counts toward the depth and shared
+  limits.
 - A commit of a queue in a run ends the run. Packets of the queue picked up
   to the cycle of the commit keep the old generation. There are at most nine
   of them when the commit's write response returns (eight picked and one
   presented), and ``QUEUE_STATUS.PENDING`` reads 1 until the next entry is
   formed under the new generation.
-- A pause of the run's class stops its picks at the cutoff of the pause rule.
-  A run packet picked before the pause and not presented by the cutoff
-  stays with its run, ahead of the queue's later packets, and keeps its order.
-  A run that makes no pick for 1,024 cycles (for example under a longer
+- A pause of the run's class follows the pause rule below, with one
+  difference. A run packet picked before the pause and not presented by the
+  cutoff does not go back to the class heap. It stays with its run, ahead of
+  the queue's later packets, and competes again with its due date when the
+  pause ends. A run that makes no pick for 1,024 cycles (for example under a longer
   pause or stop) ends, and the queue's next entry then waits in its heap or
   in the wheel like any other.
 - A global stop holds run packets as it holds other picks.
