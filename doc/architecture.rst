@@ -1267,10 +1267,11 @@ forms packet *j* + 1 under the new generation. That entry takes the normal
 path, and its pick takes its descriptor from the ring. Otherwise the run-end
 op does the same at once.
 
-For a pause of class 3 rising in cycle *c*, picks of the slot stop at *c* + 2
-with the registered mask. Commands reaching the next stage from the 12th cycle
-of the mask are rewound, and later ones are dropped. After the pause the slot
-competes again from the exact state, or ends after 1,024 cycles.
+For a pause of class 3 rising in cycle *c*, picks of the slot stop at
+*c* + 1 with the registered mask, as picks of heap roots do. Commands of the
+queue reaching the next stage from the 12th cycle of the mask are rewound,
+and later ones are dropped. After the pause the slot competes again from the
+exact state, or ends after 1,024 cycles.
 
 For a group that becomes over-rate mid-run, *E_g* plus the run charges passes
 ``now`` + *R*, the slot stops offering, and the last picked packet is marked
@@ -1290,7 +1291,8 @@ line rate. With a chain step of two cycles the same queue would reach
 107 Gb/s, so closing the chain in one cycle is required for this case.
 
 A 100 Gb/s queue of 64-byte frames beside 1,000 slow queues of its class
-competes by *D̃* with the class root at every pick. Whenever the configured
+competes by *D̃* with the class root at every pick. The slow queues never
+qualify for a slot, so the fast queue has one to itself. Whenever the configured
 rates leave it room, EDF serves it by its due dates as it would serve an
 entry inserted into the heap, and the 16-cycle cap no longer applies. Its
 delivered rate is then set by the recurrence as on the normal path.
