@@ -953,42 +953,42 @@ cleared by the group init sweep.
 Same-queue runs (planned)
 -------------------------
 
-This section is the plan for same-queue runs. It has not been reviewed and
-is not built yet. A backlogged queue that keeps winning is served from a run
-register in dispatch, so its packets no longer go around the 16-cycle loop
-through the queue state table, the route FIFOs and the scheduler. The run
-register holds the queue's next linked packet, already popped, and competes
-at the pick with the scheduler's root. A run pick then goes down the
-ordinary pick pipeline (group lookup, wire reserve, command RAM, next stage,
-output), so nothing after the pick changes except the stamp unit, which
+This section is the plan for same-queue runs. It has been reviewed once (see
+``doc/design_review.rst``, rows U1 to U5) and is not built yet. A backlogged
+queue that keeps winning is served from a run slot in dispatch, so its
+packets no longer go around the 16-cycle loop through the queue state table,
+the route FIFOs and the scheduler. The slot reads the queue's next linked
+descriptors ahead, without popping them, and its next packet competes at the
+pick with the scheduler's root. A run pick pops its descriptor and goes down
+the ordinary pick pipeline (group lookup, wire reserve, command RAM, next
+stage, output). Nothing after the pick changes except the stamp unit, which
 takes the queue's eligible time from the previous departure in the same way
 as it already takes the group's.
 
-Every departure of a run still sends its feedback to the queue state table,
-which runs the full recurrence, writes *S*, *E*\ :sub:`st` and δ\ :sub:`st`,
-counts the packet and tests it for lateness. A flag on the feedback tells the
-table that the run holds the queue's next packet, so no entry is formed and
-entry-out stays set. A set arrival mark is also left for the final feedback.
-The table therefore always holds the exact state, and a
-run can be ended at any point by letting the table form the next entry.
+Every departure of a run still sends a feedback to the queue state table.
+The feedback carries the exact state after the departure, computed by the
+stamp unit, and the table writes it without using the times it reads. A flag
+on the feedback tells the table that the slot holds the queue's next packet,
+so no entry is formed and entry-out stays set. The table therefore always
+holds the exact state, and a run can be ended at any point by letting the
+table form the next entry.
 
 Storage
 ~~~~~~~
 
-There are four run slots (``RUN_SLOTS``), in flops. Four cover a lone queue
-at line rate and leave room for a few fast queues beside it. When all slots
-are busy a queue takes the normal path. The limit this sets is given under
-Throughput below.
+There are 16 run slots (``RUN_SLOTS``), in flops. The count comes from the
+throughput argument below. When no slot is free a queue takes the normal
+path.
 
 =========================  ======================  =====  ===========================================================
 Structure                  Depth × width           Kind   What it holds
 =========================  ======================  =====  ===========================================================
 run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* of each queue, as in the state copies
-slot control               4 × about 120           flops  queue, class, group, generation, state, idle count, stop and final marks
-descriptor ring            4 × 16 × 170            flops  pop responses (handle, length, ``last``, next length, ``more``) with *P_s* and *P_p*, from the pop to the departure
-chain registers            4 × about 260           flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *D̃* of the next unpicked packet
-exact registers            4 × 112                 flops  *S* and *E* after the last departure of the slot's queue, from the stamp unit
-group registers            4 × 80                  flops  *E_g* of the slot's group and the charges of its picked run packets
+slot control               16 × about 130          flops  queue, class, group, generation, state, idle count, ring pointers, stop, final and hold marks
+descriptor ring            16 × 16 × 190           flops  descriptor records read ahead (handle, length, link with next length, link valid) with *P_s* and *P_p*, from the read to the departure
+chain registers            16 × about 520          flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *D̃* of the next two unpicked packets
+exact registers            16 × 112                flops  *S* and *E* after the last departure of the slot's queue, from the stamp unit
+group registers            16 × 96                 flops  *E_g* of the slot's group, and the group peak products and charges of its picked run packets
 =========================  ======================  =====  ===========================================================
 
 The seed RAM is a third copy of part of the state word. It sits in dispatch
@@ -997,60 +997,79 @@ copies are written (write path and init sweep), so it always equals them.
 Dispatch reads it at every pick. The only write that can meet an entry
 between its formation and its pick is a scrub clamp, which changes no result.
 
-Each ring has three pointers: popped, picked and departed. A run pick reads at
-the picked pointer and carries the descriptor as a returned entry does today,
-so it issues no pop. One shared pair of ``cbtm_calc_mult`` multipliers forms
-*w* · *I_s* and *w* · *I_p* for each run pop response (one per cycle at most)
+Each ring has four pointers: read, picked, popped and departed. Entries
+between picked and popped were popped by an earlier pick and sent back by a
+pause or a bounce. One shared pair of ``cbtm_calc_mult`` multipliers forms
+*w* · *I_s* and *w* · *I_p* for each read response (one per cycle at most)
 and writes them into the ring two cycles later.
+
+Reading ahead
+~~~~~~~~~~~~~
+
+The pop port of the descriptor store takes three kinds of request. Each uses
+the dequeue side, the data and link RAMs, or both:
+
+===========  ==============================  ===============================================================
+Request      RAMs                            Effect
+===========  ==============================  ===============================================================
+pop          dequeue side, data and link     as today: the head is freed and replaced by its link, and the response gives the record, the link and ``more``
+release      dequeue side                    the head, whose record and link the slot already holds, is freed and replaced by that link, and the response gives ``more``
+read         data and link                   the record and link of a given descriptor are returned, and nothing changes
+===========  ==============================  ===============================================================
+
+``more`` is the queue's depth after the pop or release, saturated at 31. The
+descriptor store has it in pop stage 1 (enqueue count less the new pop count)
+and registers it. The pick's pop or release goes first. In a cycle whose pick
+needs no data or link read, one slot's read takes those RAMs, and the slots
+take turns.
+
+A slot reads the descriptor named by the link of its last ring entry when the
+ring has room and the last ``more`` it saw exceeds the descriptors it holds
+unpopped. That link was written when the descriptor was enqueued, so it is
+valid. The link of the last descriptor read is valid only if another
+descriptor was already behind it at the read. When a later ``more`` shows
+one that was not, the slot reads the descriptor again before following it,
+and if it is picked first, the pick issues a pop instead of a release.
+
+Every run pick pops its descriptor, so the pop still happens at the pick. A
+descriptor that has only been read stays in its queue and counts toward the
+depth limit, the shared count and ``DESC_IN_USE`` until its pick, as any
+other. The release response gives the packet's ``last`` (``more`` = 0), and
+the ring entry's link gives ``next_len``. A run packet was linked when its
+predecessor was popped, because the predecessor's response showed ``more``
+above zero, so it takes no arrival terms (the linked-packet rule of
+``doc/interface.rst``).
 
 Starting a run
 ~~~~~~~~~~~~~~
 
 A slot is allocated at the pick of a heap entry when all of these hold:
 
-- ⌈\ *P_p*\ ⌉ of the entry is below 80,000 ticks (16 cycles), so the next
-  packet comes due within the turnaround at the peak rate
-- its pop response will show a linked packet (``more`` above zero), and a
-  slot is free
+- the first chain step, from the entry's *E*, the seed *S* and the entry's
+  products, gives the next packet an *Ẽ* less than 80,000 ticks (16 cycles)
+  after max(*E*, ``now``), by both the peak term and the bucket term
+- for an enabled group, the pick's group lookup shows *E_g* within *R* of
+  ``now``
+- the pop response shows ``more`` of at least one, and a slot is free
 
-The pick itself is unchanged. The seed read is issued at the pick and returns
-one cycle later. The slot is allocated when the pop response arrives at P+2.
-If ``more`` is zero the slot is not allocated, and the packet leaves on the
-normal path. If the starting packet is later sent back by a pause, the run
-ends at once, and the ring keeps what it has popped for the queue's later
-picks (below).
-
-Pops ahead of the pick
-~~~~~~~~~~~~~~~~~~~~~~
-
-The pop response gains a field ``more``, the queue's depth after the pop,
-saturated at 7. The descriptor store has it in pop stage 1 (enqueue count
-less the new pop count) and registers it. A slot issues a pop for its queue
-when its ring has room and the last ``more`` it saw exceeds the pops it has in
-flight. The pop port takes a pick's pop first, and the slots take turns for
-the rest. A run pick carries its
-descriptor, so in a cycle with a run pick the port is free for a refill.
-Same-queue pops in consecutive cycles already forward the new head from the
-link RAM in pop stage 1, so one queue can be popped in every cycle.
-
-A pop response is the packet's whole descriptor record, so run packets keep
-the rules of the feedback: ``last`` and ``next_len`` come from the ring entry.
-Because a run pops a packet only after a response has shown it to be linked,
-every run packet was linked behind its predecessor when that predecessor was
-popped, and takes no arrival terms (the linked-packet rule of
-``doc/interface.rst``). A response with ``more`` = 0 ends the run after the
-packet it returned.
+The pick itself is unchanged. The seed read is issued at the pick and
+returns one cycle later, the step is made at P+1, and the slot is allocated
+at P+3, once the pop response (P+2) and the group response (P+3) are in.
+Otherwise the packet leaves on the normal path. The bucket term keeps out a queue whose peak is fast but whose
+sustained rate is slow once its burst is used up.
 
 The short recurrence
 ~~~~~~~~~~~~~~~~~~~~
 
 The queue recurrence is split in two. The provisional chain in the slot
 orders the packets, and the exact lane in the stamp unit gives the values
-that reach the port and the wire.
+that reach the port, the wire and the queue state table.
 
 The chain computes, for the next unpicked packet *j* + 1 of the slot, the
-values it would have if packet *j* departed at *â*\ :sub:`j` = max(*Ẽ*\ :sub:`j`,
-``now``), a lower bound of its departure:
+values it would have if packet *j* departed at *â*\ :sub:`j`, a lower bound of
+its departure:
+
+    *â*\ :sub:`j` = max(*Ẽ*\ :sub:`j`, ``now``, *Ẽ*\ :sub:`g,j`)
 
     *S̃*\ :sub:`j+1` = max(*â*\ :sub:`j` − τ, *S̃*\ :sub:`j`) + *P_s,j*
 
@@ -1058,62 +1077,97 @@ values it would have if packet *j* departed at *â*\ :sub:`j` = max(*Ẽ*\ :sub:
 
     *D̃*\ :sub:`j+1` = *Ẽ*\ :sub:`j+1` + min(max(⌈\ *S̃*\ :sub:`j+1`\ ⌉ + τ − *Ẽ*\ :sub:`j+1`, δ\ :sub:`j+1`), *H*)
 
-The chain starts from the first packet's *E* and the seed *S*, and restarts
-from the exact registers whenever a run packet is rewound. One step takes one
-cycle: the keep and restart candidates of *S̃*, their ceilings and
+For an enabled group, *Ẽ*\ :sub:`g,j` is the group's *E_g* after its last
+departure plus ⌈\ *w* · *I_p,g*\ ⌉ of each run packet of the slot picked
+before *j* and not yet departed. It is a lower bound because the stamp floor
+holds each packet of the group at or after *E_g*, and each departure raises
+*E_g* by at least its peak product. Packets of other queues of the group are
+left out, which only lowers it. A disabled group contributes no term. Once
+packet *j* has departed, the chain uses the real *a*\ :sub:`j`.
+
+We do not add the projected wire end as a further bound. A command picked
+before *j* can still be sent back by a pause or a bounce, and the bound would
+then lie after the real departure.
+
+The chain starts from the first packet's *E* and the seed *S*. One step takes
+one cycle: the keep and restart candidates of *S̃*, their ceilings and
 *â*\ :sub:`j` + ⌈\ *P_p,j*\ ⌉ are added in parallel, and the compares select.
 The chain keeps its times as offsets from ``now``, as the stamp unit does, so
 the floor at ``now`` is a sign test. The register *Ẽ* − τ is formed beside
-*Ẽ*, so the bucket test of the next step is one compare. *D̃* and the gate terms take a second, pipelined stage, which
-adds latency but not throughput. The chain runs ahead of the picks as far as
-the ring holds products. When the exact registers are written after a
-departure and the next packet's exact *E* differs from the chain's, the chain
-restarts from them for the packets not yet picked.
+*Ẽ*, so the bucket test of the next step is one compare. *D̃* and the gate
+terms take a second, pipelined stage. The chain keeps the next two unpicked
+packets formed and steps both again in every cycle, so their floor at
+``now`` stays current and a pick in every cycle finds the following packet
+ready. When the exact registers are written after a departure and differ
+from the chain's values, the chain restarts from them and steps the picked,
+undeparted packets at one per cycle. A mismatch seen during a restart starts
+a new one when it ends. The slot keeps offering from the values it has,
+which are lower bounds throughout. At the pick of packet *k*, at most eight
+other picked commands are undeparted, a departure reaches the exact registers
+two cycles later, and a restart waits at most nine cycles and then takes at
+most nine, so the values used for *k* start from an exact state no older than
+the departure of packet *k* − 32. The specification's lower bound rests on
+this count.
 
 The exact lane sits in ``cbtm_dispatch_stamp`` beside the group lane and has
 the same structure. At every departure of a run queue it takes *a* and forms
-*S*\ :sub:`j+1` and *F*\ :sub:`j+1`, which is the packet's *E* because the
-packet is linked. When the next command is the same queue's and is loaded in
-the cycle of that departure, *E* is not formed first. Its terms (peak end
-*a* + ⌈\ *P_p*\ ⌉ and the two bucket candidates) join the stamp maximum
-directly, as the group's terms already do. The queue's peak end replaces the
-wire end in that case, since ⌈\ *w* · *I_p*\ ⌉ ≥ 64 *w*. Departures one and two
-cycles back are chained, and older ones come from the slot's exact registers.
-The TUSER *E* of a run packet is the maximum of the same terms, formed beside
-the stamp.
+*S*\ :sub:`j+1`, *F*\ :sub:`j+1` (the next packet's *E*, because it is
+linked), δ\ :sub:`j+1` and the late flag. When the next command is the same
+queue's and is loaded in the cycle of that departure, *E* is not formed
+first. Its terms (peak end *a* + ⌈\ *P_p*\ ⌉ and the two bucket candidates)
+join the stamp maximum directly, as the group's terms already do. The queue's
+peak end replaces the wire end in that case, since ⌈\ *w* · *I_p*\ ⌉ ≥ 64 *w*.
+Departures one and two cycles back are chained, and older ones come from the
+slot's exact registers. The TUSER *E* of a run packet is the maximum of the
+same terms, formed beside the stamp.
 
 ==================================================  ==========================================  ===============================================
 Quantity                                            Computed in                                 When
 ==================================================  ==========================================  ===============================================
-*P_s* and *P_p* of a run packet                     shared multipliers of the run slots         two cycles after its pop response
+*P_s* and *P_p* of a run packet                     shared multipliers of the run slots         two cycles after its read response
 *S̃* and *Ẽ* of the next unpicked packet             slot chain                                  one cycle per step
 *D̃* and the gate terms                              slot chain, second stage                    one cycle after the step
 group products, *E_g* and the group recurrence      group lookup and the stamp unit             as for every pick and departure
 *E* and the stamp of a run packet                   stamp unit, queue lane                      in the load cycle, from terms
-*S* and *E* after a departure                       stamp unit, queue lane, into the slot       written two cycles after the handshake
-*S*, *E*\ :sub:`st`, δ\ :sub:`st`, late flag        queue state table, from the feedback        seven cycles after the grant, as today
+*S*, *E*, δ and late flag after a departure         stamp unit, queue lane, into the slot       two cycles after the handshake
+the same values in the state word                   queue state table, from the feedback        seven cycles after the grant
 ==================================================  ==========================================  ===============================================
 
-The result equals the normal path's because both evaluate the same rules on
-the same operands. The contract is the one of the slot's generation (a commit
-ends the run, below), the products are exact, the departure is the real *a*,
-and the packet is linked, so *E* = *F* and *S*\* = *S*. The window compares,
-the full flag and the ceilings are those of ``cbtm_calc``. The queue state
-table repeats the recurrence from the feedback, and a checker compares its
-written *E*\ :sub:`st` with the *E* used at the load for every run packet.
+The exact values equal the normal path's because both evaluate the same rules
+on the same operands. The contract is the one of the slot's generation (a
+commit ends the run, below), the products are exact, the departure is the
+real *a*, and the packet is linked, so *E* = *F* and *S*\* = *S*. The window
+compares, the full flag and the ceilings are those of ``cbtm_calc``.
 
-*D̃* is never later than the recurrence's *D*, because *â* is never later
-than the departure and *E* and *D* do not fall when a departure is later. It equals *D* when every earlier packet of
-the run departed at its *E*, which holds for a rate-limited queue whose
-packets are presented with their stamp on *E* and taken at once. When a
-packet leaves later (busy wire, group floor, TREADY low), the packets picked
-before its departure was known carry a *D̃* earlier than *D*, by at most the
-time from the chain step to that departure. The floor at ``now`` keeps this
-short even when the queue runs far behind its *E*. We keep *D̃* as the run packet's due date for
-both the order and TUSER, because an exact *D* would need the departure
-before the pick and a six-term maximum in the load cycle. This is the one
-rule in which a run differs from an insert followed by an extract, and it is
-stated in ``doc/interface.rst``.
+*D̃* is never later than the recurrence's *D*, because every *â* is at or
+before the real departure and *E* and *D* do not fall when a departure is
+later. It equals *D* when every earlier packet of the run departed at
+max(*E*, *Ẽ*\ :sub:`g`). A busy wire, packets of other queues of the group,
+TREADY low, a stop or a pause make a departure later than that, and the
+packets stepped before it was known carry a *D̃* earlier than *D* by at most
+that delay. We keep *D̃* as the run packet's due date for both the order and
+TUSER, because an exact *D* would need the departure before the pick. The
+specification bounds it from both sides so that the model can check it.
+
+Feedback of a run packet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A run feedback carries *a*, the length, *S*\ :sub:`j+1`, *E*\ :sub:`st` =
+*F*\ :sub:`j+1` and δ\ :sub:`j+1` from the exact lane, and the late flag. The
+feedback FIFO entry grows by about 170 bits. The write path still reads copy
+1, but takes only the contract, class, group and generation from it, which no
+op changes while the queue has an entry out (a commit then writes only the
+pending RAM). The times come from the feedback, so two run feedbacks of one
+queue in the write path at once each write exact values, and the later one
+wins. The calculator forms no entry for a run feedback and passes the late
+flag to the counters.
+
+The final feedback and the run-end op (below) carry the same values, taken
+from the slot's exact registers, and the table forms the next entry from
+them after applying a pending commit (a new calculator op,
+``CALC_RESUME``). A checker asserts that the class, group and generation read
+for a run feedback equal the slot's, and that its carried *E*\ :sub:`st`
+equals the *E* used at the load of the next run packet.
 
 Competing at the pick
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1127,12 +1181,16 @@ A slot offers its next packet while:
   departed, is within *R* of ``now``
 
 These terms are registered one cycle ahead. The slots are ranked among
-themselves one cycle ahead as well, by class and *D̃*. In the pick cycle the
-best slot is compared with the registered ``picked.data``, and it wins when
-its class is more urgent, or when the class is equal and *D̃* is smaller. On
-equal due dates the heap entry wins, because a run packet counts as the
-newest insert. When the slot wins, ``picked.ready`` is low and the root stays
-in the scheduler's output slot, and the slot's entry drives the pop, group
+themselves one cycle ahead as well, by class and *D̃* in a four-level tree.
+Each slot enters the tree with its next packet's key and, when it is picked
+in the current cycle, with the key of the packet after it, which the chain
+already holds. In the pick cycle the best slot is compared
+with the registered ``picked.data``, and it wins when its class is more
+urgent, or when the class is equal and *D̃* is smaller. On equal due dates
+the heap entry wins, because a run packet counts as the newest insert. Two
+slots with equal class and *D̃* go in slot order, which the specification
+leaves free. When a slot wins, ``picked.ready`` is low and the root stays in
+the scheduler's output slot, and the slot's entry drives the pop, group
 lookup and wire reserve inputs through one more mux. The gate, in-flight,
 credit and group hold terms apply unchanged. The loop from pick to the next
 root is not lengthened, because the scheduler sees only a pick that was not
@@ -1149,30 +1207,30 @@ Ending a run
 ~~~~~~~~~~~~
 
 A run ends in one of two ways, and in both the queue state table forms the
-next entry from its exact state:
+next entry from the exact state carried to it:
 
 - If a run packet of the queue is picked and not yet departed, the last one is
   marked final. Its feedback is sent without the run flag, so the table
   clears entry-out or forms the next entry as for any departure.
 - Otherwise the slot sends a run-end op through the feedback FIFO, under
-  credit. The table forms the entry from the stored state with the length of
-  the ring's head packet, with *E* = *E*\ :sub:`st` and *S*\* = *S*, and
-  applies a pending commit first (a new calculator op, ``CALC_RESUME``).
+  credit, with the slot's exact registers and the length of the next packet.
+  The table forms the entry with *E* = *E*\ :sub:`st` and *S*\* = *S*.
 
-Descriptors left in the ring stay in the slot, which stays allocated to the
-queue until they are used. A pick of that queue, from any source, takes the
-ring head in place of a pop. The pick compares its queue with the four slots,
-which adds one 13-bit compare per slot in front of ``pop.req_valid``.
+At the end, ring entries that were only read are dropped. They are still in
+their queue, so the next entry's pick pops them as usual. The slot is freed
+once none of its picked packets is left in dispatch, at once when none is
+picked. A slot that holds packets sent back by a bounce stays until later
+picks of its queue have taken them (see below).
 
 ==============================================  ==========================================================
 Cause                                           Effect
 ==============================================  ==========================================================
-``more`` = 0 in a response                      ends after that packet, whose ``last`` is set
+``more`` = 0 in a release or pop response       ends after that packet, whose ``last`` is set
 a chain step of 16 cycles or more               ends, the queue no longer comes due within the turnaround
-queue commit of the slot's queue                ends at once, see below
+queue commit of the slot's queue offered        ends at once, see below
 group test fails                                ends, the next entry is admitted and parks
-bounce at the load, or a pending group commit   the packet is rewound, and the run ends
-no run pick for 1,024 cycles                    ends, which frees slots held by losing or paused queues
+bounce at the load, or a pending group commit   the packet is sent back, and the run ends
+no run pick for 16 cycles                       ends, unless the slot holds packets sent back by a pause
 ==============================================  ==========================================================
 
 Pause, stop and rewind
@@ -1185,34 +1243,67 @@ is rewound instead: the slot moves its picked pointer back to the packet, and
 every later command of the queue in dispatch is dropped when it reaches the
 next stage (commands carry a ring index for this). Each rewound or dropped
 command gives back its wire reservation, in-flight count and credit as
-``send_back`` does today. The chain restarts from the exact registers. When
-the pause ends within 1,024 cycles, the run continues, and the packet
-competes with its due date from the real departure. A global stop holds the
-next stage as today and does not rewind.
+``send_back`` does today. These packets were popped at their pick, so they
+stay in the ring outside the limits, as a packet sent back by a pause on the
+normal path does. The chain restarts from the exact registers. When the pause
+ends, the run continues, and its picks take these packets again without a
+pop. A slot that holds them does not end by the idle count. A global stop
+holds the next stage as today and does not rewind.
 
-Commits, group parking and the scrubber
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Commits, status reads and the scrubber
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A queue in a run has entry-out set, so a commit to it is always recorded as
-pending by the queue state table. Dispatch snoops the accepted queue commit
-on ``cfg`` and stops the slot from the next cycle. A run pick in the commit
-cycle is ordered before the commit. Packets already picked keep their
-generation, and the final feedback or the run-end op applies the pending
-commit and forms the next entry under the new one.
+A run feedback does not count in the write-path arbiter's same-queue test
+for commits and status reads, so neither ever waits for one. It writes only
+times, a commit of a queue with an entry out writes only the pending RAM,
+and a status read returns only the pending flag and the generation. A scrub
+still waits for a run feedback of its queue, because its write would replace
+the newer times, and it skips a queue with an active slot instead (below).
+This is the one change to the same-queue test.
+
+Dispatch snoops the queue commit request on ``cfg`` and stops the slot from
+the cycle after it is offered, granted or not. A run pick in the offer cycle
+is ordered before the commit, and packets picked up to then keep their
+generation. At most eight of them are picked and one is presented. The last
+picked one is marked final, or the run-end op is sent if none is picked and
+undeparted.
+
+A queue in a run has entry-out set, so the table records the commit as
+pending as soon as no op of its queue other than run feedbacks is in the
+write path, which is at most seven cycles. A final feedback or run-end op
+offered in the same cycle is ordered after the commit by the arbiter's fixed
+priority, and the pending RAM write is forwarded to a feedback of the same
+queue granted in the next cycle. The final feedback or run-end op therefore
+always applies the commit. When it leaves the queue empty, the commit is
+applied with no next entry and ``PENDING`` clears. A status read of a running
+queue is served in the same way, because run feedbacks change neither the
+pending flag nor the generation. Neither wait depends on TREADY.
+
+The scrubber skips a queue with an active slot and counts the visit, so the
+sweep is never held by a run. Its next queue is compared with the 16 slot
+queues a cycle ahead. After the run ends, at most nine run feedbacks of the
+queue are left, and the queue is visited as any queue with entry-out set. Its
+write reaches the seed RAM like any other. A
+slot's copies of *S*, *E* and *E_g* are as old as the queue's last departure,
+so they meet the same 2\ :sup:`46`-tick limit as an entry that waits in a
+heap. A reset clears the slot flags and ring pointers, and the seed RAM needs
+no init.
+
+Group parking
+~~~~~~~~~~~~~
 
 A group that cannot pass stops its runs through the group test. The next
 entry is formed by the queue state table and the group limiter parks it like
 any other, so parking needs no path of its own for runs. A run packet that
 fails the load check (*E_g* beyond ``now`` + Λ, or a pending group commit) is
-rewound and its run ended, so its entry is appended to its (*g*, *c*) list
-rather than pushed onto its head. A group commit waits for dispatch to be
-idle of the group, and run packets count as picked.
-
-The queue scrubber sees a running queue as one with entry-out set and only
-clamps, and its write reaches the seed RAM like any other. The slot's own copies of *S*, *E* and *E_g* live at most 1,024 cycles
-without a departure, far inside the clamp distance (2\ :sup:`48` −
-2\ :sup:`45` − τ, at least 2\ :sup:`44.8` ticks). A reset clears the slot
-flags and ring pointers, and the seed RAM needs no init.
+sent back and its run ended, so the entry formed by the run-end op is
+appended to its (*g*, *c*) list rather than pushed onto its head. That packet
+and the later ones dropped behind it were popped at their picks, so they stay
+in the slot, outside the limits, and the slot is held. Later picks of the
+queue compare their queue with the held slots (a 13-bit compare per slot in
+front of ``pop.req_valid``) and take the ring head in place of a pop. A group
+commit waits for dispatch to be idle of the group, and run packets count as
+picked.
 
 One-entry rule
 ~~~~~~~~~~~~~~
@@ -1220,15 +1311,16 @@ One-entry rule
 From the run-starting pick to the final feedback or run-end op, the queue's
 one entry is its slot, and the queue has no entry in the route FIFOs, the
 wheel, the parked lists or the heaps. Its picked run packets are commands in
-dispatch, as a picked entry is today, and leave in ring order.
-``cbtm_location_checker`` gains a run state per queue and asserts:
+dispatch, as a picked entry is today, and leave in ring order. A slot held
+after a bounce holds descriptors only, and the queue's entry is the parked
+one. ``cbtm_location_checker`` gains a run state per queue and asserts:
 
-- at most one slot per queue, and no slot for a queue with an entry outside
-  dispatch
+- at most one slot per queue, and no active slot for a queue with an entry
+  outside dispatch
 - no entry is formed for the queue while the run flag is on its feedbacks
 - exactly one final feedback or run-end op per run
-- run packets of a queue are presented in pop order, and each descriptor
-  departs once
+- run packets of a queue are presented in pop order, each descriptor departs
+  once, and a descriptor is popped only at its pick
 
 Cases
 ~~~~~
@@ -1236,20 +1328,21 @@ Cases
 The lone 100 Gb/s queue of 64-byte frames has *w* = 84 and *I_p* = *I_s* =
 128, so packets are 10,752 ticks (2.15 cycles) apart. Packet 1 of a backlog
 comes by an activation. Its pick at P starts the run, because the pop
-response at P+2 shows ``more`` ≥ 1. The first refill pop goes out at P+3, so
+response at P+2 shows ``more`` ≥ 1. The first read goes out at P+3, so
 packet 2 can be picked from the slot at about P+8. In steady state, with
 *j* picked in cycle *t*:
 
 ========  ==========================================================================
 Cycle     Run of one queue
 ========  ==========================================================================
-*t* − 5   refill pop of *j*
-*t* − 3   response of *j* into the ring
+*t* − 5   read of *j*
+*t* − 3   record of *j* into the ring
 *t* − 1   products of *j* in the ring, chain step gives *Ẽ*\ :sub:`j+1`
-*t*       *Ẽ*\ :sub:`j` within *R*, slot beats an empty ``picked``, pick with carried descriptor, group lookup, refill pop
+*t*       *Ẽ*\ :sub:`j` within *R*, slot beats an empty ``picked``, pick, release of *j*, group lookup
+*t* + 2   release response, ``more`` of *j*
 *t* + 4   next stage, *E* of *j* chained from the departure of *j* − 1 one or two cycles back
 *t* + 5   TVALID, stamp *p* = *E_j* because the wire ends at *a*\ :sub:`j−1` + 5,376, handshake, *a_j* = *p*
-*t* + 6   feedback with the run flag, exact *S* and *E* into the slot
+*t* + 6   feedback with the run flag and the exact state, exact registers written at *t* + 7
 *t* + 13  state written in the queue state table, no entry formed
 ========  ==========================================================================
 
@@ -1259,19 +1352,15 @@ average, and *a_j* = *E_j* throughout, so the queue runs at its set rate.
 When a class-0 entry arrives while the queue runs in class 3, the scheduler
 shows it on ``picked`` one cycle after its load and it wins the next pick.
 The run packets already picked (one to three) go out first, as any picked
-entry would, and the slot waits until class 0 is empty.
-
-For a commit in cycle *c*, the slot stops at *c* + 1. If packet *j* is picked
-and not departed, it is marked final, and its feedback applies the commit and
-forms packet *j* + 1 under the new generation. That entry takes the normal
-path, and its pick takes its descriptor from the ring. Otherwise the run-end
-op does the same at once.
+entry would. The slot waits while class 0 is served, and ends after 16
+cycles without a pick.
 
 For a pause of class 3 rising in cycle *c*, picks of the slot stop at
 *c* + 1 with the registered mask, as picks of heap roots do. Commands of the
 queue reaching the next stage from the 12th cycle of the mask are rewound,
-and later ones are dropped. After the pause the slot competes again from the
-exact state, or ends after 1,024 cycles.
+and later ones are dropped. A slot that rewound nothing ends at the idle
+count and is freed. A slot that holds rewound packets competes again after
+the pause from the exact state.
 
 For a group that becomes over-rate mid-run, *E_g* plus the run charges passes
 ``now`` + *R*, the slot stops offering, and the last picked packet is marked
@@ -1279,34 +1368,128 @@ final. Its feedback forms the next entry, the limiter finds *E_p* beyond
 ``now`` + *R*, parks it and arms the group timer. When the timer returns the
 entry, its pick can start a new run.
 
+The failing cases of the review, worked through the plan above:
+
+- One queue with *I_s* = 128.0, *I_p* = 64.0 and *B* = 8,400 bytes (τ =
+  1,075,200), 64-byte frames, 400 descriptors from idle. The run sends about
+  199 packets at the peak interval while *S* − (*a* − τ) grows by 5,376 per
+  packet, then one per 10,752 ticks. Every feedback writes the exact
+  *S*\ :sub:`k+1` of the lane, so after packet 400 the table and the seed hold
+  *S* one sustained product ahead of the last departure. A new run starts at
+  the sustained interval, and the policer sees the queue within its contract.
+- A commit to that queue while it runs backlogged with TREADY held low: the slot stops at the cycle after the offer, the table records the
+  commit within seven cycles, and the write response returns. At most nine
+  old-generation packets follow. The final feedback applies the commit and
+  forms the next entry under the new generation. A status read in between is
+  served at once, and the scrubber passes the queue.
+- Five class-0 queues at 25 Gb/s, 64-byte frames, all backlogged: each is
+  picked every 8.6 cycles, so its run never reaches the idle count, and at
+  every run start at most 15 other slots are held. Each queue gets a slot and
+  its rate. With four class-3 runs and class 3 paused for 2 ms, slots that
+  rewound nothing are freed 16 cycles after their last pick, at most four
+  slots stay held by rewound packets, and a class-2 queue at 50 Gb/s gets a
+  slot. A queue with a 200 Gb/s peak and a 1 Gb/s sustained rate fails the
+  bucket term of the start test (*P_s* = 1,075,200 ticks) once its burst is
+  used, so it holds no slot.
+- ``QUEUE_LIMIT`` 4 on a 100 Gb/s queue of 64-byte frames in class 3: the
+  ring reads ahead at most the three descriptors behind the popped one, which
+  stay counted in the queue, so the queue never holds more than four and its
+  rejects follow the depth rule of the specification. During a pause only the commands that dispatch held at the
+  cutoff (eight at most) are outside the limits, as today.
+- Queue F (200 Gb/s, τ = 0, 64 bytes) in group G (100 Gb/s, τ = 0), and
+  queue Y of class 0 in another group with *D* = *a* + 20,000, where *a* is
+  the departure of F's packet *j* − 1. The group bound gives *â*\ :sub:`j` =
+  *a* + 10,752 and *â*\ :sub:`j+1` = *a* + 21,504, so *D̃*\ :sub:`j+2` =
+  *a* + 26,880, the recurrence's value, and Y is picked first.
+- TREADY low for 200 cycles on packet *j*: packets *j* + 1 to *j* + 7 were
+  picked before the stall and carry *D̃* about 1,000,000 ticks short of *D*.
+  This stays, and the specification's lower bound allows it. Packets stepped
+  after the stall started carry the floor at ``now``, and after the stall the
+  chain restarts from the exact registers.
+- Two slots of class 3 with equal *D̃*: the lower slot goes first, and the
+  specification leaves the order free.
+
 Throughput
 ~~~~~~~~~~
 
 A lone 200 Gb/s queue of 64-byte frames needs one packet per 1.075 cycles
 (5,376 ticks of wire per 5,000-tick cycle). The slot can be picked in every
-cycle, since the ring refills by one pop per cycle and the chain makes one
+cycle, since a run pick needs only the dequeue side of the pop port, which
+leaves the data and link RAMs to one read per cycle, and the chain makes one
 step per cycle. The output takes a run packet in the cycle its predecessor
 departs. Picks are then limited by the lookahead gate alone, which gives the
 line rate. With a chain step of two cycles the same queue would reach
 107 Gb/s, so closing the chain in one cycle is required for this case.
 
-A 100 Gb/s queue of 64-byte frames beside 1,000 slow queues of its class
-competes by *D̃* with the class root at every pick. The slow queues never
-qualify for a slot, so the fast queue has one to itself. Whenever the configured
-rates leave it room, EDF serves it by its due dates as it would serve an
-entry inserted into the heap, and the 16-cycle cap no longer applies. Its
-delivered rate is then set by the recurrence as on the normal path.
+A queue needs a run when it must send more than one packet per 16-cycle
+turnaround, which at 64 bytes is above 13.44 Gb/s, and up to 14 such queues
+fit in 200 Gb/s. The slot count does not rest on that figure. A run ends 16
+cycles after its last pick, and a pick is made at most once per cycle, so at
+the pick that starts a run the other active slots belong to queues picked in
+the 15 cycles before. Slots of ended runs stay until their picked packets
+leave dispatch, but commands leave in pick order, so when a command older
+than 15 cycles is still there, every later pick is too, and at most nine
+slots are held. One of the 16 slots is therefore always free for it, whatever
+the rates, including queues in a burst at a fast peak. A queue that
+is not picked for 16 cycles gains nothing from a slot, because the normal path
+would have served it in that time.
 
-Four slots serve four queues faster than one packet per 16 cycles at once.
-Rates that fit the link allow up to 15 such queues with 64-byte frames, and a
-fifth one stays capped by the turnaround (13.4 Gb/s at 64 bytes), which
-misses the rate target. ``RUN_SLOTS`` is therefore a parameter. Sixteen
-slots would cover every configuration whose rates fit the link, at about
-3,400 flops per slot, and only the pick's slot ranking grows with the count.
+Two cases still miss the rate target, because their slots are held by packets
+that cannot be given back to the descriptor store:
 
-Neither figure has been measured, because nothing is built. The targets are
-the requirements', measured by ``make test-top_r1_rate`` and the new
-top-level run tests.
+- Run packets sent back by a pause hold their slot for the length of the
+  pause, up to eight slots for the commands that dispatch held at one cutoff.
+  With more than one paused class, so many can be held that a fast queue of an
+  unpaused class finds no slot and is capped at 13.44 Gb/s (64 bytes).
+- Run packets sent back by a bounce hold their slot until the queue's later
+  picks take them, which at the group's rate can be long.
+
+Nothing here has been measured, because nothing is built. The targets are
+the requirements', measured by ``make test-top_r1_rate`` and the run tests
+below.
+
+Cost
+~~~~
+
+The review made the plan larger in these places:
+
+- 16 slots in place of four, about 3,900 flops each (62,000 in all), and a
+  16-way ranking tree.
+- Wider feedback FIFO entries (about 170 bits) for the carried state.
+- Two new request kinds on the pop port, and ``more`` widened to five bits.
+- The group bound as one more term in the chain step, and a second chain
+  stage per slot, so that the packet after the next is always formed.
+- The run flag in the write path's same-queue test, and 16 compares in the
+  scrubber.
+
+It also lost the 1,024-cycle idle count, descriptors popped ahead of their
+pick, and the ring-hit compare on every pick (it stays for slots held after a
+bounce). We did not take two fixes the review proposed: the projected wire
+end as a bound, which is unsafe under send-backs, and a tie stamp for run
+packets, which would add a 48-bit compare to the ranking and is not visible at
+the ports either.
+
+Tests
+~~~~~
+
+None of these tests exists yet.
+
+==============================  ==================================================================  ======================================================
+Test                            Stimulus                                                            Checks
+==============================  ==================================================================  ======================================================
+``qstate_run_back_to_back``     run feedbacks of one queue in every cycle and every second cycle,   written state against ``dv/calc/calc_ref.c``, and no
+                                with commits, status reads and scrubs of the same queue between     commit or status read waits more than seven cycles
+``top_run_burst``               the burst case above, then a second backlog                         policer on every departure, *E* against the model
+``top_run_commit``              commits and ``QUEUE_STATUS`` reads of a 200 Gb/s run queue with     write response time, at most nine old-generation
+                                TREADY low for 200 cycles, and a commit as the queue drains         packets, ``PENDING`` against the model
+``top_run_slots``               five 25 Gb/s and fourteen 14 Gb/s queues of class 0, class-3 runs   rate of each queue over 10,000 packets
+                                paused for 2 ms beside a 50 Gb/s class-2 queue, a 200 Gb/s peak
+                                and 1 Gb/s sustained queue
+``top_run_limits``              ``QUEUE_LIMIT`` 4 on run queues in class 3 with pauses, four such   rejects and ``DESC_IN_USE`` against the model
+                                queues against ``SHARED_LIMIT``
+``top_run_due_date``            queues F, G and Y above, TREADY low for 200 cycles mid-run, two     order and TUSER *D* bounds against the model
+                                runs of one class with equal due dates
+==============================  ==================================================================  ======================================================
 
 Timing paths
 ~~~~~~~~~~~~
@@ -1314,15 +1497,17 @@ Timing paths
 ============================================  ===============================================================
 Path                                          Treatment
 ============================================  ===============================================================
-slot against root at the pick                 slot gates and ranking registered one cycle ahead, one class compare and one 48-bit signed compare against flops, then the existing pick muxes
-chain step                                    one-cycle loop, candidates in parallel, *Ẽ* − τ carried as a register, *D̃* one stage later
+slot against root at the pick                 slot gates and ranking registered ahead, one class compare and one 48-bit signed compare against flops, then the existing pick muxes
+16-way slot ranking                           a four-level tree of class and 48-bit *D̃* compares in one cycle, fed from flops
+chain step                                    one-cycle loop, candidates in parallel, the group bound a registered input, *Ẽ* − τ carried as a register, *D̃* one stage later
 stamp maximum with the queue lane             two more terms, the wire end dropped when the queue's own peak end is present, pairs of terms that do not depend on TREADY reduced one cycle early
 TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp
-ring-hit test in front of ``pop.req_valid``   four 13-bit compares against flops
+ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, for held slots only
 ``more`` in the pop response                  a subtraction already in pop stage 1, registered
 ============================================  ===============================================================
 
-The chain step and the stamp maximum are the paths to time first.
+The chain step, the slot ranking and the stamp maximum are the paths to time
+first.
 
 Not built yet
 -------------

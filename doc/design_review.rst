@@ -222,3 +222,75 @@ test today, and each row names the test that must cover it.
        monotonic sums in per-class banks with one writer and one reader each.
      - not yet covered (planned: the S3 test at 297.6 Mpps and R2 with four
        50 Gb/s groups)
+
+Review of the same-queue runs plan
+----------------------------------
+
+The plan for same-queue runs (``doc/architecture.rst``, "Same-queue runs
+(planned)") was reviewed once, with only the requirements, the specification
+and the plan as input, and the runs are not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - Run feedbacks of one queue arrive every 1.1 to 2.2 cycles, but the
+       write path takes seven and has no same-queue forwarding, so each reads
+       a stale state word. A queue with *I_s* = 128.0, *I_p* = 64.0 and an
+       8,400-byte burst starts its run after 400 packets with a nearly full
+       bucket and exceeds its sustained contract by up to 8,400 bytes.
+     - high
+     - Each run feedback carries the exact *S*, *E*\ :sub:`st`,
+       δ\ :sub:`st` and late flag from the stamp unit, and the table writes
+       them without using the times it reads. The final feedback and the
+       run-end op carry the slot's exact registers.
+     - not yet covered (planned: ``qstate_run_back_to_back``,
+       ``top_run_burst``)
+   * - U2
+     - A commit to a backlogged run queue is granted only when no op of the
+       queue is in flight, and the slot stops only after the grant, so the
+       commit, the AXI4-Lite port behind it and the scrub sweep wait forever.
+     - high
+     - The slot stops when the commit is offered. Commits, status reads and
+       scrubs wait only for an op that can form an entry (seven cycles at
+       most), and the scrubber skips a queue with an active slot.
+       ``PENDING`` also clears when the last departure empties the queue.
+     - not yet covered (planned: ``qstate_run_back_to_back``,
+       ``top_run_commit``)
+   * - U3
+     - Four slots held until their rings are used up: a fifth class-0 queue
+       at 25 Gb/s with 64-byte frames gets 13.44 Gb/s, class-3 runs keep
+       their slots through a 2 ms pause, and a queue with a 200 Gb/s peak and
+       a 1 Gb/s sustained rate takes a slot at every pick.
+     - high
+     - 16 slots. A run ends 16 cycles after its last pick and frees its slot
+       at once, and the start test adds the bucket term and the group check.
+       Slots held by packets sent back by a pause or a bounce remain outside
+       this count, as the plan states under Throughput.
+     - not yet covered (planned: ``top_run_slots``)
+   * - U4
+     - Descriptors popped ahead of the pick leave the depth and shared limits
+       for as long as the ring holds them. A queue with ``QUEUE_LIMIT`` 4
+       holds 20 to 28 through a pause, and four such queues pass
+       ``SHARED_LIMIT`` by 64.
+     - high
+     - The ring reads descriptors without popping them, and each run pick
+       pops its own (a release request on the pop port). The specification
+       change that let them leave the limits is withdrawn.
+     - not yet covered (planned: ``top_run_limits``)
+   * - U5
+     - The run due date ignores the group floor and is not defined at the
+       ports. A 200 Gb/s queue in a 100 Gb/s group beats a class-0 root with
+       an earlier due date, and ties between slots have no order.
+     - medium
+     - The chain's departure bound adds the group's *E_g* advanced by the
+       run's own group peak products. The specification bounds the run due
+       date from both sides, a heap entry wins a tie, and ties between run
+       packets are free.
+     - not yet covered (planned: ``top_run_due_date``)

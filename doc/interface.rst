@@ -492,51 +492,65 @@ Same-queue runs
 The rules in this section are specified but not built yet. Today every
 packet goes around the feedback loop (see ``doc/known_issues.rst``).
 
-A queue can be served from one of four run registers, so that it sends its
+A queue can be served from one of 16 run registers, so that it sends its
 packets closer together than the normal-path turnaround. A run packet is
 picked from its run register instead of a class heap, and is presented with
 the stamp rule above. Its *E* is exactly the value of the queue recurrence
 from the real departure of the packet before it, so the conformance of the
 queue and its group, the late rule and the counters are unchanged.
 
-- A run starts at the pick of an entry whose peak product ⌈*P_p*⌉ is below
-  80,000 ticks (16 cycles), when its queue holds at least one more packet at that pick
-  and a run register is free. Otherwise the next packet takes the normal
-  path.
+- A run starts at the pick of an entry when the queue holds at least one more
+  packet at that pick, a run register is free, the group could send the next
+  packet within *R*, and the recurrence would make the next packet eligible
+  less than 80,000 ticks (16 cycles) after the later of the entry's *E* and
+  ``now``, by both its peak and its bucket term. Otherwise the next packet
+  takes the normal path.
 - Every later packet of a run is a packet that was linked behind the one
   before it when that one was popped, so it takes no arrival terms. A run
   ends when its queue has no linked packet left, and the next packet is then
   activated or marked as usual.
-- A run packet competes with the heap roots by class first and due date
-  second. On equal due dates a heap entry is picked first. The due date of a
-  run packet, used for this order and reported in TUSER, is computed with a
-  lower bound in place of the departure of each earlier packet of the run
-  that had not departed when it was picked. It is never later than the
-  recurrence's *D*, and equals it when every earlier packet of the run
-  departed at its own *E*.
-  TUSER *E* is always the recurrence's.
+- A run reads descriptors ahead without popping them. Each run packet is
+  popped at its pick, as every other packet is, so a descriptor counts toward
+  the depth limit, ``SHARED_LIMIT`` and ``DESC_IN_USE`` until its pick.
 - Packets of a run depart in enqueue order, and packets of a run can be
   presented in consecutive cycles.
-- A queue in a run can have up to 16 descriptors popped and not yet
-  departed. A popped descriptor no longer counts toward the depth and shared
-  limits.
-- A commit of a queue in a run ends the run. Packets of the queue picked up
-  to the cycle of the commit keep the old generation. There are at most nine
-  of them when the commit's write response returns (eight picked and one
-  presented), and ``QUEUE_STATUS.PENDING`` reads 1 until the next entry is
-  formed under the new generation.
+- A run packet competes with the heap roots by class first and due date
+  second. On equal due dates a heap entry is picked first. The order between
+  two run packets of one class with equal due dates is free.
+- The due date *D*\ :sup:`r` of a run packet, used for this order and
+  reported in TUSER, is computed before the departures of the earlier packets
+  of its run are all known. For packet *k* of a queue,
+  *D*\ :sup:`lo`\ :sub:`k` ≤ *D*\ :sup:`r`\ :sub:`k` ≤ *D_k*. *D_k* is the
+  recurrence's due date. *D*\ :sup:`lo`\ :sub:`k` is the due date that the
+  recurrence gives when it starts from the queue's state after the departure
+  of packet *k* − 32 (from reset when there is none, and after the departure
+  at which the queue's last commit was applied, if that is later) and lets
+  each later packet up to *k* − 1 depart at its own eligible time, with no
+  arrival terms. *D*\ :sup:`r` equals *D* for a queue whose packets each
+  depart at their own *E*. TUSER *E* is always the recurrence's.
+- A commit of a queue in a run ends the run. Packets of the queue picked up to
+  the cycle in which the commit is offered keep the old generation. There are
+  at most nine of them when the commit's write response returns (eight picked
+  and one presented). ``QUEUE_STATUS.PENDING`` reads 1 until the departure of
+  the last of them is processed. The next entry is then formed under the new
+  generation, or, when the queue is empty, the commit is applied and
+  ``PENDING`` clears. Neither a commit nor a ``QUEUE_STATUS`` read of a queue
+  in a run waits for its packets to depart.
 - A pause of the run's class follows the pause rule below, with one
   difference. A run packet picked before the pause and not presented by the
   cutoff does not go back to the class heap. It stays with its run, ahead of
-  the queue's later packets, and competes again with its due date when the
-  pause ends. A run that makes no pick for 1,024 cycles (for example under a longer
-  pause or stop) ends, and the queue's next entry then waits in its heap or
-  in the wheel like any other.
+  the queue's later packets, keeps its popped descriptor outside the limits,
+  and competes again with its due date when the pause ends.
+- A run that makes no pick for 16 cycles ends, unless it holds packets sent
+  back by a pause, and the queue's next entry then waits in its heap or in the
+  wheel like any other.
 - A global stop holds run packets as it holds other picks.
 - A run ends when its group could not send the next packet within *R*, and
   when a run packet fails the group check at the output stage. The next entry
-  is then admitted to the group limiter at the tail of its parked list. A
-  group commit also ends the runs of the group.
+  is then admitted to the group limiter at the tail of its parked list. A run
+  packet sent back by the group check, and the packets of its queue picked
+  after it, keep their popped descriptors outside the limits until they are
+  picked again. A group commit also ends the runs of the group.
 - Reset discards runs with every other entry.
 
 Pause and stop
