@@ -1160,7 +1160,9 @@ op changes while the queue has an entry out (a commit then writes only the
 pending RAM). The times come from the feedback, so two run feedbacks of one
 queue in the write path at once each write exact values, and the later one
 wins. The calculator forms no entry for a run feedback and passes the late
-flag to the counters.
+flag to the counters. A run feedback leaves a set arrival mark for the final
+feedback, which uses it when the queue emptied during the run and a packet
+arrived since.
 
 The final feedback and the run-end op (below) carry the same values, taken
 from the slot's exact registers, and the table forms the next entry from
@@ -1430,12 +1432,10 @@ the 15 cycles before. Slots of ended runs stay until their picked packets
 leave dispatch, but commands leave in pick order, so when a command older
 than 15 cycles is still there, every later pick is too, and at most nine
 slots are held. One of the 16 slots is therefore always free for it, whatever
-the rates, including queues in a burst at a fast peak. A queue that
-is not picked for 16 cycles gains nothing from a slot, because the normal path
-would have served it in that time.
+the rates, including queues in a burst at a fast peak.
 
-Two cases still miss the rate target, because their slots are held by packets
-that cannot be given back to the descriptor store:
+Three cases still miss the rate target. In the first two, slots are held by
+packets that cannot be given back to the descriptor store:
 
 - Run packets sent back by a pause hold their slot for the length of the
   pause, up to eight slots for the commands that dispatch held at one cutoff.
@@ -1443,6 +1443,9 @@ that cannot be given back to the descriptor store:
   unpaused class finds no slot and is capped at 13.44 Gb/s (64 bytes).
 - Run packets sent back by a bounce hold their slot until the queue's later
   picks take them, which at the group's rate can be long.
+- A queue just above 13.44 Gb/s at 64 bytes that loses the pick for 16 cycles
+  ends its run, and its next packet takes the normal-path turnaround once.
+  With τ = 0 that delay is not made up, so frequent losses lower its rate.
 
 Nothing here has been measured, because nothing is built. The targets are
 the requirements', measured by ``make test-top_r1_rate`` and the run tests
