@@ -42,6 +42,12 @@ module cbtm_sched
   assign ins.ready = insert_ready;
   assign accept    = ins.valid && insert_ready;
 
+  // The reduced build keeps only heap level 1 in flops, because it is laid
+  // out whole and a flop level of two or more words costs more cells than its
+  // RAMs. The default build keeps levels 1 to 4 in flops to avoid RAMs of one
+  // to eight words.
+  localparam int HEAP_FLOP_LEVELS = (NUM_QUEUES > 256) ? 5 : 2;
+
   // The tie stamp comes with the entry from the group limiter, which gives
   // each admitted entry its admission time. A returned entry keeps its stamp.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -58,7 +64,9 @@ module cbtm_sched
     assign insert_tie     = arriving[c] ? ins.data.tie : slot_tie;
     assign insert_queue   = arriving[c] ? ins.data.entry.queue : slot_queue;
 
-    cbtm_sched_heap u_heap (
+    cbtm_sched_heap #(
+        .FLOP_LEVELS(HEAP_FLOP_LEVELS)
+    ) u_heap (
         .clk         (clk),
         .rst_n       (rst_n),
         .insert      (heap_insert[c]),

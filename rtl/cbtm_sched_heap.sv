@@ -42,10 +42,27 @@ module cbtm_sched_heap
   } node_t;
 
   typedef node_t [1:0] word_t;  // sibling pair
-  typedef logic [$bits(word_t)-1:0] word_bits_t;
+  typedef logic [$bits(node_t)-1:0] node_bits_t;
   typedef logic [LEVELS-1:0] index_t;  // node index within its level
   typedef logic [1:0] held_t;  // items held by a node, 0 to 2
   typedef logic [1:0] op_t;
+
+  // First items of the two children as the op one level below leaves them
+  typedef struct packed {
+    item_t [1:0] base;
+    logic [1:0]  base_valid;
+    logic        ahead_valid;
+    logic        ahead_side;
+    item_t       ahead;
+  } below_t;
+
+  // Outcome of the child compare of a delete or replace
+  typedef struct packed {
+    logic  carried;  // a replace keeps its carried item here
+    logic  child;  // an item moves up from below
+    logic  side;
+    item_t moved;
+  } choice_t;
 
   // The root holds four items, so that the heap holds 2^(LEVELS + 1) items
   // with no level that exists only for the last two.
@@ -64,22 +81,87 @@ module cbtm_sched_heap
   localparam op_t OP_REPLACE = 2'd3;
 
   // Keys are a due date above a tie stamp.
-  function automatic logic key_less(logic [2*TIME_W-1:0] a, logic [2*TIME_W-1:0] b);
-    time_t a_due;
-    time_t b_due;
+  function automatic logic key_less(key_t a, key_t b);
     logic signed [TIME_W-1:0] due_diff;
     logic signed [TIME_W-1:0] tie_diff;
-    a_due    = a[2*TIME_W-1:TIME_W];
-    b_due    = b[2*TIME_W-1:TIME_W];
-    due_diff = time_diff(a_due, b_due);
-    tie_diff = time_diff(a[TIME_W-1:0], b[TIME_W-1:0]);
-    return (a_due == b_due) ? tie_diff[TIME_W-1] : due_diff[TIME_W-1];
+    due_diff = time_diff(a.due, b.due);
+    tie_diff = time_diff(a.tie, b.tie);
+    return (a.due == b.due) ? tie_diff[TIME_W-1] : due_diff[TIME_W-1];
   endfunction
 
   function automatic held_t held_of(subtree_t count);
     if (count == '0) return HELD_NONE;
     if (count == ONE) return HELD_ONE;
     return HELD_TWO;
+  endfunction
+
+  // The op one stage ahead is still writing one of the children in this
+  // cycle. Its effect on that child's first item is known without waiting. A
+  // delete or replace has taken item 0, so item 1 is next, and an insert or
+  // replace brings its carried item as a further candidate.
+  function automatic below_t below_of(word_t children, subtree_t [1:0] count, logic ahead_here,
+                                      op_t ahead_op, logic ahead_side, item_t ahead_item);
+    below_t below;
+    below.ahead       = ahead_item;
+    below.ahead_side  = ahead_side;
+    below.ahead_valid = ahead_here && ahead_op != OP_DELETE;
+    for (int side = 0; side < 2; side++) begin
+      below.base[side]       = children[side].item[0];
+      below.base_valid[side] = count[side] != '0;
+      if (ahead_here && ahead_side == side[0]) begin
+        case (ahead_op)
+          OP_DELETE: begin
+            below.base[side] = children[side].item[1];
+          end
+          OP_REPLACE: begin
+            below.base[side]       = children[side].item[1];
+            below.base_valid[side] = count[side] > ONE;
+          end
+          default: begin
+            below.base_valid[side] = count[side] > ONE;
+          end
+        endcase
+      end
+    end
+    return below;
+  endfunction
+
+  // Only one compare level is needed, because both items of a node precede
+  // its whole subtree. The carried item of a replace is compared with the
+  // winner only, which holds because keys are unique.
+  function automatic choice_t choice_of(op_t op, key_t carried, below_t below);
+    choice_t choice;
+    logic    left_less_right;
+    logic    left_less_ahead;
+    logic    right_less_ahead;
+    logic    win_left;
+    logic    win_right;
+
+    left_less_right  = key_less(below.base[0].key, below.base[1].key);
+    left_less_ahead  = key_less(below.base[0].key, below.ahead.key);
+    right_less_ahead = key_less(below.base[1].key, below.ahead.key);
+
+    win_left = below.base_valid[0] && (!below.base_valid[1] || left_less_right) &&
+        (!below.ahead_valid || left_less_ahead);
+    win_right = !win_left && below.base_valid[1] && (!below.ahead_valid || right_less_ahead);
+
+    if (win_left) begin
+      choice.side  = 1'b0;
+      choice.moved = below.base[0];
+    end else if (win_right) begin
+      choice.side  = 1'b1;
+      choice.moved = below.base[1];
+    end else begin
+      choice.side  = below.ahead_side;
+      choice.moved = below.ahead;
+    end
+
+    choice.child = win_left || win_right || below.ahead_valid;
+    choice.carried = op == OP_REPLACE && (!choice.child || key_less(carried, choice.moved.key));
+    if (choice.carried) begin
+      choice.child = 1'b0;
+    end
+    return choice;
   endfunction
 
   // STAGE STATE
@@ -89,25 +171,18 @@ module cbtm_sched_heap
   index_t                      stage_index      [LEVELS];
   item_t                       stage_item       [LEVELS];
   held_t                       stage_held       [LEVELS];
-  word_t                       stage_word       [LEVELS];
 
   op_t                         next_op          [LEVELS];
   index_t                      next_index       [LEVELS];
   item_t                       next_item        [LEVELS];
   held_t                       next_held        [LEVELS];
-  word_t                       next_word        [LEVELS];
 
   logic                        write_en         [LEVELS];
-  word_t                       write_word       [LEVELS];
   node_t                       write_node       [LEVELS];
 
-  logic                        read_en          [LEVELS];
-  index_t                      read_addr        [LEVELS];
-  word_t                       read_data        [LEVELS];
-
-  logic                        last_valid       [LEVELS];
-  index_t                      last_addr        [LEVELS];
-  word_t                       last_word        [LEVELS];
+  // Both are up to date with every write before this cycle
+  word_t                       child_word       [LEVELS];  // children of stage level - 1
+  node_t                       own_node         [LEVELS];  // node of stage level
 
   item_t      [ROOT_ITEMS-1:0] root_item;
   root_held_t                  root_held;
@@ -123,7 +198,6 @@ module cbtm_sched_heap
     stage_index[0] = '0;
     stage_item[0]  = '{key: '{due: insert_due, tie: insert_tie}, queue: insert_queue};
     stage_held[0]  = HELD_NONE;
-    stage_word[0]  = '0;
     if (insert && extract) begin
       stage_op[0] = OP_REPLACE;
     end else if (insert) begin
@@ -139,99 +213,21 @@ module cbtm_sched_heap
   assign root_tie   = root_item[0].key.tie;
 
   // ROOT STAGE
-  // The children are the two nodes of level 1, read every cycle. A level-1
-  // op in flight is still writing one of them, so its effect is taken into
-  // account the same way as at the lower levels.
-  word_t                  root_child_word;
+  // The children are the two nodes of level 1. A level-1 op in flight is
+  // always below the root.
   item_t                  root_carried;
-  item_t [           1:0] root_base;
-  logic  [           1:0] root_base_valid;
-  logic                   root_ahead_valid;
-  logic                   root_ahead_side;
+  below_t                 root_below;
+  choice_t                root_choice;
   logic  [ROOT_ITEMS-1:0] root_carried_less;
 
-  assign root_carried     = stage_item[0];
-  assign root_ahead_side  = stage_index[1][0];
-  assign root_ahead_valid = stage_op[1] != OP_NONE && stage_op[1] != OP_DELETE;
-
-  always_comb begin
-    root_child_word = read_data[1];
-    if (last_valid[1]) begin
-      root_child_word = last_word[1];
-    end
-  end
-
-  always_comb begin
-    for (int side = 0; side < 2; side++) begin
-      root_base[side]       = root_child_word[side].item[0];
-      root_base_valid[side] = root_count[side] != '0;
-      if (stage_op[1] != OP_NONE && root_ahead_side == side[0]) begin
-        case (stage_op[1])
-          OP_DELETE: begin
-            root_base[side] = root_child_word[side].item[1];
-          end
-          OP_REPLACE: begin
-            root_base[side]       = root_child_word[side].item[1];
-            root_base_valid[side] = root_count[side] > ONE;
-          end
-          default: begin
-            root_base_valid[side] = root_count[side] > ONE;
-          end
-        endcase
-      end
-    end
-  end
+  assign root_carried = stage_item[0];
+  assign root_below = below_of(
+      child_word[1], root_count, stage_op[1] != OP_NONE, stage_op[1], stage_index[1][0], stage_item[1]
+  );
+  assign root_choice = choice_of(stage_op[0], root_carried.key, root_below);
 
   for (genvar i = 0; i < ROOT_ITEMS; i++) begin : g_root_compare
     assign root_carried_less[i] = key_less(root_carried.key, root_item[i].key);
-  end
-
-  logic root_less_left;
-  logic root_less_right;
-  logic root_less_ahead;
-  logic root_left_less_right;
-  logic root_left_less_ahead;
-  logic root_right_less_ahead;
-
-  assign root_less_left        = key_less(root_carried.key, root_base[0].key);
-  assign root_less_right       = key_less(root_carried.key, root_base[1].key);
-  assign root_less_ahead       = key_less(root_carried.key, stage_item[1].key);
-  assign root_left_less_right  = key_less(root_base[0].key, root_base[1].key);
-  assign root_left_less_ahead  = key_less(root_base[0].key, stage_item[1].key);
-  assign root_right_less_ahead = key_less(root_base[1].key, stage_item[1].key);
-
-  logic  root_win_carried;
-  logic  root_win_left;
-  logic  root_win_right;
-  logic  root_win_ahead;
-  logic  root_child_win;
-  logic  root_take_side;
-  item_t root_moved;
-
-  assign root_win_carried = (stage_op[0] == OP_REPLACE) &&
-      (!root_base_valid[0] || root_less_left) &&
-      (!root_base_valid[1] || root_less_right) &&
-      (!root_ahead_valid || root_less_ahead);
-  assign root_win_left = !root_win_carried && root_base_valid[0] &&
-      (!root_base_valid[1] || root_left_less_right) &&
-      (!root_ahead_valid || root_left_less_ahead);
-  assign root_win_right = !root_win_carried && !root_win_left && root_base_valid[1] &&
-      (!root_ahead_valid || root_right_less_ahead);
-  assign root_win_ahead = !root_win_carried && !root_win_left && !root_win_right
-      && root_ahead_valid;
-  assign root_child_win = root_win_left || root_win_right || root_win_ahead;
-
-  always_comb begin
-    if (root_win_left) begin
-      root_take_side = 1'b0;
-      root_moved     = root_base[0];
-    end else if (root_win_right) begin
-      root_take_side = 1'b1;
-      root_moved     = root_base[1];
-    end else begin
-      root_take_side = root_ahead_side;
-      root_moved     = stage_item[1];
-    end
   end
 
   // Sorted position of the carried item among the held items, counted from
@@ -261,7 +257,7 @@ module cbtm_sched_heap
     root_write_item  = root_item;
     root_write_held  = root_held;
     root_write_count = root_count;
-    side             = root_take_side;
+    side             = root_choice.side;
 
     case (stage_op[0])
       OP_INSERT: begin
@@ -296,8 +292,8 @@ module cbtm_sched_heap
         for (int i = 0; i < ROOT_ITEMS - 1; i++) begin
           root_write_item[i] = root_item[i+1];
         end
-        if (root_child_win) begin
-          root_write_item[ROOT_ITEMS-1] = root_moved;
+        if (root_choice.child) begin
+          root_write_item[ROOT_ITEMS-1] = root_choice.moved;
           root_write_count[side]        = root_count[side] - ONE;
           next_op[0]                    = OP_DELETE;
           next_held[0]                  = held_of(root_count[side]);
@@ -307,7 +303,7 @@ module cbtm_sched_heap
       end
 
       OP_REPLACE: begin
-        if (root_win_carried) begin
+        if (root_choice.carried) begin
           for (int i = 0; i < ROOT_ITEMS - 1; i++) begin
             if (root_held_t'(i) + 3'd1 < replace_position) begin
               root_write_item[i] = root_item[i+1];
@@ -322,7 +318,7 @@ module cbtm_sched_heap
           for (int i = 0; i < ROOT_ITEMS - 1; i++) begin
             root_write_item[i] = root_item[i+1];
           end
-          root_write_item[ROOT_ITEMS-1] = root_moved;
+          root_write_item[ROOT_ITEMS-1] = root_choice.moved;
           next_op[0]                    = OP_REPLACE;
           next_held[0]                  = held_of(root_count[side]);
         end
@@ -335,162 +331,49 @@ module cbtm_sched_heap
     next_index[0] = index_t'(side);
   end
 
-  assign next_word[0]  = root_child_word;
   assign write_en[0]   = 1'b0;
   assign write_node[0] = '0;
-  assign write_word[0] = '0;
+  assign own_node[0]   = '0;
 
   // LEVELS
   for (genvar level = 1; level < LEVELS; level++) begin : g_level
     localparam bit HAS_CHILDREN = (level < LEVELS - 1);
 
-    word_t  child_read_data;
-    logic   child_last_valid;
-    index_t child_last_addr;
-    word_t  child_last_word;
-    op_t    ahead_op;
-    index_t ahead_index;
-    item_t  ahead_item;
+    node_t   cur;
+    item_t   carried;
+    logic    has_one;
+    logic    has_two;
+    below_t  below;
+    choice_t choice;
 
-    // The leaves have no children and nothing ahead.
-    if (HAS_CHILDREN) begin : g_below
-      assign child_read_data  = read_data[level+1];
-      assign child_last_valid = last_valid[level+1];
-      assign child_last_addr  = last_addr[level+1];
-      assign child_last_word  = last_word[level+1];
-      assign ahead_op         = stage_op[level+1];
-      assign ahead_index      = stage_index[level+1];
-      assign ahead_item       = stage_item[level+1];
-    end else begin : g_bottom
-      assign child_read_data  = '0;
-      assign child_last_valid = 1'b0;
-      assign child_last_addr  = '0;
-      assign child_last_word  = '0;
-      assign ahead_op         = OP_NONE;
-      assign ahead_index      = '0;
-      assign ahead_item       = '0;
-    end
-
-    // OWN NODE
-    word_t own_word;
-    node_t cur;
-    item_t carried;
-    logic  has_one;
-    logic  has_two;
-
-    // Own word, refreshed with last cycle's write to this level
-    always_comb begin
-      own_word = stage_word[level];
-      if (last_valid[level] && last_addr[level] == (stage_index[level] >> 1)) begin
-        own_word = last_word[level];
-      end
-    end
-
-    assign cur     = own_word[stage_index[level][0]];
+    assign cur     = own_node[level];
     assign carried = stage_item[level];
     assign has_one = stage_held[level] != HELD_NONE;
     assign has_two = stage_held[level] == HELD_TWO;
 
     // CHILD CANDIDATES
-    // The operation one stage ahead is still writing one of the children in
-    // this cycle. Its effect on that child's first item is known without
-    // waiting: a delete or replace has taken item 0, so item 1 is next, and an
-    // insert or replace brings its carried item as a further candidate. Only
-    // one compare level is needed, because both items of a node precede its
-    // whole subtree.
-    word_t       child_word;
-    logic        ahead_here;
-    item_t [1:0] base;
-    logic  [1:0] base_valid;
-    logic        ahead_valid;
-    logic        ahead_side;
-
-    always_comb begin
-      child_word = child_read_data;
-      if (child_last_valid && child_last_addr == stage_index[level]) begin
-        child_word = child_last_word;
-      end
+    // The leaves have no children and nothing ahead.
+    if (HAS_CHILDREN) begin : g_below
+      assign below = below_of(
+          child_word[level+1],
+          cur.count,
+          stage_op[level+1] != OP_NONE && (stage_index[level+1] >> 1) == stage_index[level],
+          stage_op[level+1],
+          stage_index[level+1][0],
+          stage_item[level+1]
+      );
+    end else begin : g_bottom
+      assign below = '0;
     end
 
-    assign ahead_here  = (ahead_op != OP_NONE) && ((ahead_index >> 1) == stage_index[level]);
-    assign ahead_side  = ahead_index[0];
-    assign ahead_valid = HAS_CHILDREN && ahead_here && (ahead_op != OP_DELETE);
-
-    // A leaf has no candidates below it.
-    always_comb begin
-      for (int side = 0; side < 2; side++) begin
-        base[side]       = child_word[side].item[0];
-        base_valid[side] = HAS_CHILDREN && cur.count[side] != '0;
-        if (ahead_here && ahead_side == side[0]) begin
-          case (ahead_op)
-            OP_DELETE: begin
-              base[side] = child_word[side].item[1];
-            end
-            OP_REPLACE: begin
-              base[side]       = child_word[side].item[1];
-              base_valid[side] = HAS_CHILDREN && cur.count[side] > ONE;
-            end
-            default: begin
-              base_valid[side] = HAS_CHILDREN && cur.count[side] > ONE;
-            end
-          endcase
-        end
-      end
-    end
-
-    assign next_word[level] = child_word;
+    assign choice = choice_of(stage_op[level], carried.key, below);
 
     // COMPARE
     logic carried_less_first;
     logic carried_less_second;
-    logic carried_less_left;
-    logic carried_less_right;
-    logic carried_less_ahead;
-    logic left_less_right;
-    logic left_less_ahead;
-    logic right_less_ahead;
 
     assign carried_less_first  = key_less(carried.key, cur.item[0].key);
     assign carried_less_second = key_less(carried.key, cur.item[1].key);
-    assign carried_less_left   = key_less(carried.key, base[0].key);
-    assign carried_less_right  = key_less(carried.key, base[1].key);
-    assign carried_less_ahead  = key_less(carried.key, ahead_item.key);
-    assign left_less_right     = key_less(base[0].key, base[1].key);
-    assign left_less_ahead     = key_less(base[0].key, ahead_item.key);
-    assign right_less_ahead    = key_less(base[1].key, ahead_item.key);
-
-    logic  win_carried;
-    logic  win_left;
-    logic  win_right;
-    logic  win_ahead;
-    logic  child_win;
-    logic  take_side;
-    item_t moved;
-
-    assign win_carried = (stage_op[level] == OP_REPLACE) &&
-        (!base_valid[0] || carried_less_left) &&
-        (!base_valid[1] || carried_less_right) &&
-        (!ahead_valid || carried_less_ahead);
-    assign win_left = !win_carried && base_valid[0] &&
-        (!base_valid[1] || left_less_right) &&
-        (!ahead_valid || left_less_ahead);
-    assign win_right = !win_carried && !win_left && base_valid[1] &&
-        (!ahead_valid || right_less_ahead);
-    assign win_ahead = !win_carried && !win_left && !win_right && ahead_valid;
-    assign child_win = win_left || win_right || win_ahead;
-
-    always_comb begin
-      if (win_left) begin
-        take_side = 1'b0;
-        moved     = base[0];
-      end else if (win_right) begin
-        take_side = 1'b1;
-        moved     = base[1];
-      end else begin
-        take_side = ahead_side;
-        moved     = ahead_item;
-      end
-    end
 
     // STEP
     always_comb begin
@@ -501,7 +384,7 @@ module cbtm_sched_heap
       next_held[level]  = HELD_NONE;
       write_en[level]   = 1'b0;
       write_node[level] = cur;
-      side              = take_side;
+      side              = choice.side;
 
       case (stage_op[level])
         OP_INSERT: begin
@@ -536,8 +419,8 @@ module cbtm_sched_heap
           if (has_two) begin
             write_en[level]           = 1'b1;
             write_node[level].item[0] = cur.item[1];
-            if (child_win) begin
-              write_node[level].item[1]     = moved;
+            if (choice.child) begin
+              write_node[level].item[1]     = choice.moved;
               write_node[level].count[side] = cur.count[side] - ONE;
               next_op[level]                = OP_DELETE;
               next_held[level]              = held_of(cur.count[side]);
@@ -551,12 +434,12 @@ module cbtm_sched_heap
             write_node[level].item[0] = carried;
             write_node[level].item[1] = carried;
             write_node[level].count   = '0;
-          end else if (win_carried) begin
+          end else if (choice.carried) begin
             write_node[level].item[0] = carried_less_second ? carried : cur.item[1];
             write_node[level].item[1] = carried_less_second ? cur.item[1] : carried;
           end else begin
             write_node[level].item[0] = cur.item[1];
-            write_node[level].item[1] = moved;
+            write_node[level].item[1] = choice.moved;
             next_op[level]            = OP_REPLACE;
             next_held[level]          = held_of(cur.count[side]);
           end
@@ -567,11 +450,6 @@ module cbtm_sched_heap
       endcase
 
       next_index[level] = index_t'({stage_index[level], side});
-    end
-
-    always_comb begin
-      write_word[level] = own_word;
-      write_word[level][stage_index[level][0]] = write_node[level];
     end
 
   end
@@ -605,86 +483,106 @@ module cbtm_sched_heap
       stage_index[level] <= next_index[level-1];
       stage_item[level]  <= next_item[level-1];
       stage_held[level]  <= next_held[level-1];
-      stage_word[level]  <= next_word[level-1];
     end
   end
 
   // STORAGE
-  // Level m is written by stage m and read one cycle ahead of stage m - 1,
-  // whose node index is the word address of its children. Levels below
-  // FLOP_LEVELS are one to eight words deep and stay in flops. Every deeper
-  // level is a RAM.
+  // Level m is written by stage m and holds the children of stage m - 1,
+  // whose node index is their word address. Levels below FLOP_LEVELS are flop
+  // arrays, read without a register by both stages. Every deeper level is a
+  // RAM per side, read one cycle ahead of stage m - 1, and stage m keeps its
+  // own node of that read, so both see the last write through a forwarding
+  // register.
   for (genvar level = 1; level < LEVELS; level++) begin : g_store
     localparam int WORDS = 1 << (level - 1);
     localparam int ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
 
-    if (level == 1) begin : g_read_root
-      assign read_en[level]   = 1'b1;
-      assign read_addr[level] = '0;
-    end else begin : g_read
-      assign read_en[level]   = next_op[level-2] != OP_NONE;
-      assign read_addr[level] = next_index[level-2];
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        last_valid[level] <= 1'b0;
-      end else begin
-        last_valid[level] <= write_en[level];
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      last_addr[level] <= stage_index[level] >> 1;
-      last_word[level] <= write_word[level];
-    end
-
     logic [ADDR_W-1:0] write_addr;
-    logic [ADDR_W-1:0] word_addr;
+    logic              write_side;
+    logic [ADDR_W-1:0] child_addr;
     assign write_addr = ADDR_W'(stage_index[level] >> 1);
-    assign word_addr  = ADDR_W'(read_addr[level]);
+    assign write_side = stage_index[level][0];
+    assign child_addr = ADDR_W'(stage_index[level-1]);
 
     if (level < FLOP_LEVELS) begin : g_flops
-      word_t mem[WORDS];
+      node_t mem[WORDS][2];
 
       always_ff @(posedge clk) begin
         if (write_en[level]) begin
-          mem[write_addr] <= write_word[level];
+          mem[write_addr][write_side] <= write_node[level];
+        end
+      end
+
+      assign child_word[level] = {mem[child_addr][1], mem[child_addr][0]};
+      assign own_node[level]   = mem[write_addr][write_side];
+    end else begin : g_ram
+      logic              read_en;
+      logic [ADDR_W-1:0] read_addr;
+      node_bits_t        ram_write;
+      node_bits_t        ram_read    [2];
+      node_t             stage_node;
+      logic              last_valid;
+      logic [ADDR_W-1:0] last_addr;
+      logic              last_side;
+      node_t             last_node;
+
+      if (level == 1) begin : g_read_root
+        assign read_en   = 1'b1;
+        assign read_addr = '0;
+      end else begin : g_read
+        assign read_en   = next_op[level-2] != OP_NONE;
+        assign read_addr = ADDR_W'(next_index[level-2]);
+      end
+
+      assign ram_write = node_bits_t'(write_node[level]);
+
+      for (genvar side = 0; side < 2; side++) begin : g_side
+        cbtm_ram_1r1w #(
+            .DEPTH(WORDS),
+            .WIDTH($bits(node_t))
+        ) u_ram (
+            .clk    (clk),
+            .wr_en  (write_en[level] && write_side == side[0]),
+            .wr_addr(write_addr),
+            .wr_data(ram_write),
+            .rd_en  (read_en),
+            .rd_addr(read_addr),
+            .rd_data(ram_read[side])
+        );
+
+        always_comb begin
+          child_word[level][side] = node_t'(ram_read[side]);
+          if (last_valid && last_addr == child_addr && last_side == side[0]) begin
+            child_word[level][side] = last_node;
+          end
+        end
+      end
+
+      // Last write, which the read of the same cycle missed
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          last_valid <= 1'b0;
+        end else begin
+          last_valid <= write_en[level];
         end
       end
 
       always_ff @(posedge clk) begin
-        if (read_en[level]) begin
-          read_data[level] <= mem[word_addr];
+        last_addr  <= write_addr;
+        last_side  <= write_side;
+        last_node  <= write_node[level];
+        stage_node <= child_word[level][next_index[level-1][0]];
+      end
+
+      always_comb begin
+        own_node[level] = stage_node;
+        if (last_valid && last_addr == write_addr && last_side == write_side) begin
+          own_node[level] = last_node;
         end
       end
-    end else begin : g_ram
-      word_bits_t ram_write;
-      word_bits_t ram_read;
-
-      assign ram_write        = word_bits_t'(write_word[level]);
-      assign read_data[level] = word_t'(ram_read);
-
-      cbtm_ram_1r1w #(
-          .DEPTH(WORDS),
-          .WIDTH($bits(word_t))
-      ) u_ram (
-          .clk    (clk),
-          .wr_en  (write_en[level]),
-          .wr_addr(write_addr),
-          .wr_data(ram_write),
-          .rd_en  (read_en[level]),
-          .rd_addr(word_addr),
-          .rd_data(ram_read)
-      );
     end
   end
 
-  assign read_en[0] = 1'b0;
-  assign read_addr[0] = '0;
-  assign read_data[0] = '0;
-  assign last_valid[0] = 1'b0;
-  assign last_addr[0] = '0;
-  assign last_word[0] = '0;
+  assign child_word[0] = '0;
 
 endmodule
