@@ -59,7 +59,7 @@ module cbtm_sched_heap
   // Outcome of the child compare of a delete or replace
   typedef struct packed {
     logic  carried;  // a replace keeps its carried item here
-    logic  child;  // an item moves up from below
+    logic  child;    // an item moves up from below
     logic  side;
     item_t moved;
   } choice_t;
@@ -137,8 +137,8 @@ module cbtm_sched_heap
     logic    win_left;
     logic    win_right;
 
-    left_less_right  = key_less(below.base[0].key, below.base[1].key);
-    left_less_ahead  = key_less(below.base[0].key, below.ahead.key);
+    left_less_right = key_less(below.base[0].key, below.base[1].key);
+    left_less_ahead = key_less(below.base[0].key, below.ahead.key);
     right_less_ahead = key_less(below.base[1].key, below.ahead.key);
 
     win_left = below.base_valid[0] && (!below.base_valid[1] || left_less_right) &&
@@ -156,7 +156,7 @@ module cbtm_sched_heap
       choice.moved = below.ahead;
     end
 
-    choice.child = win_left || win_right || below.ahead_valid;
+    choice.child   = win_left || win_right || below.ahead_valid;
     choice.carried = op == OP_REPLACE && (!choice.child || key_less(carried, choice.moved.key));
     if (choice.carried) begin
       choice.child = 1'b0;
@@ -215,14 +215,19 @@ module cbtm_sched_heap
   // ROOT STAGE
   // The children are the two nodes of level 1. A level-1 op in flight is
   // always below the root.
-  item_t                  root_carried;
-  below_t                 root_below;
-  choice_t                root_choice;
-  logic  [ROOT_ITEMS-1:0] root_carried_less;
+  item_t                    root_carried;
+  below_t                   root_below;
+  choice_t                  root_choice;
+  logic    [ROOT_ITEMS-1:0] root_carried_less;
 
   assign root_carried = stage_item[0];
   assign root_below = below_of(
-      child_word[1], root_count, stage_op[1] != OP_NONE, stage_op[1], stage_index[1][0], stage_item[1]
+      child_word[1],
+      root_count,
+      stage_op[1] != OP_NONE,
+      stage_op[1],
+      stage_index[1][0],
+      stage_item[1]
   );
   assign root_choice = choice_of(stage_op[0], root_carried.key, root_below);
 
@@ -516,15 +521,15 @@ module cbtm_sched_heap
       assign child_word[level] = {mem[child_addr][1], mem[child_addr][0]};
       assign own_node[level]   = mem[write_addr][write_side];
     end else begin : g_ram
-      logic              read_en;
-      logic [ADDR_W-1:0] read_addr;
-      node_bits_t        ram_write;
-      node_bits_t        ram_read    [2];
-      node_t             stage_node;
-      logic              last_valid;
-      logic [ADDR_W-1:0] last_addr;
-      logic              last_side;
-      node_t             last_node;
+      logic                    read_en;
+      logic       [ADDR_W-1:0] read_addr;
+      node_bits_t              ram_write;
+      node_bits_t              ram_read   [2];
+      node_t                   stage_node;
+      logic                    last_valid;
+      logic       [ADDR_W-1:0] last_addr;
+      logic                    last_side;
+      node_t                   last_node;
 
       if (level == 1) begin : g_read_root
         assign read_en   = 1'b1;
