@@ -557,23 +557,45 @@ class can be extracted in back-to-back cycles. The heap RAMs hold no valid
 bits and need no init, because a node's occupancy is the count kept by its
 parent.
 
-Levels below ``FLOP_LEVELS`` (5) are flop arrays and the deeper levels are
-RAMs of sibling pairs. Only the root has to be in registers, because the class
-select reads it in the cycle after its write. Levels 1 to 4 stay in flops
-because they are one to eight words deep, too shallow for a macro, and each
-is under the layout flow's 4,096-bit limit.
+A stage compares the two child candidates and the item that the op one level
+ahead carries into them, pairwise, and then compares the carried item of a
+replace with the winner alone. This holds because keys are unique. A stage
+has six key compares (two with its own node), and the root has eight (four
+for the insert position). The root and the levels share one function for
+the child candidates and one for the winner.
 
-=======  ============================  ==================  ==================
-Level    Default build                 Reduced build       Storage
-=======  ============================  ==================  ==================
-0        4 items and 2 counts          4 items, 2 counts   registers
-1 to 4   1 to 8 words × 484 bits       1 to 8 × 464        flop arrays
-5 up     16 to 1,024 words × 484 bits  16 and 32 × 464     ``cbtm_ram_1r1w``
-=======  ============================  ==================  ==================
+Levels below ``FLOP_LEVELS`` are flop arrays of nodes. Every deeper level is
+two RAMs, one per side of a sibling pair, so that a stage writes only its own
+node and no RAM needs a write mask. Only the root has to be in registers,
+because the class select reads it in the cycle after its write.
 
-An item is 109 bits (due date, tie stamp, queue) and a sibling word holds
-two nodes. Per class this is 7,260 bits of flop arrays and 983,488 RAM bits
-in the default build.
+- A flop level is read without a register, by the stage above for the
+  children and by its own stage for its node, so it needs no forwarding.
+- A RAM level is read one cycle ahead of the stage above, at the children's
+  word address. That read misses the write of the same cycle, which is
+  forwarded from a register holding the last written node. The stage of the
+  level registers its own node from the forwarded read, one cycle later.
+
+``cbtm_sched`` sets ``FLOP_LEVELS`` to 5 in the default build, to avoid RAMs
+of one to eight words, and to 2 in the reduced build. The reduced build is
+the one that is laid out, and there a flop level of two or more words costs
+more cells than its two RAMs (``doc/synthesis.rst``, class heap of the
+reduced build).
+
+=======  ==============================  ===========================  ==================
+Level    Default build                   Reduced build                Storage
+=======  ==============================  ===========================  ==================
+0        4 items, 2 counts               4 items, 2 counts            registers
+1        2 nodes × 242 bits              2 nodes × 222 bits           flop array
+2 to 4   4 to 16 nodes × 242 bits        2 RAMs of 2 to 8 × 222       flops or RAMs
+5 up     2 RAMs of 16 to 1,024 × 242     2 RAMs of 16 and 32 × 222    ``cbtm_ram_1r1w``
+=======  ==============================  ===========================  ==================
+
+An item is 109 bits in the default build and 104 in the reduced build (due
+date, tie stamp, queue), and a node holds two items and two subtree counts.
+Per class this is 7,260 bits of flop arrays and 983,488 RAM bits in 14 RAMs
+in the default build, and 444 bits of flops and 27,528 RAM bits in 10 RAMs in
+the reduced build.
 
 Wire-time unit
 ~~~~~~~~~~~~~~
@@ -693,7 +715,7 @@ group state, 2 copies     ``cbtm_group``            512 × 113        1R1W   *S_
 scrubber τ copy           ``cbtm_group``            512 × 48         1R1W   τ\ *_g* of the active contract, for the full test
 waiting commands          ``cbtm_dispatch``         8 × 533          1R1W   picked entry with tie stamp and carried descriptor, group contract terms
 scheduler payload         ``cbtm_sched``            8,192 × 374      1R1W   ``sched_entry_t`` (entry, tie stamp, carried descriptor) of every queue in a heap
-heap level 5 to 11        ``cbtm_sched_heap``       16–1,024 × 484   1R1W   sibling node pairs, 7 RAMs per class
+heap levels 5 to 11       ``cbtm_sched_heap``       16–1,024 × 242   1R1W   one side of the sibling pairs of a level, 14 RAMs per class
 route FIFO banks          ``cbtm_qstate_entry_fifo``  4 × 12 × 251   1R1W   two banks per route FIFO, written in turn
 counters                  ``cbtm_regs_counter_bank``  8,192 × 64, 2 × 8,192 × 32  1R1W   conforming wire bytes, drops, late departures
 ========================  ========================  ===============  =====  =======================================================
@@ -960,3 +982,87 @@ Not built yet
   eligible back to its parked list.
 - Same-queue runs (run registers that compete with the heap roots), so a fast
   queue still goes around the normal loop between packets.
+
+Scheduler heap for the reduced build (planned)
+----------------------------------------------
+
+This section is a proposal and is not built. It needs the same review as
+group parking before any change to the RTL, the layout configuration or
+``syn/``.
+
+The layout flow routes about 30,000 cells an hour and needs 18 GB for 60,000
+cells on ASAP7, so every layout run of the reduced build must stay under
+60,000 cells. The reduced scheduler is about 218,000 cells, four class heaps
+of 53,925 cells and 2,194 cells of its own (``doc/synthesis.rst``, class heap
+of the reduced build). Four heaps in one run would need about 14,400 cells
+each. The 40 key compares of a heap take about 13,600 cells, and the
+transfer of 104-bit items and 222-bit nodes through each stage takes most of
+the rest, so no trimming of the present pipeline reaches that figure.
+
+We propose that the reduced build lays out each class heap as a unit of its
+own, as the other units are laid out, and the scheduler without its heaps.
+
+Storage
+~~~~~~~
+
+Nothing changes. A heap keeps its root in registers, level 1 in a flop array
+of two nodes and levels 2 to 6 in ten RAMs of 2 to 32 words × 222 bits. The
+four heaps are one module with the same parameters, so one layout of it
+serves every class.
+
+Pipeline
+~~~~~~~~
+
+Nothing changes inside the heap. Its ports already suit a unit boundary:
+
+- The root outputs come straight from the root registers.
+- ``insert`` and its key come from the entry port or the output slot through
+  one mux in ``cbtm_sched``, and ``extract`` from the class select.
+- No path inside the heap crosses to another heap.
+
+With the 1,250 ps input and output delays of ``syn/cbtm.sdc`` on its own
+ports, the heap alone has +476 ps from its inputs, +840 ps between registers
+and macros and +1,655 ps to its outputs, so it can be laid out with the
+project's one configuration and SDC. The scheduler's own run then holds the
+class select, the output slot, the payload RAM and the four heap instances
+as macros.
+
+Throughput
+~~~~~~~~~~
+
+Nothing changes. Every class still takes one insert and one extract per
+cycle, an insert reaches the root in one cycle, and the return rules of the
+output slot are the same, so the 297.6 Mpps and 100 % figures of the default
+build and the latency of ``doc/interface.rst`` are unaffected.
+
+Why it meets the figures
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The heap run has 53,925 cells, under the 60,000-cell limit, and takes
+  about two hours to route.
+- The scheduler run has 2,194 cells, one payload RAM and four heap macros.
+- Timing at the unit boundary is met with the project's port delays, as
+  above. The slack between the heap and the scheduler must be checked again
+  after layout, with the real wire delays of the heap ports.
+
+What it needs outside the heap:
+
+- ``make pnr`` must take ``cbtm_sched_heap`` as a unit and place its layout
+  as a macro in the scheduler's run. The synthesis flow already makes every
+  heap a part of its own.
+- The ten heap RAMs of 2 to 32 words have no fakeram7 shape on ASAP7. The
+  RAM wrapper must map them to fakeregfile macros (32 × 46 fits every depth,
+  five per 222-bit side) or the levels of 2 and 4 words must go back to
+  flops, which costs about 6,000 cells for level 2.
+
+Alternative considered
+~~~~~~~~~~~~~~~~~~~~~~
+
+One pipeline shared by the four classes, with a root per class in registers
+and the levels below in shared RAMs addressed by class, does not fit either.
+By the figures above it would have four roots and six levels, about 62 key
+compares (21,000 cells) and ten stages of transfer logic at about 5,000
+cells each, over 70,000 cells. A single pipeline also serves one op per
+cycle below the roots, while an arrival into one class and a pull-up in
+another need two, so ``ins.ready`` would drop under mixed traffic. Two
+pipelines would halve the shared saving again.

@@ -160,15 +160,16 @@ Results
 
 Both builds were measured with the per-part flow on a shared machine, at the
 slow corner with a 3,125 ps clock. Neither has a failing endpoint. The
-full-size run measured commit ``d979f11``, whose RTL differs from the final
-design in one comment only, and
-took 42 minutes with four parts at a time. An earlier full-size run of commit
+full-size run measured commit ``d979f11`` and took 42 minutes with four
+parts at a time. An earlier full-size run of commit
 ``8de2f52``, before the last changes to the queue state table, the group full
-flag and the pick gate, gave +405.8 ps. The reduced build run measured commit
-``466ff1f`` and took about 30 minutes with two parts at a time. The RTL
-changed after that commit in the queue state table (the shorter write path
-and the route FIFO bypass) and the pick gate of the wire unit, so the reduced
-figures do not cover those paths.
+flag and the pick gate, gave +405.8 ps. The scheduler heap changed after
+``d979f11`` (``doc/architecture.rst``, heap structure), and the full-size
+build has not been synthesized since, so its ``sched`` rows and their slack
+are those of the old heap. The reduced build run measured commit ``4bf9875``
+and took about 10 minutes with two parts at a time on a loaded machine. Its
+worst path is in ``group`` (+502.9 ps) and its scheduler path ends at the
+write data of a heap RAM (+840.2 ps).
 
 Full size, ``make synth``, commit ``d979f11``:
 
@@ -331,7 +332,7 @@ Full size, ``make synth``, commit ``d979f11``:
      - 405.7
 
 Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
-``466ff1f`` (2,048 wheel slots per level):
+``4bf9875`` (2,048 wheel slots per level):
 
 .. list-table::
    :header-rows: 1
@@ -349,21 +350,21 @@ Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
      - 0
      - 0
      - 0.5
-     - 1668.2
+     - 1674.0
    * - ``calc``
-     - 27,415
-     - 5,624
+     - 28,498
+     - 5,748
      - 0
      - 0
-     - 4426.2
-     - 489.7
+     - 4587.2
+     - 574.2
    * - ``calc_activate``
-     - 27,626
-     - 5,624
+     - 28,498
+     - 5,748
      - 0
      - 0
-     - 4452.2
-     - 560.3
+     - 4587.2
+     - 574.2
    * - ``desc_store``
      - 4,935
      - 914
@@ -372,96 +373,96 @@ Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
      - 16381.4
      - 1465.8
    * - ``dispatch``
-     - 37,460
-     - 5,997
+     - 37,820
+     - 6,111
      - 1
-     - 4,152
-     - 5675.4
-     - 442.7
+     - 4,456
+     - 5749.6
+     - 564.7
    * - ``group``
-     - 14,695
-     - 1,794
+     - 15,035
+     - 1,832
      - 4
      - 26,304
-     - 3143.0
-     - 346.6
+     - 3179.3
+     - 502.9
    * - ``qstate``
-     - 50,921
-     - 9,870
+     - 51,322
+     - 8,896
      - 8
-     - 252,512
-     - 17996.6
-     - 876.3
+     - 253,024
+     - 17786.7
+     - 808.2
    * - ``regs``
-     - 7,801
+     - 7,779
      - 1,514
      - 5
      - 73,088
-     - 4216.7
-     - 1252.6
+     - 4214.8
+     - 1222.2
    * - ``sched``
-     - 423,578
-     - 59,617
-     - 9
-     - 177,408
-     - 63618.1
-     - 1419.1
+     - 217,668
+     - 15,217
+     - 41
+     - 212,000
+     - 34236.9
+     - 840.2
    * - ``sched`` alone
      - 2,190
      - 109
      - 1
-     - 92,160
-     - 4111.0
+     - 101,888
+     - 4519.5
      - 
    * - ``sched_heap0``
-     - 105,347
-     - 14,877
-     - 2
-     - 21,312
-     - 14876.8
+     - 53,925
+     - 3,777
+     - 10
+     - 27,528
+     - 7452.7
      - 
    * - ``sched_heap1``
-     - 105,347
-     - 14,877
-     - 2
-     - 21,312
-     - 14876.8
+     - 53,814
+     - 3,777
+     - 10
+     - 27,528
+     - 7405.9
      - 
    * - ``sched_heap2``
-     - 105,347
-     - 14,877
-     - 2
-     - 21,312
-     - 14876.8
+     - 53,925
+     - 3,777
+     - 10
+     - 27,528
+     - 7452.7
      - 
    * - ``sched_heap3``
-     - 105,347
-     - 14,877
-     - 2
-     - 21,312
-     - 14876.8
+     - 53,814
+     - 3,777
+     - 10
+     - 27,528
+     - 7405.9
      - 
    * - ``wheel``
-     - 52,642
+     - 52,630
      - 7,630
      - 14
      - 295,680
-     - 19540.1
-     - 1419.1
+     - 19537.9
+     - 1367.6
    * - ``wire``
-     - 1,610
+     - 1,759
      - 146
      - 0
      - 0
-     - 215.4
-     - 642.7
+     - 231.1
+     - 638.1
    * - total
-     - 648,686
-     - 98,731
-     - 48
-     - 1,202,648
-     - 139665.6
-     - 346.6
+     - 445,947
+     - 53,757
+     - 80
+     - 1,238,056
+     - 110492.5
+     - 502.9
 
 The worst path of each unit at full size:
 
@@ -481,21 +482,17 @@ bits per class) and the feedback FIFO of the queue state table (16 x 235
 bits).
 
 The reduced build is still too large for the layout flow in one place. Every
-unit is under 60,000 cells except the scheduler, whose four class heaps have
-105,347 cells each. A heap has one pipeline stage per level, and every stage
-registers a whole sibling-pair word twice (the stage input and the last write
-kept for forwarding) and compares eight 96-bit keys, so its size follows the
-number of levels and the word width more than the number of entries. Going
-down to 16 queues still leaves one heap at about 50,000 cells, so sizing alone
-does not bring the scheduler under the limit, and it is listed in
-``doc/known_issues.rst``.
+unit is under 60,000 cells except the scheduler. Its class heaps went from
+105,347 to 53,925 cells each, which is not enough for four of them, so the
+scheduler is listed in ``doc/known_issues.rst``. The section below gives the
+breakdown.
 
 Several units hold more flops than the state they keep, because buffers,
 pipeline copies and bitmaps are built from flops while the per-queue state
 sits in RAM macros:
 
-- Each class heap keeps its root and levels 1 to 4 in flops, and every level
-  registers its stage word and its last write, as above.
+- Each class heap keeps its root and the flop levels in flops, and every RAM
+  level registers the node of its stage and its last write (see below).
 - ``qstate`` has the three per-queue flag vectors (``entry_out``,
   ``arrival_mark`` and ``commit_pending``, 24,576 flops at full size), the
   feedback FIFO (16 x 235 bits), the ten-entry activation park and the
@@ -506,3 +503,153 @@ sits in RAM macros:
 - ``calc`` and ``calc_activate`` keep no per-queue state. Their 5,678 flops
   each are the registers of the six pipeline stages, which carry the whole
   operation from stage to stage.
+
+Class heap of the reduced build
+-------------------------------
+
+We measured one class heap of the reduced build as a part of its own. The
+read step of ``make synth`` (``syn/synth_read.tcl`` on
+``rtl/cbtm_reduced.f``) was followed by ``syn/synth.tcl`` on the part
+``sched_heap0`` alone, both run by hand with the arguments that the Makefile
+gives them, because ``make synth`` has no target for a single part. The
+slack figures come from OpenSTA on that part's netlist alone with
+``syn/cbtm.sdc`` on its ports, also run by hand. At commit ``ae5db70`` this
+gave the 105,347 cells that the reduced run of ``466ff1f`` had measured, and
+at commit ``4bf9875`` the same 53,925 cells as ``make synth`` above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``ae5db70``
+     - ``4bf9875``
+   * - cells
+     - 105,347
+     - 53,925
+   * - flops
+     - 14,877
+     - 3,777
+   * - RAM macros
+     - 2 (16 and 32 × 444)
+     - 10 (2 to 32 × 222)
+   * - worst slack between registers and macros (ps)
+     - 1,419.1
+     - 840.2
+   * - worst slack from the input ports (ps)
+     - 587.2
+     - 476.0
+   * - worst slack to the output ports (ps)
+     - 1,670.8
+     - 1,654.8
+
+The paths between registers now end at the write data of a level RAM,
+through the child compare, the winner mux and the compare of the carried
+item with the winner. The input paths end at the root items, and they assume
+1,250 ps of input delay, while inside the scheduler the heap inputs come
+from the entry port or the output slot through one mux.
+
+Where the cells went
+~~~~~~~~~~~~~~~~~~~~
+
+At ``ae5db70`` the flops were spread as follows. The figures are the widths
+in the RTL (444-bit sibling words, 104-bit items), and Yosys removes a few
+constant bits from them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flops
+     - Bits
+   * - flop arrays of levels 1 to 4 (15 words)
+     - 6,660
+   * - read registers of levels 1 to 4
+     - 1,776
+   * - stage words of levels 1 to 6
+     - 2,664
+   * - last writes of levels 1 to 6 (word, address, valid)
+     - 2,712
+   * - stage op, index, item and count of levels 1 to 6
+     - 690
+   * - root items, counts and fill
+     - 433
+
+One key compare (two 48-bit modular compares and a 48-bit equality) maps to
+339 cells when synthesized alone with the same ``abc`` settings. The old heap
+had 52 of them (ten at the root, eight at levels 1 to 5 and two at the
+leaves), about 17,600 cells. The remaining 72,900 cells or so are the 2-to-1
+muxes of 444-bit words and 104-bit items (ASAP7 has no mux cell, so each bit
+takes two or three gates), the enable muxes of the flop arrays and 11,953
+buffers. The cost per level came from synthesizing the old heap alone from
+its sources with one parameter changed at a time. That flow gives 106,656
+cells for the unchanged heap, 1.2 % above the part flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Old heap, one change
+     - Cells
+     - Difference
+   * - none
+     - 106,656
+     - 
+   * - level 4 in RAM (``FLOP_LEVELS`` 4)
+     - 87,408
+     - −19,248
+   * - levels 3 and 4 in RAM (``FLOP_LEVELS`` 3)
+     - 77,381
+     - −29,275
+   * - levels 2 to 4 in RAM (``FLOP_LEVELS`` 2)
+     - 71,374
+     - −35,282
+   * - one level less, 128 entries (``LEVELS`` 6)
+     - 94,542
+     - −12,114
+
+A RAM level cost about 12,000 cells. A flop level cost 6,000 (level 2),
+10,000 (level 3) and 19,000 (level 4) cells more than the same level in RAM,
+because every word had an enable mux per bit and was read through a word mux
+into a read register that duplicated the stage word.
+
+What changed
+~~~~~~~~~~~~
+
+The changes at ``4bf9875`` keep the heap's pipeline, its order and its
+throughput. Each step below was measured with the same stand-alone flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+   * - old heap
+     - 106,656
+   * - one function for the child candidates and one for the winner at the
+       root and the levels, the carried item of a replace compared with the
+       winner only (40 key compares), flop levels read without a register
+     - 86,275
+   * - the same with ``FLOP_LEVELS`` 2 in the reduced build
+     - 64,167
+   * - RAM levels stored as one RAM per side, so the stage and last-write
+       registers hold one 222-bit node instead of a 444-bit word, and no
+       write merges a node into a word
+     - 53,906
+
+The 3,777 flops are now the root (433), the stage registers (690), the flop
+array of level 1 (444) and, for each of the five RAM levels, the stage node
+and the last write (about 450 bits each). The 40 key compares are about
+13,600 cells. Merging the write of the cycle into the stage node, in place of
+forwarding the last write to it, was also tried. It gave 55,186 cells and
+812 ps, so it was not kept.
+
+What is left
+~~~~~~~~~~~~
+
+Four heaps of 53,925 cells and the 2,194 cells of the scheduler itself are
+about 218,000 cells, still 3.6 times the layout limit. Reaching it would need
+about 14,400 cells per heap, which is not much more than the key compares
+alone. No field can be narrowed without changing the order that
+``doc/interface.rst`` specifies: due dates and tie stamps are compared as
+48-bit modular differences, and the queue number is the payload key. The
+proposal is in ``doc/architecture.rst``, section "Scheduler heap for the
+reduced build (planned)".
+
