@@ -42,10 +42,10 @@ module cbtm_sched
   assign ins.ready = insert_ready;
   assign accept    = ins.valid && insert_ready;
 
-  // The reduced build keeps only heap level 1 in flops, because it is laid
-  // out whole and a flop level of two or more words costs more cells than its
-  // RAMs. The default build keeps levels 1 to 4 in flops to avoid RAMs of one
-  // to eight words.
+  // The reduced build keeps only heap level 1 in flops, because it is the
+  // build that is laid out and a flop level of two or more words costs more
+  // cells than its RAMs. The default build keeps levels 1 to 4 in flops to
+  // avoid RAMs of one to eight words.
   localparam int HEAP_FLOP_LEVELS = (NUM_QUEUES > 256) ? 5 : 2;
 
   // The tie stamp comes with the entry from the group limiter, which gives
