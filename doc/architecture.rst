@@ -992,9 +992,9 @@ group parking before any change to the RTL, the layout configuration or
 
 The layout flow routes about 30,000 cells an hour and needs 18 GB for 60,000
 cells on ASAP7, so every layout run of the reduced build must stay under
-60,000 cells. The reduced scheduler is about 218,000 cells, four class heaps
-of 53,925 cells and 2,194 cells of its own (``doc/synthesis.rst``, class heap
-of the reduced build). Four heaps in one run would need about 14,400 cells
+60,000 cells. The reduced scheduler has 217,668 cells, four class heaps of
+about 53,900 cells and 2,190 cells of its own (``doc/synthesis.rst``, class
+heap of the reduced build). Four heaps in one run would need about 14,400 cells
 each. The 40 key compares of a heap take about 13,600 cells, and the
 transfer of 104-bit items and 222-bit nodes through each stage takes most of
 the rest, so no trimming of the present pipeline reaches that figure.
@@ -1040,7 +1040,7 @@ Why it meets the figures
 
 - The heap run has 53,925 cells, under the 60,000-cell limit, and takes
   about two hours to route.
-- The scheduler run has 2,194 cells, one payload RAM and four heap macros.
+- The scheduler run has 2,190 cells, one payload RAM and four heap macros.
 - Timing at the unit boundary is met with the project's port delays, as
   above. The slack between the heap and the scheduler must be checked again
   after layout, with the real wire delays of the heap ports.

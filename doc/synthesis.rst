@@ -614,25 +614,34 @@ What changed
 ~~~~~~~~~~~~
 
 The changes at ``4bf9875`` keep the heap's pipeline, its order and its
-throughput. Each step below was measured with the same stand-alone flow.
+throughput. Each step below was measured with the same stand-alone flow,
+and its slack between registers and macros with OpenSTA as above.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Cells
+     - Slack (ps)
    * - old heap
      - 106,656
+     - 1,470.8
    * - one function for the child candidates and one for the winner at the
        root and the levels, the carried item of a replace compared with the
        winner only (40 key compares), flop levels read without a register
      - 86,275
+     - 907.1
    * - the same with ``FLOP_LEVELS`` 2 in the reduced build
      - 64,167
+     - 947.2
    * - RAM levels stored as one RAM per side, so the stage and last-write
        registers hold one 222-bit node instead of a 444-bit word, and no
        write merges a node into a word
      - 53,906
+     - 912.3
+
+The slack went down by about 550 ps because the compare of the carried item
+now follows the child compare instead of running beside it.
 
 The 3,777 flops are now the root (433), the stage registers (690), the flop
 array of level 1 (444) and, for each of the five RAM levels, the stage node
@@ -644,8 +653,8 @@ forwarding the last write to it, was also tried. It gave 55,186 cells and
 What is left
 ~~~~~~~~~~~~
 
-Four heaps of 53,925 cells and the 2,194 cells of the scheduler itself are
-about 218,000 cells, still 3.6 times the layout limit. Reaching it would need
+Four heaps of about 53,900 cells and the 2,190 cells of the scheduler itself
+make 217,668 cells, still 3.6 times the layout limit. Reaching it would need
 about 14,400 cells per heap, which is not much more than the key compares
 alone. No field can be narrowed without changing the order that
 ``doc/interface.rst`` specifies: due dates and tie stamps are compared as
