@@ -1050,10 +1050,10 @@ What it needs outside the heap:
 - ``make pnr`` must take ``cbtm_sched_heap`` as a unit and place its layout
   as a macro in the scheduler's run. The synthesis flow already makes every
   heap a part of its own.
-- The ten heap RAMs of 2 to 32 words have no fakeram7 shape on ASAP7. The
-  RAM wrapper must map them to fakeregfile macros (32 × 46 fits every depth,
-  five per 222-bit side) or the levels of 2 and 4 words must go back to
-  flops, which costs about 6,000 cells for level 2.
+- No ASAP7 macro has the shape of the ten heap RAMs (2 to 32 × 222). The
+  RAM wrapper must build each from five 32 × 46 macros, or the levels of 2
+  and 4 words must go back to flops, which costs about 6,000 cells for
+  level 2 alone. That is 50 macros per heap.
 
 Alternative considered
 ~~~~~~~~~~~~~~~~~~~~~~
