@@ -1051,9 +1051,10 @@ What it needs outside the heap:
   as a macro in the scheduler's run. The synthesis flow already makes every
   heap a part of its own.
 - No ASAP7 macro has the shape of the ten heap RAMs (2 to 32 × 222). The
-  RAM wrapper must build each from five 32 × 46 macros, or the levels of 2
-  and 4 words must go back to flops, which costs about 6,000 cells for
-  level 2 alone. That is 50 macros per heap.
+  RAM wrapper must build each from five 32 × 46 macros, which makes 50
+  macros per heap. Level 2 can go back to flops for 2,728 more cells
+  (56,634 in all), and levels 2 and 3 for 9,721 more, which is over the
+  limit.
 
 Alternative considered
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -641,7 +641,9 @@ and its slack between registers and macros with OpenSTA as above.
      - 912.3
 
 The slack went down by about 550 ps because the compare of the carried item
-now follows the child compare instead of running beside it.
+now follows the child compare instead of running beside it. With the new
+storage, a flop level still costs more than its RAMs: ``FLOP_LEVELS`` 3 gives
+56,634 cells and ``FLOP_LEVELS`` 4 gives 63,627.
 
 The 3,777 flops are now the root (433), the stage registers (690), the flop
 array of level 1 (444) and, for each of the five RAM levels, the stage node
