@@ -1061,9 +1061,9 @@ Alternative considered
 
 One pipeline shared by the four classes, with a root per class in registers
 and the levels below in shared RAMs addressed by class, does not fit either.
-By the figures above it would have four roots and six levels, about 62 key
-compares (21,000 cells) and ten stages of transfer logic at about 5,000
-cells each, over 70,000 cells. A single pipeline also serves one op per
+By the figures above it would have four roots and six levels, 64 key
+compares (about 21,700 cells) and ten stages of transfer logic at about
+5,000 cells each, over 70,000 cells. A single pipeline also serves one op per
 cycle below the roots, while an arrival into one class and a pull-up in
 another need two, so ``ins.ready`` would drop under mixed traffic. Two
 pipelines would halve the shared saving again.
