@@ -658,9 +658,10 @@ What is left
 Four heaps of about 53,900 cells and the 2,190 cells of the scheduler itself
 make 217,668 cells, still 3.6 times the layout limit. Reaching it would need
 about 14,400 cells per heap, which is not much more than the key compares
-alone. No field can be narrowed without changing the order that
-``doc/interface.rst`` specifies: due dates and tie stamps are compared as
-48-bit modular differences, and the queue number is the payload key. The
-proposal is in ``doc/architecture.rst``, section "Scheduler heap for the
+alone. Apart from one bit of each subtree count in the nodes (a node's child
+subtree holds at most 62 items in the reduced build), no field can be
+narrowed without changing the order that ``doc/interface.rst`` specifies,
+because due dates and tie stamps are compared as 48-bit modular differences
+and the queue number is the payload key. The proposal is in ``doc/architecture.rst``, section "Scheduler heap for the
 reduced build (planned)".
 
