@@ -39,6 +39,7 @@ module cbtm_dispatch
   // Static part of a waiting command
   typedef struct packed {
     sched_entry_t pick;
+    logic         pending;  // a commit of the group waits, so the command goes back at its load
     logic         enable;
     gen_t         gen;
     time_t        tau;
@@ -53,6 +54,7 @@ module cbtm_dispatch
   } group_state_t;
 
   logic handshake;
+  logic out_valid;
   logic load;
   logic load_ready;
   logic load_idle;
@@ -165,6 +167,7 @@ module cbtm_dispatch
 
   assign incoming = '{
           pick: lookup_pick[CHECK_LATENCY-1],
+          pending: grp.rsp_pending,
           enable: grp.rsp_enable,
           gen: grp.rsp_gen,
           tau: grp.rsp_tau,
@@ -254,6 +257,8 @@ module cbtm_dispatch
   logic    next_valid;
   entry_t  next_entry;
   time_t   next_tie;
+  charge_t next_charge;
+  logic    next_pending;
   queue_t  next_queue;  // as popped
   handle_t next_handle;
   len_t    next_len;
@@ -278,14 +283,16 @@ module cbtm_dispatch
   logic    next_paused;
   logic    next_stopped;
   logic    send_back;
+  logic    send_back_idle;
+  logic    send_back_after;
   logic    next_written;
   time_t   now_next;
 
   logic take_after;
   logic take_idle;
 
-  assign take_idle = command_ready && (!next_valid || load_idle || send_back);
-  assign take_after = command_ready && (!next_valid || load_ready || send_back);
+  assign take_idle = command_ready && (!next_valid || load_idle || send_back_idle);
+  assign take_after = command_ready && (!next_valid || load_ready || send_back_after);
   assign command_take = handshake ? take_after : take_idle;
   assign pop_take = command_take && !command_head.pick.desc.valid;
   assign now_next = tm.now + STEP;
@@ -305,6 +312,8 @@ module cbtm_dispatch
     if (command_take) begin
       next_entry <= command_head.pick.entry;
       next_tie <= command_head.pick.tie;
+      next_charge <= command_head.pick.charge;
+      next_pending <= command_head.pending;
       next_queue <= command_desc.queue;
       next_handle <= command_desc.handle;
       next_len <= command_desc.len;
@@ -365,15 +374,43 @@ module cbtm_dispatch
   assign next_paused = tm.class_paused[next_entry.cls] && (pause_age[next_entry.cls] >= PRESENT_CUTOFF);
   assign next_stopped = tm.stop && (stop_age >= PRESENT_CUTOFF);
 
-  // RETURN TO THE HEAP
+  // LOAD CHECK AND RETURN
   // A command whose class has been paused too long to be presented goes back
-  // to its heap through the group limiter with its tie stamp and popped
-  // descriptor, so commands of other classes behind it keep moving. Its wire
-  // reservation, in-flight count and feedback credit are given back.
+  // to its heap. A command that may be presented but whose group is not ready
+  // (E_g beyond now + lookahead, or a commit of the group waiting) bounces to
+  // its parked list instead. Both leave through one return register with the
+  // tie stamp, charge and popped descriptor, and give back the wire
+  // reservation, in-flight count and feedback credit, so commands behind them
+  // keep moving.
+  //
+  // When the presented command departs and the next one belongs to the same
+  // group, the new E_g is known only as its terms. A command that fails the
+  // check against those terms is held for one cycle and bounces from the
+  // write-back of that departure, so the return register gets the exact E_g.
   logic    return_valid;
   return_t return_data;
+  logic    chain;
+  logic    state_beyond;
+  logic    chain_beyond;
+  time_t   state_eligible;
+  logic    presentable;
+  logic    state_bounce;
+  logic    chain_bounce;
+  logic    return_free;
+  logic    pause_back;
+  logic    bounce_idle;
+  logic    bounce_after;
 
-  assign send_back = next_valid && next_paused && (!return_valid || returned.ready);
+  assign presentable = next_valid && !next_paused && !next_stopped;
+  assign state_bounce = next_pending || state_beyond;
+  assign chain_bounce = next_pending || chain_beyond;
+  assign return_free = !return_valid || returned.ready;
+  assign pause_back = next_valid && next_paused && return_free;
+  assign bounce_idle = presentable && !out_valid && state_bounce && return_free;
+  assign bounce_after = presentable && !chain && state_bounce && return_free;
+  assign send_back_idle = pause_back || bounce_idle;
+  assign send_back_after = pause_back || bounce_after;
+  assign send_back = handshake ? send_back_after : send_back_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,7 +428,7 @@ module cbtm_dispatch
           item: '{
               entry: next_entry,
               tie: next_tie,
-              charge: '0,
+              charge: next_charge,
               desc: '{
                   valid: 1'b1,
                   rsp: '{
@@ -403,8 +440,8 @@ module cbtm_dispatch
                   }
               }
           },
-          bounce: 1'b0,
-          group_eligible: '0
+          bounce: !next_paused,
+          group_eligible: state_eligible
       };
     end
   end
@@ -416,7 +453,6 @@ module cbtm_dispatch
   assign wire_link.cancel_wire = next_entry.wire_len;
 
   // OUTPUT
-  logic    out_valid;
   entry_t  out_entry;
   queue_t  out_queue;  // as popped
   handle_t out_handle;
@@ -424,14 +460,15 @@ module cbtm_dispatch
   logic    out_last;
   len_t    out_next_len;
   gen_t    out_group_gen;
+  charge_t out_charge;
   time_t   stamp;
   time_t   departure;
   logic    stamp_pending;
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
-  assign load_ready = next_valid && !next_paused && !next_stopped;
-  assign load_idle = load_ready && !out_valid;
+  assign load_ready = presentable && (chain ? !chain_bounce : !state_bounce);
+  assign load_idle = presentable && !out_valid && !state_bounce;
   assign load = handshake ? load_ready : load_idle;
 
   always_ff @(posedge clk) begin
@@ -453,6 +490,7 @@ module cbtm_dispatch
       out_last      <= next_last;
       out_next_len  <= next_next_len;
       out_group_gen <= next_group_gen;
+      out_charge    <= next_charge;
     end
   end
 
@@ -460,6 +498,7 @@ module cbtm_dispatch
       .clk                 (clk),
       .rst_n               (rst_n),
       .now                 (tm.now),
+      .lookahead           (cfg.global_cfg.lookahead),
       .handshake           (handshake),
       .load_after          (load_ready),
       .load_idle           (load_idle),
@@ -481,6 +520,10 @@ module cbtm_dispatch
       .next_sustain_up_step(next_sustain_up_step),
       .stamp               (stamp),
       .departure           (departure),
+      .chain               (chain),
+      .state_beyond        (state_beyond),
+      .chain_beyond        (chain_beyond),
+      .state_eligible      (state_eligible),
       .written_valid       (written_valid),
       .written_group       (written_group),
       .written_s_point     (written_s_point),
@@ -501,12 +544,19 @@ module cbtm_dispatch
   assign wire_link.launch_time = departure;
   assign wire_link.launch_wire = out_entry.wire_len;
 
-  assign grp.upd_valid = written_valid;
+  // Every departure is reported to the group limiter, also one of a disabled
+  // group, because the limiter counts the group's picks in flight and retires
+  // the charge there. Waiting commands follow enabled groups only.
+  logic    update_valid;
+  class_t  update_class;
+  charge_t update_charge;
+
+  assign grp.upd_valid = update_valid;
   assign grp.upd_group = written_group;
   assign grp.upd_s_point = written_s_point;
   assign grp.upd_eligible = written_eligible;
-  assign grp.upd_class = '0;
-  assign grp.upd_charge = '0;
+  assign grp.upd_class = update_class;
+  assign grp.upd_charge = update_charge;
 
   // FEEDBACK AND DEPARTURE REPORT
   // Both leave one cycle after the handshake. The data registers load in
@@ -514,17 +564,25 @@ module cbtm_dispatch
   logic      feedback_valid;
   feedback_t feedback_data;
   len_t      departed_wire;
+  class_t    departed_class;
+  charge_t   departed_charge;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       feedback_valid <= 1'b0;
+      update_valid   <= 1'b0;
     end else begin
       feedback_valid <= handshake;
+      update_valid   <= feedback_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     departed_wire <= out_entry.wire_len;
+    departed_class <= out_entry.cls;
+    departed_charge <= out_charge;
+    update_class <= departed_class;
+    update_charge <= departed_charge;
     feedback_data <= '{
         queue: out_entry.queue,
         gen: out_entry.gen,

@@ -2,9 +2,10 @@
 module cbtm_dispatch_stamp
   import cbtm_pkg::*;
 (
-    input logic  clk,
-    input logic  rst_n,
-    input time_t now,
+    input logic              clk,
+    input logic              rst_n,
+    input time_t             now,
+    input logic [LEAD_W-1:0] lookahead,
 
     input logic handshake,
     input logic load_after,  // the next command loads if the presented one departs
@@ -31,6 +32,12 @@ module cbtm_dispatch_stamp
     output time_t stamp,
     output time_t departure,
 
+    // Load check against the lookahead
+    output logic  chain,  // the next command's group departs if the presented one does
+    output logic  state_beyond,  // E_g without that departure lies beyond now + lookahead
+    output logic  chain_beyond,  // E_g after that departure lies beyond now + lookahead
+    output time_t state_eligible,  // E_g without that departure, or now when it does not count
+
     // Departure two cycles back, as written to the group state
     output logic    written_valid,
     output group_t  written_group,
@@ -54,6 +61,10 @@ module cbtm_dispatch_stamp
 
   function automatic logic not_before(time_t x, time_t y);
     return {ahead(x), x} >= {ahead(y), y};
+  endfunction
+
+  function automatic logic beyond(time_t offset, logic [LEAD_W-1:0] limit);
+    return ahead(offset) && (offset > TIME_W'(limit));
   endfunction
 
   function automatic logic point_not_before(spoint_t x, spoint_t y);
@@ -117,7 +128,6 @@ module cbtm_dispatch_stamp
   spoint_t dep_2_s_abs;
   time_t   dep_2_e_abs;
 
-  logic    chain;
   logic    hit_1;
   logic    hit_2;
   time_t   group_eligible;
@@ -130,6 +140,29 @@ module cbtm_dispatch_stamp
   assign group_eligible = hit_1 ? dep_1_e : (hit_2 ? dep_2_e : next_group_eligible);
   assign group_s_point = hit_1 ? dep_1_s : (hit_2 ? dep_2_s : next_s_point);
   assign group_full = !hit_1 && !hit_2 && next_full;
+
+  // LOAD CHECK
+  // Each stored offset is compared on its own and the results are selected,
+  // so the group compares and the lookahead compares run side by side. After
+  // a departure of the same group the new E_g is the latest of its terms.
+  logic beyond_dep_1;
+  logic beyond_dep_2;
+  logic beyond_own;
+  logic beyond_peak;
+  logic beyond_tail;
+  logic beyond_sum;
+
+  assign beyond_dep_1 = beyond(dep_1_e, lookahead);
+  assign beyond_dep_2 = beyond(dep_2_e, lookahead);
+  assign beyond_own = !next_full && beyond(next_group_eligible, lookahead);
+  assign state_beyond = next_enable && (hit_1 ? beyond_dep_1 : (hit_2 ? beyond_dep_2 : beyond_own));
+  assign state_eligible = (next_enable && !group_full) ? group_eligible + now : now;
+
+  assign beyond_peak = cur_at_stamp ? beyond(cur.peak_end, lookahead) : beyond(cur.peak, lookahead);
+  assign beyond_tail = cur_at_stamp ? beyond(cur.tail_ceil_end, lookahead) :
+      beyond(cur.tail_ceil, lookahead);
+  assign beyond_sum = !cur.full && beyond(cur.s_sum_ceil, lookahead);
+  assign chain_beyond = beyond_peak || beyond_tail || beyond_sum;
 
   // NEXT STAMP, BOTH OUTCOMES
   // The stamp is the latest of up to four candidates. Both outcomes are

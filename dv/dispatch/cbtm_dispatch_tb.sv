@@ -20,7 +20,8 @@ module cbtm_dispatch_tb;
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
   cbtm_sched_entry_if picked ();
-  cbtm_return_if returned ();
+  cbtm_return_if returned ();  // dispatch side
+  cbtm_return_if returned_group ();  // group limiter side
   cbtm_entry_if direct ();
   cbtm_entry_if released ();
   cbtm_sched_entry_if to_sched ();
@@ -54,7 +55,7 @@ module cbtm_dispatch_tb;
       .rst_n   (rst_n),
       .direct  (direct),
       .released(released),
-      .returned(returned),
+      .returned(returned_group),
       .to_sched(to_sched),
       .grp     (grp),
       .cfg     (cfg),
@@ -78,6 +79,35 @@ module cbtm_dispatch_tb;
       .cfg      (cfg),
       .tm       (tm)
   );
+
+  // RETURN STALL
+  // The bench can hold the return link, as the group limiter may, and
+  // dispatch must then keep its return register unchanged.
+  int  return_stall_percent = 0;
+  bit  return_stall = 1'b0;
+  int  return_stall_cycles = 0;
+
+  always @(posedge clk) begin
+    return_stall <= ($urandom_range(0, 99) < return_stall_percent);
+    if (rst_n && returned.valid && return_stall) return_stall_cycles++;
+  end
+
+  assign returned_group.valid = returned.valid && !return_stall;
+  assign returned_group.data = returned.data;
+  assign returned.ready = returned_group.ready && !return_stall;
+
+  // COMMIT WAIT AT THE LOOKUP
+  // The group limiter on which this bench runs never reports a waiting
+  // commit, so the bench sets rsp_pending itself, for the lookups of the
+  // picks that it marked pending.
+  logic pending_line[3];
+  logic stand_in_pending;
+
+  assign stand_in_pending = pending_line[2];
+
+  initial begin
+    force grp.rsp_pending = stand_in_pending;
+  end
 
   // CONFIGURATION
   logic sys_ready;
@@ -182,7 +212,9 @@ module cbtm_dispatch_tb;
     entry_t   entry;
     pop_rsp_t pop;
     time_t    tie;
+    charge_t  charge;
     bit       carried;  // returned by dispatch with its descriptor already popped
+    bit       pending;  // its lookup reports a waiting commit
   } command_t;
 
   command_t pick_script[$];  // not yet taken
@@ -190,6 +222,7 @@ module cbtm_dispatch_tb;
   command_t expect_cmd[$];  // taken and not yet departed or returned, in take order
   int handle_count = 0;
   int pick_gap_percent = 0;
+  int pending_percent = 0;
 
   function automatic void add_pick(int queue, int cls, int group, int len, longint offset);
     entry_t   e;
@@ -209,11 +242,13 @@ module cbtm_dispatch_tb;
     r.len = len_t'(len);
     r.last = 1'($urandom);
     r.next_len = len_t'($urandom_range(64, 9216));
-    pick_script.push_back('{e, r, time_t'({$urandom, $urandom}), 1'b0});
+    pick_script.push_back('{e, r, time_t'({$urandom, $urandom}), charge_t'({$urandom, $urandom}),
+                           1'b0, 1'b0});
   endfunction
 
   function automatic sched_entry_t as_sched(command_t c);
-    return '{entry: c.entry, tie: c.tie, charge: '0, desc: '{valid: c.carried, rsp: c.carried ? c.pop : '0}};
+    return '{entry: c.entry, tie: c.tie, charge: c.charge,
+             desc: '{valid: c.carried, rsp: c.carried ? c.pop : '0}};
   endfunction
 
   // The stand-in scheduler offers, in each cycle, the oldest returned entry
@@ -235,6 +270,7 @@ module cbtm_dispatch_tb;
     bit popped;
     taken  = rst_n && picked.valid && picked.ready;
     popped = rst_n && pop.req_valid && pop.req_ready;
+    pending_line[0] <= 1'b0;
     if (taken) begin
       command_t c;
       if (offer_source == 1) begin
@@ -245,6 +281,8 @@ module cbtm_dispatch_tb;
         pick_script.delete(offer_index);
       end
       if (picked.data != as_sched(c)) fail("stand-in scheduler offer changed");
+      c.pending = ($urandom_range(0, 99) < pending_percent);
+      pending_line[0] <= c.pending;
       expect_cmd.push_back(c);
       if (popped != !c.carried) begin
         fail($sformatf("pick of queue %0d with%s a carried descriptor, pop request %0b",
@@ -279,6 +317,11 @@ module cbtm_dispatch_tb;
     picked.valid <= (offer_source != 0);
     if (offer_source == 1) picked.data <= as_sched(reoffers[offer_index]);
     if (offer_source == 2) picked.data <= as_sched(pick_script[offer_index]);
+  end
+
+  always @(posedge clk) begin
+    pending_line[1] <= pending_line[0];
+    pending_line[2] <= pending_line[1];
   end
 
   // DESCRIPTOR STORE RESPONDER
@@ -381,7 +424,8 @@ module cbtm_dispatch_tb;
                          merge_expect.entry.queue, merge_expect.tie, merge_expect.desc.valid));
         end
         if (to_sched.data.desc.valid) begin
-          reoffers.push_back('{to_sched.data.entry, to_sched.data.desc.rsp, to_sched.data.tie, 1'b1});
+          reoffers.push_back('{to_sched.data.entry, to_sched.data.desc.rsp, to_sched.data.tie,
+                               to_sched.data.charge, 1'b1, 1'b0});
         end else begin
           merged_out++;
         end
@@ -390,12 +434,12 @@ module cbtm_dispatch_tb;
       end
 
       taken = 0;
-      if (returned.valid) begin
-        if (!returned.ready) fail("returned entry not taken");
+      if (returned_group.valid) begin
+        if (!returned_group.ready) fail("returned entry not taken");
         if (direct.valid && direct.ready || released.valid && released.ready) begin
           fail("entry input taken ahead of a returned entry");
         end
-        merge_expect = returned.data.item;
+        merge_expect = returned_group.data.item;
         taken++;
       end
       if (direct.valid && direct.ready) begin
@@ -467,11 +511,32 @@ module cbtm_dispatch_tb;
 
   typedef struct {
     int              group;
+    bit              enable;  // S and E are checked only for an enabled group
     longint unsigned s_point;
     time_t           eligible;
+    class_t          cls;
+    charge_t         charge;
   } group_write_t;
 
   group_write_t expect_write[$];
+
+  typedef struct {
+    sched_entry_t item;
+    bit           bounce;
+    time_t        group_eligible;
+  } return_expect_t;
+
+  return_expect_t expect_return[$];
+  time_t          load_now;
+  logic    [31:0] load_lookahead;
+  int             bounces_beyond = 0;
+  int             bounces_pending = 0;
+
+  // E_g of the model lies beyond the lookahead at a load in the cycle of now
+  function automatic bit group_beyond(int g, time_t now, logic [31:0] lookahead);
+    return groups[g].enable && !groups[g].full
+        && view(groups[g].eligible, now) > longint'(lookahead);
+  endfunction
 
   bit          departed     [int];
   int          returns = 0;
@@ -544,31 +609,73 @@ module cbtm_dispatch_tb;
           if (tm.stop && cycle - stop_since >= CUTOFF - 1) begin
             fail("command presented during stop");
           end
+          if (c.pending) begin
+            fail($sformatf("queue %0d presented although its lookup reported a waiting commit",
+                           c.entry.queue));
+          end
+          if (group_beyond(g, load_now, load_lookahead)) begin
+            fail($sformatf("queue %0d presented with E_g %0h beyond the lookahead at the load (now %0h)",
+                           c.entry.queue, groups[g].eligible, load_now));
+          end
         end
       end
 
-      // Return to the heap
-      // The returned command is the oldest one not presented, and it carries
-      // its tie stamp and popped descriptor.
-      if (returned.valid && returned.ready) begin
+      // Return and bounce
+      // The command that goes back is the oldest one not presented. Its
+      // expected content is fixed in the cycle of the load, from the model's
+      // group state, and checked when the return link takes it.
+      if (wire_link.cancel_valid) begin
         int k;
         k = disp.tvalid ? 1 : 0;
         if (expect_cmd.size() <= k) begin
           fail("returned entry that dispatch does not hold");
         end else begin
           command_t c;
+          return_expect_t x;
+          int g;
+          bit paused;
+          bit beyond;
           c = expect_cmd[k];
+          g = int'(c.entry.group);
           c.carried = 1'b1;
-          if (returned.data.item != as_sched(c)) begin
-            fail($sformatf("returned queue %0d handle %0d, expected queue %0d handle %0d",
-                           returned.data.item.entry.queue, returned.data.item.desc.rsp.handle,
-                           c.entry.queue, c.pop.handle));
+          paused = tm.class_paused[c.entry.cls] && cycle - paused_since[c.entry.cls] >= CUTOFF - 4;
+          beyond = group_beyond(g, tm.now, cfg.global_cfg.lookahead);
+          x.item = as_sched(c);
+          x.bounce = !paused;
+          x.group_eligible = (groups[g].enable && !groups[g].full) ? groups[g].eligible : tm.now;
+          if (!paused && !c.pending && !beyond) begin
+            fail($sformatf("queue %0d sent back with no pause, no waiting commit and E_g %0h (now %0h)",
+                           c.entry.queue, groups[g].eligible, tm.now));
           end
-          if (!tm.class_paused[c.entry.cls]) begin
-            fail($sformatf("class %0d returned while not paused", c.entry.cls));
+          if (!paused) begin
+            if (c.pending) bounces_pending++;
+            else bounces_beyond++;
           end
+          expect_return.push_back(x);
           expect_cmd.delete(k);
-          returns++;
+        end
+      end
+
+      if (returned.valid && returned.ready) begin
+        if (expect_return.size() == 0) begin
+          fail("return with no command sent back");
+        end else begin
+          return_expect_t x;
+          x = expect_return.pop_front();
+          if (returned.data.item != x.item) begin
+            fail($sformatf("returned queue %0d handle %0d charge %0h, expected queue %0d handle %0d charge %0h",
+                           returned.data.item.entry.queue, returned.data.item.desc.rsp.handle,
+                           returned.data.item.charge, x.item.entry.queue, x.item.desc.rsp.handle,
+                           x.item.charge));
+          end
+          if (returned.data.bounce != x.bounce) begin
+            fail($sformatf("queue %0d returned with bounce %0b, expected %0b",
+                           x.item.entry.queue, returned.data.bounce, x.bounce));
+          end else if (x.bounce && returned.data.group_eligible != x.group_eligible) begin
+            fail($sformatf("queue %0d bounced with E_g %0h, expected %0h", x.item.entry.queue,
+                           returned.data.group_eligible, x.group_eligible));
+          end
+          if (!x.bounce) returns++;
         end
       end
 
@@ -633,7 +740,10 @@ module cbtm_dispatch_tb;
           groups[g].s_point  = s_new;
           groups[g].eligible = e_new;
           groups[g].full     = 1'b0;
-          expect_write.push_back('{g, s_new, e_new});
+          expect_write.push_back('{g, 1'b1, s_new, e_new, c.entry.cls, c.charge});
+        end else begin
+          expect_write.push_back('{g, 1'b0, 0, '0, c.entry.cls, c.charge});
+          touched_disabled[g] = 1'b1;
         end
         if (measuring) begin
           if (handshakes_in_window == 0) first_departure = a;
@@ -652,8 +762,13 @@ module cbtm_dispatch_tb;
         end else begin
           group_write_t x;
           x = expect_write.pop_front();
-          if (int'(grp.upd_group) != x.group || grp.upd_s_point != x.s_point
-              || grp.upd_eligible != x.eligible) begin
+          if (int'(grp.upd_group) != x.group || grp.upd_class != x.cls
+              || grp.upd_charge != x.charge) begin
+            fail($sformatf("departure update group %0d class %0d charge %0h, expected %0d %0d %0h",
+                           grp.upd_group, grp.upd_class, grp.upd_charge, x.group, x.cls,
+                           x.charge));
+          end
+          if (x.enable && (grp.upd_s_point != x.s_point || grp.upd_eligible != x.eligible)) begin
             fail($sformatf(
                  "group %0d write S %0h E %0h, expected group %0d S %0h E %0h",
                  grp.upd_group,
@@ -667,6 +782,8 @@ module cbtm_dispatch_tb;
         end
       end
     end
+    load_now = tm.now;
+    load_lookahead = cfg.global_cfg.lookahead;
   end
 
   always @(posedge clk) begin
@@ -741,7 +858,11 @@ module cbtm_dispatch_tb;
 
       now_next = tm.now + time_t'(TICKS_PER_CYCLE);
       reserve = wire_link.reserve_valid ? 64 * longint'(wire_link.reserve_wire) : 0;
-      reach = view(gate_wire_free, now_next) + longint'(gate_pending + reserve);
+      // The picks that the gate admits are made at now_next, and wire_free is
+      // never earlier than now at that point.
+      reach = view(gate_wire_free, now_next);
+      if (reach < 0) reach = 0;
+      reach += longint'(gate_pending + reserve);
       gate_expect = !global_stop && reach < longint'(cfg.global_cfg.lookahead);
       if (!global_stop && !gate_expect) gate_closed++;
 
@@ -807,6 +928,9 @@ module cbtm_dispatch_tb;
   int    scrub_fills = 0;  // writes that found a full bucket not yet marked
   int    last_scrub_group = -1;
   int    last_scrub_cycle;
+  int    visits_since_write = 0;
+  int    last_visit_cycle = -1;
+  bit    touched_disabled[NUM_GROUPS];  // a departure while disabled, so the state is not the model's
 
   // Points carry 16 fraction bits, so the 64-bit difference wraps with them.
   function automatic bit far_behind(longint unsigned point, time_t reference);
@@ -842,7 +966,7 @@ module cbtm_dispatch_tb;
         if (visit_open && visit_needed && !visit_written && !visit_cancelled) begin
           fail($sformatf("scrubber left group %0d unwritten", visit_group));
         end
-        visit_open = !group_pending(g);
+        visit_open = !group_pending(g) && !touched_disabled[g];
         visit_group = g;
         visit_written = 1'b0;
         visit_cancelled = 1'b0;
@@ -851,6 +975,17 @@ module cbtm_dispatch_tb;
             || (!groups[g].full && bucket_full(g, check_now));
       end
       check_next = u_group.side_rd_en;
+
+      // Visits start on a free-running period, so two visits are a whole
+      // number of periods apart, however long a write waited.
+      if (u_group.side_rd_en) begin
+        if (last_visit_cycle >= 0 && ((cycle - last_visit_cycle) % SCRUB_PERIOD != 0
+                                      || cycle == last_visit_cycle)) begin
+          fail($sformatf("scrub visit %0d cycles after the previous one", cycle - last_visit_cycle));
+        end
+        last_visit_cycle = cycle;
+        visits_since_write++;
+      end
       if (u_group.scrub_cancel || group_pending(visit_group)) visit_cancelled = 1'b1;
       if (u_group.scrub_write) visit_written = 1'b1;
 
@@ -862,10 +997,10 @@ module cbtm_dispatch_tb;
         scrub_writes++;
 
         // Visit order
-        // A write can wait a few cycles behind a commit or departure write, so
-        // the gap is rounded to whole periods.
+        // A write can wait behind commit and departure writes for as long as
+        // they come in every cycle, so the visits are counted, not the cycles.
         if (last_scrub_group >= 0) begin
-          visits = (cycle - last_scrub_cycle + SCRUB_PERIOD / 2) / SCRUB_PERIOD;
+          visits = visits_since_write;
           expect_group = (last_scrub_group + visits) % NUM_GROUPS;
           if (visits == 0 || g != expect_group) begin
             fail($sformatf(
@@ -879,12 +1014,13 @@ module cbtm_dispatch_tb;
         end
         last_scrub_group = g;
         last_scrub_cycle = cycle;
+        visits_since_write = 0;
 
         // Clamped state
         // The check is skipped while a departure write of the group is still
         // on its way. The model already holds the departed state, and that
         // write replaces whatever the scrubber wrote.
-        if (group_pending(g)) begin
+        if (group_pending(g) || touched_disabled[g]) begin
           scrub_skipped++;
         end else begin
           longint unsigned s_expect;
@@ -997,7 +1133,8 @@ module cbtm_dispatch_tb;
     int start;
     start = cycle;
     while ((pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0
-            || expect_fb.size() != 0) && cycle - start < limit) begin
+            || expect_fb.size() != 0 || expect_return.size() != 0 || merge_expect_valid)
+           && cycle - start < limit) begin
       @(posedge clk);
     end
     if (pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0) begin
@@ -1187,6 +1324,53 @@ module cbtm_dispatch_tb;
     global_stop <= 1'b0;
     drain(20000);
 
+    // Group far ahead
+    // Group 7 runs at 1 Gb/s with no burst, so after each departure its E_g
+    // lies about 560 cycles ahead, far beyond the lookahead. Its next command
+    // must bounce at every load until E_g comes within reach, while class 0
+    // of group 0 keeps departing, and the return link stalls at random.
+    begin
+      int beyond_before;
+      int departures_before;
+      beyond_before = bounces_beyond;
+      commit_group(7, 12800 << 16, 640 << 16, 0, 1'b1);
+      return_stall_percent = 30;
+      for (int i = 0; i < 6; i++) add_pick(70 + i % 2, 1, 7, 200, 0);
+      repeat (40) @(posedge clk);
+      departures_before = departures;
+      for (int i = 0; i < 300; i++) add_pick(80 + i % 8, 0, 0, 64 + i, 0);
+      drain(50000);
+      return_stall_percent = 0;
+      $display("group far ahead: %0d bounces, %0d departures", bounces_beyond - beyond_before,
+               departures - departures_before);
+      if (bounces_beyond - beyond_before < 20) fail("group far ahead: too few bounces");
+    end
+
+    // Waiting commit at the lookup
+    // A fifth of the lookups report a waiting commit, so their commands
+    // bounce at the load, enabled groups and disabled ones alike, while the
+    // return link stalls and the output applies backpressure.
+    begin
+      int pending_before;
+      int stall_before;
+      pending_before = bounces_pending;
+      stall_before = return_stall_cycles;
+      pending_percent = 20;
+      return_stall_percent = 50;
+      ready_percent = 70;
+      random_traffic(600);
+      repeat (3000) @(posedge clk);
+      pending_percent = 0;
+      drain(100000);
+      return_stall_percent = 0;
+      ready_percent = 100;
+      $display("waiting commits: %0d bounces, return link stalled in %0d cycles",
+               bounces_pending - pending_before, return_stall_cycles - stall_before);
+      if (bounces_pending - pending_before < 50 || return_stall_cycles - stall_before < 50) begin
+        fail("waiting commits: too few bounces or return stalls");
+      end
+    end
+
     // Wire end at the window edge
     // A frame of w = 1,020 wire bytes that departs at a = E_q in cycle t,
     // with now = n, ends at a + 65,280. With E_q = n + 10,000 + 2^43 - 65,280
@@ -1249,6 +1433,9 @@ module cbtm_dispatch_tb;
     end
 
     if (expect_write.size() != 0) fail("group writes missing");
+    if (expect_return.size() != 0) fail("returns missing");
+    $display("bounces: %0d with E_g beyond the lookahead, %0d with a waiting commit",
+             bounces_beyond, bounces_pending);
     if (departed.size() != handle_count) begin
       fail($sformatf("%0d of %0d handles departed", departed.size(), handle_count));
     end

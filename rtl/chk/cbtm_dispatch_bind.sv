@@ -3,6 +3,7 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .now           (tm.now),
+    .lookahead     (cfg.global_cfg.lookahead),
     .class_paused  (tm.class_paused),
     .stop          (tm.stop),
     .disp_valid    (disp.tvalid),
@@ -14,11 +15,15 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .group_enable  (u_stamp.cur.enable),
     .fb_valid      (fb.valid),
     .release_credit(fb.release_credit),
-    .upd_valid     (grp.upd_valid),
+    .upd_valid     (written_valid),
     .upd_group     (grp.upd_group),
     .upd_eligible  (grp.upd_eligible),
+    .update_valid  (grp.upd_valid),
+    .rsp_valid     (grp.rsp_valid),
+    .rsp_pending   (grp.rsp_pending),
     .pop_queue     (pop_head.queue),
     .entry_queue   (command_head.pick.entry.queue),
+    .entry_queue_out(out_entry.queue),
     .pop_compare   (pop_take),
     .picked_valid  (picked.valid),
     .picked_ready  (picked.ready),
@@ -26,7 +31,7 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .pop_valid     (pop.req_valid),
     .return_valid  (returned.valid),
     .return_ready  (returned.ready),
-    .return_data   (returned.data.item)
+    .return_data   (returned.data)
 );
 
 bind cbtm_dispatch cbtm_handshake_checker #(

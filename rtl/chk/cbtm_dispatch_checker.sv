@@ -1,10 +1,11 @@
-// Stamp floors, feedback credit and pause reaction of the dispatch unit.
+// Stamp floors, load check, feedback credit and pause reaction of the dispatch unit.
 module cbtm_dispatch_checker
   import cbtm_pkg::*;
 (
     input logic                           clk,
     input logic                           rst_n,
     input time_t                          now,
+    input logic         [       LEAD_W-1:0] lookahead,
     input logic         [NUM_CLASSES-1:0] class_paused,
     input logic                           stop,
     input logic                           disp_valid,
@@ -16,11 +17,15 @@ module cbtm_dispatch_checker
     input logic                           group_enable,
     input logic                           fb_valid,
     input logic                           release_credit,
-    input logic                           upd_valid,
+    input logic                           upd_valid,  // state write of an enabled group
     input group_t                         upd_group,
     input time_t                          upd_eligible,
+    input logic                           update_valid,  // departure update on the port
+    input logic                           rsp_valid,
+    input logic                           rsp_pending,
     input queue_t                         pop_queue,
     input queue_t                         entry_queue,
+    input queue_t                         entry_queue_out,  // queue of the presented command
     input logic                           pop_compare,
     input logic                           picked_valid,
     input logic                           picked_ready,
@@ -28,12 +33,20 @@ module cbtm_dispatch_checker
     input logic                           pop_valid,
     input logic                           return_valid,
     input logic                           return_ready,
-    input sched_entry_t                   return_data
+    input return_t                        return_data
 );
 
   localparam int CUTOFF = 16;
   localparam int AGE_W = 5;
   localparam logic [AGE_W-1:0] LAST_AGE = AGE_W'(CUTOFF - 1);
+
+  localparam int LOOKUP_LATENCY = 3;
+
+  function automatic logic beyond(time_t x, time_t reference, logic [LEAD_W-1:0] limit);
+    time_t d;
+    d = x - reference;
+    return d < AHEAD_WINDOW && d > TIME_W'(limit);
+  endfunction
 
   function automatic logic not_before(time_t x, time_t y, time_t reference);
     time_t dx;
@@ -74,6 +87,17 @@ module cbtm_dispatch_checker
   logic recent_valid;
   group_t recent_group;
   time_t recent_stamp;
+  time_t recent_load_now;
+  logic [LEAD_W-1:0] recent_lookahead;
+  time_t load_now;
+  logic [LEAD_W-1:0] load_lookahead;
+
+  // A command is loaded in the cycle before its presentation, and the
+  // lookahead rule holds at that load.
+  always_ff @(posedge clk) begin
+    load_now <= now;
+    load_lookahead <= lookahead;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,19 +112,27 @@ module cbtm_dispatch_checker
         if (recent_valid && recent_group == upd_group) begin
           assert (not_before(recent_stamp, upd_eligible, now))
           else $error("stamp earlier than the group's eligible time of an earlier departure");
+          assert (!beyond(upd_eligible, recent_load_now, recent_lookahead))
+          else $error("command presented with its group's eligible time beyond the lookahead");
         end
         if (fresh && group_enable && group == upd_group) begin
           assert (not_before(stamp, upd_eligible, now))
           else $error("stamp earlier than the group's eligible time of an earlier departure");
+          assert (!beyond(upd_eligible, load_now, load_lookahead))
+          else $error("command presented with its group's eligible time beyond the lookahead");
         end
       end
       if (fresh && group_enable && shadow_valid[group]) begin
         assert (not_before(stamp, shadow_eligible[group], now))
         else $error("stamp earlier than the group's eligible time");
+        assert (!beyond(shadow_eligible[group], load_now, load_lookahead))
+        else $error("command presented with its group's eligible time beyond the lookahead");
       end
       recent_valid <= fresh && group_enable;
       recent_group <= group;
       recent_stamp <= stamp;
+      recent_load_now <= load_now;
+      recent_lookahead <= load_lookahead;
     end
   end
 
@@ -164,14 +196,80 @@ module cbtm_dispatch_checker
       picked_valid && picked_ready && picked_data.desc.valid |-> !pop_valid)
   else $error("entry with a carried descriptor popped again");
 
+  // DEPARTURE UPDATES
+  // Every handshake, of an enabled group or not, is reported two cycles later.
+  logic [1:0] handshake_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handshake_line <= '0;
+    end else begin
+      handshake_line <= {handshake_line[0], disp_valid && disp_ready};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid == handshake_line[1])
+  else $error("departure update not sent exactly two cycles after the handshake");
+
+  // WAITING COMMITS
+  // The lookup answers three cycles after the pick, and its pending flag is
+  // kept per queue, because a queue has one pick in flight at most.
+  logic   lookup_line[LOOKUP_LATENCY];
+  queue_t lookup_queue[LOOKUP_LATENCY];
+  logic   pending_seen[NUM_QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < LOOKUP_LATENCY; i++) begin
+        lookup_line[i] <= 1'b0;
+      end
+    end else begin
+      lookup_line[0] <= picked_valid && picked_ready;
+      for (int i = 1; i < LOOKUP_LATENCY; i++) begin
+        lookup_line[i] <= lookup_line[i-1];
+      end
+    end
+    lookup_queue[0] <= picked_data.entry.queue;
+    for (int i = 1; i < LOOKUP_LATENCY; i++) begin
+      lookup_queue[i] <= lookup_queue[i-1];
+    end
+    if (rsp_valid) begin
+      pending_seen[lookup_queue[LOOKUP_LATENCY-1]] <= rsp_pending;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == lookup_line[LOOKUP_LATENCY-1])
+  else $error("group lookup not answered three cycles after the pick");
+
+  // A queue's command is presented at most once before it departs, and a
+  // command that is sent back was never presented.
+  logic presented[NUM_QUEUES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        presented[q] <= 1'b0;
+      end
+    end else begin
+      if (fresh) begin
+        presented[entry_queue_out] <= 1'b1;
+      end
+      if (disp_valid && disp_ready) begin
+        presented[entry_queue_out] <= 1'b0;
+      end
+    end
+  end
+
   // RETURN
   assert property (@(posedge clk) disable iff (!rst_n)
-      return_valid |-> return_data.desc.valid && return_data.desc.rsp.queue == return_data.entry.queue)
+      return_valid |-> return_data.item.desc.valid
+      && return_data.item.desc.rsp.queue == return_data.item.entry.queue)
   else $error("returned entry without its own descriptor");
 
   assert property (@(posedge clk) disable iff (!rst_n) return_valid |-> !$isunknown(return_data))
   else $error("returned entry is unknown while valid");
-  // A new return is loaded in the cycle its class is seen paused.
+  // A new return is loaded in the cycle its class is seen paused, or its
+  // group seen not ready.
   logic [NUM_CLASSES-1:0] paused_before;
   logic                   return_fresh;
   logic                   return_shown;
@@ -192,8 +290,39 @@ module cbtm_dispatch_checker
   assign return_fresh = return_valid && (!return_shown || return_taken);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      return_fresh |-> paused_before[return_data.entry.cls])
+      return_fresh && !return_data.bounce |-> paused_before[return_data.item.entry.cls])
   else $error("entry returned while its class was not paused");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_fresh && return_data.bounce |-> pending_seen[return_data.item.entry.queue]
+      || beyond(return_data.group_eligible, load_now, load_lookahead))
+  else $error("entry bounced with no waiting commit and its group within the lookahead");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_fresh |-> !presented[return_data.item.entry.queue])
+  else $error("presented command sent back");
+
+  // The exact E_g of a bounce is never earlier than the last one written
+  // back for the group.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_fresh && return_data.bounce && !pending_seen[return_data.item.entry.queue]
+      && shadow_valid[return_data.item.entry.group]
+      |-> not_before(return_data.group_eligible, shadow_eligible[return_data.item.entry.group],
+                     load_now))
+  else $error("bounce with E_g earlier than the group's written state");
+
+  // Bounce count, reported at the end of a run
+  longint unsigned bounces;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bounces <= 0;
+    end else if (return_fresh && return_data.bounce) begin
+      bounces <= bounces + 1;
+    end
+  end
+
+  final begin
+    $display("%m: %0d bounces at the load", bounces);
+  end
 
   // POP ORDER
   assert property (@(posedge clk) disable iff (!rst_n) pop_compare |-> pop_queue == entry_queue)

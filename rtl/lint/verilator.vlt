@@ -15,5 +15,4 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_axis_if.sv" -match "*tuser*"
 // Parking signals whose reader or driver is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_cfg_if.sv" -match "*group_status_*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_return_if.sv" -match "*'data'*"
-lint_off -rule UNUSEDSIGNAL -file "*/cbtm_group_if.sv" -match "*rsp_pending*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_group_if.sv" -match "*upd_c*"
