@@ -48,6 +48,7 @@ module cbtm_regs
     REG_GROUP_SELECT,
     REG_GROUP_FIELD,
     REG_GROUP_COMMIT,
+    REG_GROUP_STATUS,
     REG_COUNTER_SELECT,
     REG_COUNTER_READ,
     REG_COUNTER_HIGH,
@@ -89,6 +90,7 @@ module cbtm_regs
       16'h0200: return REG_GROUP_SELECT;
       16'h0204, 16'h0208, 16'h020C, 16'h0210, 16'h0214, 16'h0218: return REG_GROUP_FIELD;
       16'h0220: return REG_GROUP_COMMIT;
+      16'h0224: return REG_GROUP_STATUS;
       16'h0300: return REG_COUNTER_SELECT;
       16'h0304, 16'h030C, 16'h0310: return REG_COUNTER_READ;
       16'h0308: return REG_COUNTER_HIGH;
@@ -307,6 +309,7 @@ module cbtm_regs
       REG_QUEUE_STATUS,
       REG_GROUP_FIELD,
       REG_GROUP_COMMIT,
+      REG_GROUP_STATUS,
       REG_COUNTER_READ,
       REG_COUNTER_CLEAR,
       REG_UNMAPPED:
@@ -325,6 +328,7 @@ module cbtm_regs
   logic                     contract_refused;
   logic                     commit_refused;
   logic                     status_req;
+  logic                     group_status_req;
   logic                     desc_commit_valid;
   logic                     queue_commit_valid;
   logic                     group_commit_valid;
@@ -431,11 +435,13 @@ module cbtm_regs
       rresp              <= RESP_OKAY;
       rdata              <= '0;
       status_req         <= 1'b0;
+      group_status_req   <= 1'b0;
       desc_commit_valid  <= 1'b0;
       queue_commit_valid <= 1'b0;
       group_commit_valid <= 1'b0;
     end else begin
       status_req <= 1'b0;
+      group_status_req <= 1'b0;
 
       if (bvalid && axil.bready) begin
         bvalid <= 1'b0;
@@ -466,6 +472,9 @@ module cbtm_regs
             end else if (request_reg == REG_QUEUE_STATUS) begin
               state      <= ENG_STATUS;
               status_req <= 1'b1;
+            end else if (request_reg == REG_GROUP_STATUS) begin
+              state            <= ENG_STATUS;
+              group_status_req <= 1'b1;
             end else if (request_reg == REG_COUNTER_READ) begin
               state <= ENG_COUNTER;
             end else begin
@@ -522,7 +531,14 @@ module cbtm_regs
         end
 
         ENG_STATUS: begin
-          if (cfg.queue_status_valid) begin
+          if (op_reg == REG_GROUP_STATUS) begin
+            if (cfg.group_status_valid) begin
+              state  <= ENG_IDLE;
+              rvalid <= 1'b1;
+              rresp  <= RESP_OKAY;
+              rdata  <= {16'd0, cfg.group_status_gen, 7'd0, cfg.group_status_pending};
+            end
+          end else if (cfg.queue_status_valid) begin
             state  <= ENG_IDLE;
             rvalid <= 1'b1;
             rresp  <= RESP_OKAY;
@@ -582,11 +598,11 @@ module cbtm_regs
           derived: commit_derived
       };
 
-  // QUEUE STATUS
+  // STATUS READS
   assign cfg.queue_status_req = status_req;
   assign cfg.queue_status_queue = queue_select;
-  assign cfg.group_status_req = 1'b0;
-  assign cfg.group_status_group = '0;
+  assign cfg.group_status_req = group_status_req;
+  assign cfg.group_status_group = group_select;
 
   // INTERRUPT
   logic [IRQ_W-1:0] irq_set;

@@ -38,6 +38,7 @@ package cbtm_regs_test_pkg;
   localparam logic [15:0] A_GROUP_BURST = 16'h0214;
   localparam logic [15:0] A_GROUP_CONTROL = 16'h0218;
   localparam logic [15:0] A_GROUP_COMMIT = 16'h0220;
+  localparam logic [15:0] A_GROUP_STATUS = 16'h0224;
   localparam logic [15:0] A_COUNTER_SELECT = 16'h0300;
   localparam logic [15:0] A_COUNTER_BYTES_LO = 16'h0304;
   localparam logic [15:0] A_COUNTER_BYTES_HI = 16'h0308;
@@ -126,6 +127,12 @@ package cbtm_regs_test_pkg;
     queue_t status_queue_asked;
     int status_requests = 0;
 
+    int group_status_delay = -1;
+    logic group_status_pending_answer;
+    logic [7:0] group_status_gen_answer;
+    group_t group_status_asked;
+    int group_status_requests = 0;
+
     task responders();
       forever begin
         @(negedge tb.clk);
@@ -166,6 +173,33 @@ package cbtm_regs_test_pkg;
             status_delay--;
             cfg.queue_status_pending = 1'($urandom);
             cfg.queue_status_gen = 8'($urandom);
+          end
+        end
+
+        // Group status answers after 0 to 5 cycles, with its own values
+        cfg.group_status_valid = 1'b0;
+        if (!tb.rst_n) begin
+          group_status_delay = -1;
+        end else begin
+          if (cfg.group_status_req) begin
+            if (group_status_delay >= 0) begin
+              fail("group status requested while one is open");
+            end
+            group_status_requests++;
+            group_status_asked = cfg.group_status_group;
+            group_status_pending_answer = 1'($urandom);
+            group_status_gen_answer = 8'($urandom);
+            group_status_delay = $urandom_range(0, 5);
+          end
+          if (group_status_delay == 0) begin
+            cfg.group_status_valid = 1'b1;
+            cfg.group_status_pending = group_status_pending_answer;
+            cfg.group_status_gen = group_status_gen_answer;
+            group_status_delay = -1;
+          end else if (group_status_delay > 0) begin
+            group_status_delay--;
+            cfg.group_status_pending = 1'($urandom);
+            cfg.group_status_gen = 8'($urandom);
           end
         end
       end
@@ -371,7 +405,7 @@ package cbtm_regs_test_pkg;
       end
     endfunction
 
-    // Expected read response, except QUEUE_STATUS, which the responder answers
+    // Expected read response, except the two status registers, which the responders answer
     function void model_read(logic [15:0] addr, output logic [1:0] resp, output logic [31:0] data);
       int q = int'(m_queue_select);
       int g = int'(m_group_select);
@@ -410,6 +444,7 @@ package cbtm_regs_test_pkg;
         A_GROUP_BURST: data = 32'(mg_burst[g]);
         A_GROUP_CONTROL: data = 32'(mg_enable[g]);
         A_GROUP_COMMIT: data = 0;
+        A_GROUP_STATUS: data = 0;
         A_COUNTER_SELECT: data = 32'(m_counter_select);
         A_COUNTER_BYTES_HI: data = m_bytes_high;
         A_COUNTER_BYTES_LO, A_COUNTER_DROPS, A_COUNTER_LATE: data = 0;  // checked by window
@@ -667,6 +702,7 @@ package cbtm_regs_test_pkg;
       logic [1:0] want_resp;
       logic [31:0] want_data;
       int requests_before = status_requests;
+      int group_requests_before = group_status_requests;
       axil_read(addr, resp, data);
       if (addr == A_QUEUE_STATUS) begin
         want_resp = OKAY;
@@ -679,8 +715,25 @@ package cbtm_regs_test_pkg;
                status_queue_asked
                ));
         end
+      end else if (addr == A_GROUP_STATUS) begin
+        want_resp = OKAY;
+        want_data = {16'd0, group_status_gen_answer, 7'd0, group_status_pending_answer};
+        if (group_status_requests != group_requests_before + 1
+            || int'(group_status_asked) != int'(m_group_select)) begin
+          fail($sformatf(
+               "GROUP_STATUS asked %0d times, for group %0d",
+               group_status_requests - group_requests_before,
+               group_status_asked
+               ));
+        end
       end else begin
         model_read(addr, want_resp, want_data);
+      end
+      if (addr != A_QUEUE_STATUS && status_requests != requests_before) begin
+        fail($sformatf("read 0x%04h asked for a queue status", addr));
+      end
+      if (addr != A_GROUP_STATUS && group_status_requests != group_requests_before) begin
+        fail($sformatf("read 0x%04h asked for a group status", addr));
       end
       if (resp !== want_resp || data !== want_data) begin
         fail($sformatf(
@@ -723,6 +776,7 @@ package cbtm_regs_test_pkg;
           A_GROUP_BURST,
           A_GROUP_CONTROL,
           A_GROUP_COMMIT,
+          A_GROUP_STATUS,
           A_COUNTER_SELECT,
           A_COUNTER_BYTES_LO,
           A_COUNTER_BYTES_HI,
@@ -882,6 +936,7 @@ package cbtm_regs_test_pkg;
           A_GROUP_PEAK_HI,
           A_GROUP_BURST,
           A_GROUP_CONTROL,
+          A_GROUP_STATUS,
           A_COUNTER_SELECT,
           A_COUNTER_BYTES_LO,
           A_COUNTER_BYTES_HI,
@@ -1017,7 +1072,8 @@ package cbtm_regs_test_pkg;
           A_NUM_DESCRIPTORS,
           A_STATUS,
           A_DESC_IN_USE,
-          A_QUEUE_STATUS
+          A_QUEUE_STATUS,
+          A_GROUP_STATUS
       };
       foreach (rw[i]) begin
         write_check(rw[i], 32'hFFFF_FFFF);
@@ -1084,7 +1140,7 @@ package cbtm_regs_test_pkg;
           16'h0128,
           16'h01FC,
           16'h021C,
-          16'h0224,
+          16'h0228,
           16'h02FC,
           16'h0318,
           16'h031C,
@@ -1254,6 +1310,18 @@ package cbtm_regs_test_pkg;
       for (int i = 0; i < 8; i++) begin
         write_check(A_QUEUE_SELECT, $urandom_range(0, NUM_QUEUES - 1));
         read_check(A_QUEUE_STATUS);
+      end
+
+      // Group status, also right after a group commit and against a write
+      for (int i = 0; i < 8; i++) begin
+        write_check(A_GROUP_SELECT, $urandom_range(0, NUM_GROUPS - 1));
+        read_check(A_GROUP_STATUS);
+        if (i % 2 == 0) begin
+          write_check(A_GROUP_COMMIT, 0);
+          read_check(A_GROUP_STATUS);
+        end
+        write_check(A_GROUP_STATUS, $urandom);
+        read_check(A_GROUP_STATUS);
       end
     endtask
 
@@ -1896,6 +1964,9 @@ package cbtm_regs_test_pkg;
       cfg.queue_status_valid = 1'b0;
       cfg.queue_status_pending = 1'b0;
       cfg.queue_status_gen = '0;
+      cfg.group_status_valid = 1'b0;
+      cfg.group_status_pending = 1'b0;
+      cfg.group_status_gen = '0;
       cfg.desc_in_use = '0;
       cfg.reject_event = 1'b0;
       cfg.late_event = 1'b0;
@@ -1944,6 +2015,11 @@ package cbtm_regs_test_pkg;
       end
       $display("regs: %0d queue commits, %0d group commits, %0d refusals checked, %0d cycles",
                commits_checked, group_commits_checked, refusals_checked, tb.cycle);
+      $display("regs: %0d queue status reads, %0d group status reads", status_requests,
+               group_status_requests);
+      if (group_status_requests < 24) begin
+        fail($sformatf("only %0d group status reads", group_status_requests));
+      end
       if (errors != 0) begin
         $display("FAIL regs: %0d errors", errors);
         $fatal(1);

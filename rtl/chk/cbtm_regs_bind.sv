@@ -31,6 +31,8 @@ bind cbtm_regs cbtm_regs_checker u_regs_checker (
     .group_commit      (cfg.group_commit),
     .queue_status_req  (cfg.queue_status_req),
     .queue_status_valid(cfg.queue_status_valid),
+    .group_status_req  (cfg.group_status_req),
+    .group_status_valid(cfg.group_status_valid),
     .late_event        (cfg.late_event),
     .reject_event      (cfg.reject_event),
     .irq_status        (irq_status),

@@ -35,6 +35,8 @@ module cbtm_regs_checker
     input group_commit_t              group_commit,
     input logic                       queue_status_req,
     input logic                       queue_status_valid,
+    input logic                       group_status_req,
+    input logic                       group_status_valid,
     input logic                       late_event,
     input logic                       reject_event,
     input logic          [       2:0] irq_status,
@@ -232,6 +234,24 @@ module cbtm_regs_checker
   else $error("queue status request longer than one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) queue_status_req |-> !status_open)
   else $error("queue status requested again before the answer");
+
+  // GROUP STATUS
+  logic group_status_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_status_open <= 1'b0;
+    end else begin
+      group_status_open <= (group_status_open || group_status_req) && !group_status_valid;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) group_status_req |=> !group_status_req)
+  else $error("group status request longer than one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) group_status_req |-> !group_status_open)
+  else $error("group status requested again before the answer");
+  assert property (@(posedge clk) disable iff (!rst_n) !(group_status_req && queue_status_req))
+  else $error("queue and group status requested together");
 
   // INTERRUPT
   // An event in the cycle of its own clear must leave the sticky bit set
