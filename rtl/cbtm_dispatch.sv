@@ -283,16 +283,14 @@ module cbtm_dispatch
   logic    next_paused;
   logic    next_stopped;
   logic    send_back;
-  logic    send_back_idle;
-  logic    send_back_after;
   logic    next_written;
   time_t   now_next;
 
   logic take_after;
   logic take_idle;
 
-  assign take_idle = command_ready && (!next_valid || load_idle || send_back_idle);
-  assign take_after = command_ready && (!next_valid || load_ready || send_back_after);
+  assign take_idle = command_ready && (!next_valid || load_idle || send_back);
+  assign take_after = command_ready && (!next_valid || load_ready || send_back);
   assign command_take = handshake ? take_after : take_idle;
   assign pop_take = command_take && !command_head.pick.desc.valid;
   assign now_next = tm.now + STEP;
@@ -376,17 +374,20 @@ module cbtm_dispatch
 
   // LOAD CHECK AND RETURN
   // A command whose class has been paused too long to be presented goes back
-  // to its heap. A command that may be presented but whose group is not ready
-  // (E_g beyond now + lookahead, or a commit of the group waiting) bounces to
-  // its parked list instead. Both leave through one return register with the
-  // tie stamp, charge and popped descriptor, and give back the wire
-  // reservation, in-flight count and feedback credit, so commands behind them
-  // keep moving.
+  // to its heap. A command that could be presented but whose group is not
+  // ready (E_g beyond now + lookahead, or a commit of the group waiting at the
+  // pick) bounces to its parked list instead. Both leave through one return
+  // register with the tie stamp, charge and popped descriptor, and give back
+  // the wire reservation, in-flight count and feedback credit, so commands
+  // behind them keep moving.
   //
-  // When the presented command departs and the next one belongs to the same
-  // group, the new E_g is known only as its terms. A command that fails the
-  // check against those terms is held for one cycle and bounces from the
-  // write-back of that departure, so the return register gets the exact E_g.
+  // The decision to send a command back never depends on TREADY. The group
+  // state of the next command only moves later with a departure, so a command
+  // found not ready goes back whether or not the presented one departs. While
+  // the presented command belongs to the same group, the bounce waits for its
+  // departure, so that the return carries the exact E_g. A command that would
+  // load behind such a departure is checked against the terms of the new E_g
+  // and held for one cycle when it fails.
   logic    return_valid;
   return_t return_data;
   logic    chain;
@@ -398,19 +399,15 @@ module cbtm_dispatch
   logic    chain_bounce;
   logic    return_free;
   logic    pause_back;
-  logic    bounce_idle;
-  logic    bounce_after;
+  logic    bounce;
 
   assign presentable = next_valid && !next_paused && !next_stopped;
   assign state_bounce = next_pending || state_beyond;
   assign chain_bounce = next_pending || chain_beyond;
   assign return_free = !return_valid || returned.ready;
   assign pause_back = next_valid && next_paused && return_free;
-  assign bounce_idle = presentable && !out_valid && state_bounce && return_free;
-  assign bounce_after = presentable && !chain && state_bounce && return_free;
-  assign send_back_idle = pause_back || bounce_idle;
-  assign send_back_after = pause_back || bounce_after;
-  assign send_back = handshake ? send_back_after : send_back_idle;
+  assign bounce = presentable && state_bounce && !(out_valid && chain) && return_free;
+  assign send_back = pause_back || bounce;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -467,7 +464,7 @@ module cbtm_dispatch
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
-  assign load_ready = presentable && (chain ? !chain_bounce : !state_bounce);
+  assign load_ready = presentable && !state_bounce && !(chain && chain_bounce);
   assign load_idle = presentable && !out_valid && !state_bounce;
   assign load = handshake ? load_ready : load_idle;
 

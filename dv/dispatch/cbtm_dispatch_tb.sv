@@ -912,6 +912,21 @@ module cbtm_dispatch_tb;
     end
   end
 
+  // LOAD CHECK COVERAGE
+  // Cycles in which the next command was held because it failed the check
+  // against the group state after a departure of its own group in the same
+  // cycle, and bounces sent while the output held a command of another group
+  int chain_holds = 0;
+  int bounces_beside = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dispatch.handshake && u_dispatch.chain && u_dispatch.presentable
+        && !u_dispatch.load && !u_dispatch.send_back) begin
+      chain_holds++;
+    end
+    if (rst_n && u_dispatch.bounce && disp.tvalid) bounces_beside++;
+  end
+
   // SCRUBBER
   localparam longint unsigned CLAMP_DISTANCE = TIME_MOD - FLOOR_AHEAD;
 
@@ -1434,8 +1449,9 @@ module cbtm_dispatch_tb;
 
     if (expect_write.size() != 0) fail("group writes missing");
     if (expect_return.size() != 0) fail("returns missing");
-    $display("bounces: %0d with E_g beyond the lookahead, %0d with a waiting commit",
-             bounces_beyond, bounces_pending);
+    $display("bounces: %0d with E_g beyond the lookahead, %0d with a waiting commit, %0d beside a presented command, %0d holds behind a departure of the group",
+             bounces_beyond, bounces_pending, bounces_beside, chain_holds);
+    if (chain_holds == 0 || bounces_beside == 0) fail("load check paths not exercised");
     if (departed.size() != handle_count) begin
       fail($sformatf("%0d of %0d handles departed", departed.size(), handle_count));
     end

@@ -24,6 +24,7 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .pop_queue     (pop_head.queue),
     .entry_queue   (command_head.pick.entry.queue),
     .entry_queue_out(out_entry.queue),
+    .handle_out    (out_handle),
     .pop_compare   (pop_take),
     .picked_valid  (picked.valid),
     .picked_ready  (picked.ready),

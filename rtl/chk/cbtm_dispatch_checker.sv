@@ -26,6 +26,7 @@ module cbtm_dispatch_checker
     input queue_t                         pop_queue,
     input queue_t                         entry_queue,
     input queue_t                         entry_queue_out,  // queue of the presented command
+    input handle_t                        handle_out,
     input logic                           pop_compare,
     input logic                           picked_valid,
     input logic                           picked_ready,
@@ -241,23 +242,19 @@ module cbtm_dispatch_checker
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == lookup_line[LOOKUP_LATENCY-1])
   else $error("group lookup not answered three cycles after the pick");
 
-  // A queue's command is presented at most once before it departs, and a
-  // command that is sent back was never presented.
-  logic presented[NUM_QUEUES];
+  // The command presented in the cycle of a load into the return register
+  logic    shown_before;
+  queue_t  shown_queue;
+  handle_t shown_handle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        presented[q] <= 1'b0;
-      end
+      shown_before <= 1'b0;
     end else begin
-      if (fresh) begin
-        presented[entry_queue_out] <= 1'b1;
-      end
-      if (disp_valid && disp_ready) begin
-        presented[entry_queue_out] <= 1'b0;
-      end
+      shown_before <= disp_valid;
     end
+    shown_queue  <= entry_queue_out;
+    shown_handle <= handle_out;
   end
 
   // RETURN
@@ -297,7 +294,8 @@ module cbtm_dispatch_checker
       || beyond(return_data.group_eligible, load_now, load_lookahead))
   else $error("entry bounced with no waiting commit and its group within the lookahead");
   assert property (@(posedge clk) disable iff (!rst_n)
-      return_fresh |-> !presented[return_data.item.entry.queue])
+      return_fresh && shown_before |-> return_data.item.entry.queue != shown_queue
+      || return_data.item.desc.rsp.handle != shown_handle)
   else $error("presented command sent back");
 
   // The exact E_g of a bounce is never earlier than the last one written
