@@ -123,8 +123,18 @@ shift-add multipliers that retire one bit per cycle (25 cycles). Serial
 multipliers are enough because commits are rare and carry no throughput
 figure. An accepted queue commit is handed to the descriptor store
 (enable and limit) and the queue state table, a group commit to the group
-limiter, and the write response returns once every hand-off is taken. Sticky
-interrupt bits are set from the late, reject and refused-commit events.
+limiter, and the write response returns once every hand-off is taken. The
+group limiter records a group commit at once, so its hand-off waits only
+while the limiter's init sweep runs or for a cycle or two, and nothing in the
+register block waits for dispatch. Sticky interrupt bits are set from the
+late, reject and refused-commit events.
+
+``QUEUE_STATUS`` and ``GROUP_STATUS`` are read through the status ports of
+the queue state table and the group limiter. The read raises a one-cycle
+request for the queue in ``QUEUE_SELECT`` or the group in ``GROUP_SELECT``,
+and the read data is sent in the cycle after the answer comes back. Only one
+request is open at a time, because the engine serves one AXI4-Lite request
+at a time. A write to either register is answered OKAY and changes nothing.
 
 The per-queue counters (``cbtm_regs_counters``) are three RAMs, one per
 counter: bytes (8,192 × 64), drops and late departures (8,192 × 32 each).
@@ -598,19 +608,54 @@ P+4      next stage, with times rebased to offsets from ``now``, and the stamp c
 P+5      TVALID with the stamp *p*, stable until the handshake
 H        handshake: *a* = max(*p*, ``now``), launch to the wire unit, new *S_g* and *E_g*
 H+1      feedback to the queue state table, ``dep_valid`` and the counter event
-H+2      group state written to the group limiter and snooped by waiting commands
+H+2      departure update to the group limiter with class and charge, group state snooped by waiting commands
 =======  =========================================================================================
 
-A command whose class has been paused for 12 cycles of the registered mask
-when it reaches the next stage is not loaded. It moves into a return register
-instead and goes back to the group limiter on ``returned`` as a scheduler
-entry with its tie stamp and its popped descriptor (``held_desc_t``), and
-dispatch gives back its wire reservation (``wire_link.cancel_valid``), its
-in-flight count and its feedback credit. The next command moves up in the same
-cycle, so other classes are not held. When the entry is picked again, dispatch
+A command leaves the next stage in one of three ways: it is loaded into the
+output stage, it goes back because its class is paused, or it bounces
+because its group is not ready. The last two share one return register on
+``returned``, which carries the scheduler entry with its tie stamp, charge and
+popped descriptor (``held_desc_t``). Dispatch gives back the wire reservation
+(``wire_link.cancel_valid``), the in-flight count and the feedback credit of
+a command that goes back. The next command moves up in the same cycle, so
+commands behind it are not held. When the entry is picked again, dispatch
 issues no pop and takes the carried descriptor in place of the pop FIFO's
-head. A stop past the same age holds the next stage, since no class could be
-presented.
+head. The group limiter may hold ``returned.ready`` low. The return register
+then keeps its entry, and a command that has to go back waits in the next
+stage, while a command that can be loaded still is.
+
+- A command whose class has been paused for 12 cycles of the registered mask
+  when it reaches the next stage is not loaded. It goes back with
+  ``bounce`` = 0 to its heap.
+- A command that is neither paused nor stopped is checked against its group
+  in every cycle in which it waits in the next stage. It bounces
+  (``bounce`` = 1) when its lookup reported a waiting commit
+  (``rsp_pending``), or when its group is enabled, not full, and *E_g* lies
+  more than Λ beyond ``now`` inside the ahead window. The return carries the
+  exact *E_g* in ``group_eligible`` (``now`` when the group is disabled or
+  full), for the group limiter to push the entry onto the head of its parked
+  list.
+- A stop past the same age holds the next stage, since no class could be
+  presented.
+
+The check uses the group state that the stamp unit already tracks for the
+next command, with one compare against Λ per stored offset (the departure one
+and two cycles back, and the command's own copy) and a select after them.
+The decision to send a command back does not depend on TREADY. A departure
+only moves *E_g* later, so a command found not ready stays not ready whether
+or not the presented command departs. While the presented command belongs to
+the same group, the bounce waits for its departure, so that the return
+carries the exact *E_g*. A command that would be loaded behind a departure
+of its own group is checked against the terms of the new *E_g* (peak end,
+bucket tail, *S_g* + *w* · *I_s*), and one that fails is held for a cycle and
+bounces from the written-back state.
+
+Every departure, of an enabled group or not, is reported to the group
+limiter two cycles after its handshake (``upd_valid``), with the class and
+charge of the departed entry, because the limiter counts each group's picks in
+flight and retires charges from these updates. Waiting commands follow the
+state writes of enabled groups only. ``grp.hold`` is still read at the pick
+and ``grp.idle`` is still driven.
 
 The stamp unit keeps every time as an offset from ``now`` that falls by one
 cycle of ticks each clock, so a compare in the ahead window is an unsigned

@@ -473,12 +473,15 @@ holds by the stamp floor alone (see ``doc/known_issues.rst``).
 - Parked entries of a paused class stay parked. A pause of one class, or a
   low class starved by higher ones, never holds back another class of the
   group.
-- A command of an enabled group whose *E_g* lies more than Λ beyond ``now``
-  when the command reaches dispatch's output stage is not presented. Its
-  entry goes back to the head of its parked list with its due date and its
-  tie order, and keeps the descriptor popped at its pick, which no longer
-  counts toward the depth limits. So no command is presented with a stamp
-  beyond the lookahead because of its group.
+- No command of an enabled group is presented when, in the cycle before its
+  presentation, the group was not full and (*E_g* − ``now``) mod 2^48 lay
+  above Λ and below 2^43, with *E_g* taken after every earlier departure of
+  the group and ``now`` and Λ of that cycle. Dispatch checks each command
+  while it waits to be presented, and one that fails goes back to the head of
+  its parked list with its due date and its tie order. It keeps the
+  descriptor popped at its pick, which no longer counts toward the depth
+  limits. Commands behind it are not held. So no command is presented with a
+  stamp beyond the lookahead because of its group.
 - A group commit is recorded at once and applied when no command of the
   group is picked or presented. While it is pending, a command of the group
   goes back to its parked list at the load instead of being presented, and
@@ -755,6 +758,11 @@ Group window
      - ``GROUP_COMMIT``
      - WO
      - any write commits the selected group's shadow
+   * - 0x0224
+     - ``GROUP_STATUS``
+     - RO
+     - [0] ``PENDING`` commit recorded and not yet applied, [15:8] contract
+       generation of the selected group
 
 A group commit is refused for the interval and burst reasons of a queue
 commit.
