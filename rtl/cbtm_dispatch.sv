@@ -39,7 +39,7 @@ module cbtm_dispatch
   // Static part of a waiting command
   typedef struct packed {
     sched_entry_t pick;
-    logic         pending;  // a commit of the group waits, so the command goes back at its load
+    logic         pending;    // a commit of the group waits at the lookup
     logic         enable;
     gen_t         gen;
     time_t        tau;

@@ -2,10 +2,10 @@
 module cbtm_dispatch_stamp
   import cbtm_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input time_t             now,
-    input logic [LEAD_W-1:0] lookahead,
+    input logic               clk,
+    input logic               rst_n,
+    input time_t              now,
+    input logic  [LEAD_W-1:0] lookahead,
 
     input logic handshake,
     input logic load_after,  // the next command loads if the presented one departs
@@ -33,9 +33,9 @@ module cbtm_dispatch_stamp
     output time_t departure,
 
     // Load check against the lookahead
-    output logic  chain,  // the next command's group departs if the presented one does
-    output logic  state_beyond,  // E_g without that departure lies beyond now + lookahead
-    output logic  chain_beyond,  // E_g after that departure lies beyond now + lookahead
+    output logic chain,  // the next command's group departs if the presented one does
+    output logic state_beyond,  // E_g without that departure lies beyond now + lookahead
+    output logic chain_beyond,  // E_g after that departure lies beyond now + lookahead
     output time_t state_eligible,  // E_g without that departure, or now when it does not count
 
     // Departure two cycles back, as written to the group state
@@ -159,8 +159,11 @@ module cbtm_dispatch_stamp
   assign state_eligible = (next_enable && !group_full) ? group_eligible + now : now;
 
   assign beyond_peak = cur_at_stamp ? beyond(cur.peak_end, lookahead) : beyond(cur.peak, lookahead);
-  assign beyond_tail = cur_at_stamp ? beyond(cur.tail_ceil_end, lookahead) :
-      beyond(cur.tail_ceil, lookahead);
+  assign beyond_tail = cur_at_stamp ? beyond(
+      cur.tail_ceil_end, lookahead
+  ) : beyond(
+      cur.tail_ceil, lookahead
+  );
   assign beyond_sum = !cur.full && beyond(cur.s_sum_ceil, lookahead);
   assign chain_beyond = beyond_peak || beyond_tail || beyond_sum;
 

@@ -5,7 +5,7 @@ module cbtm_dispatch_checker
     input logic                           clk,
     input logic                           rst_n,
     input time_t                          now,
-    input logic         [       LEAD_W-1:0] lookahead,
+    input logic         [     LEAD_W-1:0] lookahead,
     input logic         [NUM_CLASSES-1:0] class_paused,
     input logic                           stop,
     input logic                           disp_valid,
@@ -17,10 +17,10 @@ module cbtm_dispatch_checker
     input logic                           group_enable,
     input logic                           fb_valid,
     input logic                           release_credit,
-    input logic                           upd_valid,  // state write of an enabled group
+    input logic                           upd_valid,        // state write of an enabled group
     input group_t                         upd_group,
     input time_t                          upd_eligible,
-    input logic                           update_valid,  // departure update on the port
+    input logic                           update_valid,     // departure update on the port
     input logic                           rsp_valid,
     input logic                           rsp_pending,
     input queue_t                         pop_queue,
@@ -215,9 +215,9 @@ module cbtm_dispatch_checker
   // WAITING COMMITS
   // The lookup answers three cycles after the pick, and its pending flag is
   // kept per queue, because a queue has one pick in flight at most.
-  logic   lookup_line[LOOKUP_LATENCY];
+  logic lookup_line[LOOKUP_LATENCY];
   queue_t lookup_queue[LOOKUP_LATENCY];
-  logic   pending_seen[NUM_QUEUES];
+  logic pending_seen[NUM_QUEUES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,7 +291,9 @@ module cbtm_dispatch_checker
   else $error("entry returned while its class was not paused");
   assert property (@(posedge clk) disable iff (!rst_n)
       return_fresh && return_data.bounce |-> pending_seen[return_data.item.entry.queue]
-      || beyond(return_data.group_eligible, load_now, load_lookahead))
+      || beyond(
+      return_data.group_eligible, load_now, load_lookahead
+  ))
   else $error("entry bounced with no waiting commit and its group within the lookahead");
   assert property (@(posedge clk) disable iff (!rst_n)
       return_fresh && shown_before |-> return_data.item.entry.queue != shown_queue
@@ -303,8 +305,9 @@ module cbtm_dispatch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       return_fresh && return_data.bounce && !pending_seen[return_data.item.entry.queue]
       && shadow_valid[return_data.item.entry.group]
-      |-> not_before(return_data.group_eligible, shadow_eligible[return_data.item.entry.group],
-                     load_now))
+      |-> not_before(
+      return_data.group_eligible, shadow_eligible[return_data.item.entry.group], load_now
+  ))
   else $error("bounce with E_g earlier than the group's written state");
 
   // Bounce count, reported at the end of a run
