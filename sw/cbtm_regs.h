@@ -40,6 +40,7 @@
 #define CBTM_REG_GROUP_BURST      0x0214u
 #define CBTM_REG_GROUP_CONTROL    0x0218u
 #define CBTM_REG_GROUP_COMMIT     0x0220u
+#define CBTM_REG_GROUP_STATUS     0x0224u
 
 /* COUNTER WINDOW */
 /* A read of BYTES_LO captures the high word that BYTES_HI returns, so read
@@ -80,6 +81,10 @@
 #define CBTM_QUEUE_STATUS_PENDING     (1u << 0)
 #define CBTM_QUEUE_STATUS_GEN_SHIFT   8
 #define CBTM_QUEUE_STATUS_GEN_MASK    (0xFFu << CBTM_QUEUE_STATUS_GEN_SHIFT)
+
+#define CBTM_GROUP_STATUS_PENDING     (1u << 0)
+#define CBTM_GROUP_STATUS_GEN_SHIFT   8
+#define CBTM_GROUP_STATUS_GEN_MASK    (0xFFu << CBTM_GROUP_STATUS_GEN_SHIFT)
 
 /* CONTRACT LIMITS */
 /* Intervals are ticks per byte in 24.16 fixed point. A tick is 1/64 of a

@@ -734,7 +734,10 @@ task automatic test_s4_group_rate();
   join_none
   wait_cycles(5000);
   group_commit_switch(3, group_slow, 25000, "s4_group_cut");
-  group_commit_switch(3, group_fast, 5000, "s4_group_rise");
+  // The group keeps its TDT across the rise, so its first command under the
+  // new contract reaches the port only when E_g is within the lookahead,
+  // about 5,400 cycles after the commit.
+  group_commit_switch(3, group_fast, 8000, "s4_group_rise");
   end_of_test();
 endtask
 
