@@ -1,0 +1,1701 @@
+module cbtm_group_tb;
+  import cbtm_pkg::*;
+
+  // CONSTANTS
+  localparam time_t START = 48'hFFFF_FFFF_FFFF - 48'd49_999_999;  // wraps after 10,000 cycles
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int STALL_CYCLES = 20_000;
+  localparam int PICK_DEPTH = 8;
+  localparam int UPD_DELAY = 2;
+  localparam int RSP_EDGES = 4;  // check in cycle c, response sampled at the edge ending cycle c + 3
+  localparam longint LEAD = longint'(RELEASE_LEAD_RESET);
+  localparam longint LOOKAHEAD = longint'(LOOKAHEAD_RESET);
+  localparam longint CYCLE_TICKS = longint'(TICKS_PER_CYCLE);
+  localparam longint PARK_MARGIN = 4 * CYCLE_TICKS;
+  localparam longint LIVE_MARGIN = 2 * CYCLE_TICKS;
+  localparam int SETTLE = 2;
+  localparam int DECIDE = 6;  // admission decision made by then
+  localparam int ORDER_SLACK = 2;  // inputs taken this close together may merge in either order
+  localparam int BOUNCE_SLACK = 4;
+  localparam int PAUSE_SETTLE = 4;
+  localparam int TIE_SLACK = 3;
+  localparam int CONTRACT_SLACK = 8;
+  localparam int OUTPUT_SLACK = 16;  // an entry taken from its list may still wait this long at the output
+  localparam int PASS_BOUND = 64;
+  localparam int APPLY_BOUND = 32;
+  localparam int STATUS_TIMEOUT = 64;
+  localparam int RESUME_BOUND = 48;
+  localparam int LIVE_BOUND = 64 + 8 * NUM_GROUPS;
+  localparam int QUEUES_PER_GROUP = NUM_QUEUES / NUM_GROUPS;
+
+  typedef enum int {
+    SRC_DIRECT,
+    SRC_RELEASED,
+    SRC_PAUSED,
+    SRC_BOUNCED
+  } source_e;
+
+  typedef enum int {
+    MODE_DISABLED,
+    MODE_ENABLED,
+    MODE_UNSURE
+  } mode_e;
+
+  typedef struct {
+    bit           valid;
+    sched_entry_t item;
+    source_e      source;
+    int           key;  // edge of the first admission
+    int           admit_edge;  // edge of this admission or return
+    int           seq;  // per-source sequence number
+    time_t        tie_low;
+    mode_e        mode;
+    bit           parked_sure;
+    longint       min_excess;  // lowest projected excess over now + R during the stay
+    longint       decide_excess;
+  } held_t;
+
+  typedef struct {
+    sched_entry_t item;
+    int           check_edge;
+    bit           has_rsp;
+    logic         enable;
+    logic         pending;
+    time_t        tau;
+    product_t     sustain;
+    time_t        peak_ceil;
+  } pick_t;
+
+  typedef struct {
+    int      due_cycle;
+    group_t  group;
+    spoint_t s_point;
+    time_t   eligible;
+    class_t  cls;
+    charge_t charge;
+    logic    enabled;
+  } upd_t;
+
+  typedef struct {
+    group_t group;
+    int     req_edge;
+    bit     must_applied;
+    bit     directed;
+  } status_req_t;
+
+  // CLOCK, RESET AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  cbtm_entry_if direct ();
+  cbtm_entry_if released ();
+  cbtm_return_if returned ();
+  cbtm_sched_entry_if to_sched ();
+  cbtm_group_if grp ();
+  cbtm_cfg_if cfg ();
+  cbtm_time_if tm ();
+
+`ifdef GROUP_MODEL
+  cbtm_group_model u_group (
+`else
+  cbtm_group u_group (
+`endif
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .direct  (direct),
+      .released(released),
+      .returned(returned),
+      .to_sched(to_sched),
+      .grp     (grp),
+      .cfg     (cfg),
+      .tm      (tm)
+  );
+
+  logic sys_ready;
+
+  always_ff @(posedge clk) begin
+    sys_ready <= rst_n && cfg.group_init_done;
+  end
+
+  assign cfg.sys_ready = sys_ready;
+
+  // BENCH STATE
+  int cycle = 0;
+  int errors = 0;
+  int last_progress = 0;
+  string test_name = "group";
+
+  // queue map and traffic
+  group_t queue_group[NUM_QUEUES];
+  class_t queue_class[NUM_QUEUES];
+  bit queue_active[NUM_QUEUES];
+  bit queue_busy[NUM_QUEUES];
+  int entry_key[NUM_QUEUES];
+  int offer_percent = 0;
+  int long_frame_percent = 10;
+  int frame_override = 0;
+
+  // reference of entries held the limiter
+  held_t held[NUM_QUEUES];
+  int source_seq[2] = '{0, 0};
+  int last_disabled_seq[2] = '{-1, -1};
+
+  // scheduler and dispatch stand-ins
+  sched_entry_t pool[NUM_CLASSES][$];
+  pick_t picks[$];
+  bit stage_valid = 1'b0;
+  pick_t stage;
+  time_t stage_stamp;
+  time_t wire_free;
+  upd_t upd_line[$];
+  int sched_ready_percent = 75;
+  int pick_percent = 90;
+  int depart_percent = 80;
+  int bounce_percent = 0;
+  bit freeze_picks = 1'b0;
+  bit freeze_output = 1'b0;
+  bit return_busy = 1'b0;
+
+  // group reference
+  group_cfg_t cfg_active[NUM_GROUPS];
+  group_cfg_t cfg_prev[NUM_GROUPS];
+  group_cfg_t cfg_new[NUM_GROUPS];
+  gen_t gen_active[NUM_GROUPS];
+  bit pending[NUM_GROUPS];
+  int record_edge[NUM_GROUPS];
+  int applied_edge[NUM_GROUPS];
+  bit zero_since_record[NUM_GROUPS];
+  int outstanding[NUM_GROUPS];
+  int zero_from[NUM_GROUPS];
+  int commits_applied = 0;
+
+  // group state kept by the dispatch stand-in
+  spoint_t disp_s[NUM_GROUPS];
+  time_t disp_e[NUM_GROUPS];
+  bit disp_full[NUM_GROUPS];
+
+  // group state as written to the limiter
+  spoint_t lim_s[NUM_GROUPS];
+  time_t lim_e[NUM_GROUPS];
+  spoint_t lim_s_prev[NUM_GROUPS];
+  time_t lim_e_prev[NUM_GROUPS];
+  bit lim_known[NUM_GROUPS];
+  bit lim_known_prev[NUM_GROUPS];
+  bit never_written[NUM_GROUPS];
+  int write_edge[NUM_GROUPS];
+  longint unsigned charges[NUM_GROUPS][NUM_CLASSES];
+  int eligible_since[NUM_GROUPS];
+
+  // pause
+  logic [NUM_CLASSES-1:0] pause_request = '0;
+  int paused_since[NUM_CLASSES];
+  int unpaused_since[NUM_CLASSES];
+  bit stop_request = 1'b0;
+
+  // commits and status
+  group_commit_t commit_queue[$];
+  status_req_t status_wait[$];
+  status_req_t status_issue[$];
+  int status_gap = 4;
+  bit auto_status = 1'b1;
+  bit directed_status_done = 1'b0;
+  logic directed_pending;
+  gen_t directed_gen;
+
+  // statistics
+  int admitted = 0;
+  int left_total = 0;
+  int departures = 0;
+  int bounces = 0;
+  int pause_returns = 0;
+  int lookups = 0;
+  int status_reads = 0;
+  int leaves_gc[NUM_GROUPS][NUM_CLASSES];
+  charge_t last_charge_gc[NUM_GROUPS][NUM_CLASSES];
+  int parked_returns = 0;
+  int live_wait_max = 0;
+  int resets_done = 0;
+
+  // MESSAGES
+  // Each kind of error, its text with every number replaced by #, is printed
+  // three times and counted after that.
+  int error_kinds[string];
+
+  task automatic fail(string msg);
+    string kind;
+    bit in_number;
+    errors++;
+    kind = "";
+    in_number = 1'b0;
+    for (int i = 0; i < msg.len(); i++) begin
+      if (msg[i] >= "0" && msg[i] <= "9" || in_number && (msg[i] >= "a" && msg[i] <= "f")) begin
+        if (!in_number) kind = {kind, "#"};
+        in_number = 1'b1;
+      end else begin
+        kind = {kind, string'(msg[i])};
+        in_number = 1'b0;
+      end
+    end
+    if (!error_kinds.exists(kind)) error_kinds[kind] = 0;
+    error_kinds[kind]++;
+    if (error_kinds[kind] <= 3) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic string where_of(sched_entry_t item);
+    return $sformatf("group %0d class %0d queue %0d", item.entry.group, item.entry.cls,
+                     item.entry.queue);
+  endfunction
+
+  // ARITHMETIC
+  // Written from the rules of the specification, apart from the RTL.
+  function automatic longint ahead(time_t x, time_t reference);
+    time_t d;
+    d = x - reference;
+    return longint'($signed(d));
+  endfunction
+
+  function automatic longint spoint_diff(spoint_t x, spoint_t y);
+    spoint_t d;
+    d = x - y;
+    return $signed(d);
+  endfunction
+
+  function automatic time_t spoint_ceil(spoint_t s);
+    spoint_t r;
+    r = s + spoint_t'(16'hFFFF);
+    return time_t'(r >> FRAC_W);
+  endfunction
+
+  function automatic time_t time_max(time_t x, time_t y);
+    return ahead(x, y) >= 0 ? x : y;
+  endfunction
+
+  function automatic product_t product_of(len_t w, interval_t interval);
+    return product_t'(64'(w) * 64'(interval));
+  endfunction
+
+  function automatic longint unsigned ceil_ticks(product_t p);
+    return (64'(p) + 64'hFFFF) >> FRAC_W;
+  endfunction
+
+  function automatic charge_t charge_of(group_cfg_t c, len_t w);
+    if (!c.enable) return '0;
+    return charge_t'(ceil_ticks(product_of(w, c.sustain)));
+  endfunction
+
+  function automatic tau_t tau_of(group_cfg_t c);
+    logic [127:0] p;
+    p = 128'(c.burst) * 128'(c.sustain);
+    return tau_t'(p >> FRAC_W);
+  endfunction
+
+  function automatic logic [LIMIT_W-1:0] limit_of(group_cfg_t c);
+    logic [127:0] p;
+    p = 128'(591_104) * 128'(c.sustain) + 128'(16'hFFFF);
+    return LIMIT_W'(p >> FRAC_W);
+  endfunction
+
+  // Interval for a 64-byte frame (84 wire bytes) every given number of cycles
+  function automatic interval_t interval_for(int cycles_per_frame);
+    longint unsigned raw;
+    raw = (64'(cycles_per_frame) * 5000 * 65536) / 84;
+    if (raw < INTERVAL_MIN) raw = INTERVAL_MIN;
+    if (raw > INTERVAL_MAX) raw = INTERVAL_MAX;
+    return interval_t'(raw);
+  endfunction
+
+  function automatic group_cfg_t contract(logic enable, int cycles_per_frame, int burst_bytes,
+                                         bit peak_half);
+    group_cfg_t c;
+    c.enable = enable;
+    c.sustain = interval_for(cycles_per_frame);
+    c.peak = peak_half ? c.sustain >> 1 : c.sustain;
+    if (c.peak < INTERVAL_MIN) c.peak = INTERVAL_MIN;
+    c.burst = burst_t'(burst_bytes);
+    return c;
+  endfunction
+
+  // GROUP MODE
+  function automatic mode_e mode_of(group_t g);
+    if (pending[g] || cycle - applied_edge[g] <= CONTRACT_SLACK) return MODE_UNSURE;
+    return cfg_active[g].enable ? MODE_ENABLED : MODE_DISABLED;
+  endfunction
+
+  function automatic time_t lim_eligible_floor(group_t g, time_t now);
+    time_t e;
+    if (never_written[g]) return now;
+    e = (cycle - write_edge[g] <= SETTLE) ? lim_e_prev[g] : lim_e[g];
+    return time_max(e, now);
+  endfunction
+
+  // Lower bound of the projected eligible time of the limiter, less now + R
+  function automatic longint park_excess(group_t g, time_t now);
+    longint unsigned q;
+    q = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!tm.class_paused[c] && cycle - unpaused_since[c] > PAUSE_SETTLE) q += charges[g][c];
+    end
+    return ahead(lim_eligible_floor(g, now), now) + longint'(q) - LEAD;
+  endfunction
+
+  // Upper bound of the same, with every class counted
+  function automatic longint live_excess(group_t g, time_t now);
+    longint unsigned q;
+    q = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) q += charges[g][c];
+    if (never_written[g]) return longint'(q) - LEAD;
+    return ahead(time_max(lim_e[g], now), now) + longint'(q) - LEAD;
+  endfunction
+
+  // RESET OF THE REFERENCE
+  task automatic clear_reference();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held[q].valid = 1'b0;
+      queue_busy[q] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      pool[c].delete();
+      paused_since[c] = 0;
+      unpaused_since[c] = 0;
+    end
+    picks.delete();
+    upd_line.delete();
+    status_wait.delete();
+    status_issue.delete();
+    commit_queue.delete();
+    stage_valid = 1'b0;
+    return_busy = 1'b0;
+    wire_free = START;
+    source_seq = '{0, 0};
+    last_disabled_seq = '{-1, -1};
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      cfg_active[g] = '0;
+      cfg_prev[g] = '0;
+      cfg_new[g] = '0;
+      gen_active[g] = '0;
+      pending[g] = 1'b0;
+      record_edge[g] = -1_000_000;
+      applied_edge[g] = -1_000_000;
+      zero_since_record[g] = 1'b1;
+      outstanding[g] = 0;
+      zero_from[g] = 0;
+      disp_s[g] = '0;
+      disp_e[g] = '0;
+      disp_full[g] = 1'b1;
+      lim_s[g] = '0;
+      lim_e[g] = '0;
+      lim_s_prev[g] = '0;
+      lim_e_prev[g] = '0;
+      lim_known[g] = 1'b0;
+      lim_known_prev[g] = 1'b0;
+      never_written[g] = 1'b1;
+      write_edge[g] = -1_000_000;
+      eligible_since[g] = -1;
+      for (int c = 0; c < NUM_CLASSES; c++) charges[g][c] = 0;
+    end
+  endtask
+
+  // ENTRIES
+  function automatic entry_t make_entry(queue_t q, time_t now);
+    entry_t e;
+    e.queue = q;
+    e.cls = queue_class[q];
+    e.group = queue_group[q];
+    e.gen = gen_t'($urandom);
+    e.wire_len = ($urandom_range(0, 99) < long_frame_percent) ? len_t'($urandom_range(85, 1538))
+        : len_t'(84);
+    if (frame_override != 0) e.wire_len = len_t'(frame_override);
+    e.eligible = now;
+    e.due = now + time_t'($urandom_range(0, 400_000));
+    e.prod_sustain = product_t'({$urandom, $urandom});
+    e.prod_peak = product_t'({$urandom, $urandom});
+    return e;
+  endfunction
+
+  function automatic int free_queue();
+    int candidates[$];
+    for (int q = 0; q < NUM_QUEUES; q++) if (queue_active[q] && !queue_busy[q]) candidates.push_back(q);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(0, candidates.size() - 1)];
+  endfunction
+
+  task automatic admit(sched_entry_t item, source_e source, time_t now);
+    queue_t q;
+    group_t g;
+    held_t x;
+    q = item.entry.queue;
+    g = item.entry.group;
+    if (held[q].valid) fail($sformatf("queue %0d given in twice", q));
+    x.valid = 1'b1;
+    x.item = item;
+    x.source = source;
+    x.admit_edge = cycle;
+    x.key = (source == SRC_DIRECT || source == SRC_RELEASED) ? cycle : entry_key[q];
+    if (source == SRC_DIRECT || source == SRC_RELEASED) entry_key[q] = cycle;
+    x.seq = 0;
+    if (source == SRC_DIRECT || source == SRC_RELEASED) begin
+      x.seq = source_seq[source];
+      source_seq[source]++;
+    end
+    x.tie_low = now;
+    x.mode = mode_of(g);
+    x.parked_sure = (source == SRC_BOUNCED) && x.mode == MODE_ENABLED;
+    x.min_excess = park_excess(g, now);
+    x.decide_excess = x.min_excess;
+    held[q] = x;
+    last_progress = cycle;
+  endtask
+
+  // TO_SCHED CHECKS
+  task automatic check_leave(sched_entry_t item, time_t now);
+    queue_t q;
+    group_t g;
+    class_t c;
+    held_t x;
+    mode_e mode;
+    q = item.entry.queue;
+    g = item.entry.group;
+    c = item.entry.cls;
+    if (!held[q].valid) begin
+      fail($sformatf("to_sched %s was not given in, or left twice", where_of(item)));
+      return;
+    end
+    x = held[q];
+    mode = mode_of(g);
+
+    // fields kept
+    if (item.entry != x.item.entry) begin
+      fail($sformatf("to_sched %s entry changed: %p, given %p", where_of(item), item.entry,
+                     x.item.entry));
+    end
+    if (x.source == SRC_DIRECT || x.source == SRC_RELEASED) begin
+      if (item.desc.valid) fail($sformatf("to_sched %s carries a descriptor it was not given",
+                                          where_of(item)));
+      if (ahead(item.tie, x.tie_low) < 0 ||
+          ahead(item.tie, x.tie_low) > TIE_SLACK * CYCLE_TICKS) begin
+        fail($sformatf("to_sched %s tie %0h, admitted at now %0h", where_of(item), item.tie,
+                       x.tie_low));
+      end
+    end else begin
+      if (item.tie != x.item.tie) fail($sformatf("to_sched %s tie %0h, returned with %0h",
+                                                 where_of(item), item.tie, x.item.tie));
+      if (item.desc != x.item.desc) fail($sformatf("to_sched %s descriptor changed",
+                                                   where_of(item)));
+    end
+
+    // charge
+    if (x.source == SRC_PAUSED) begin
+      if (item.charge != x.item.charge) begin
+        fail($sformatf("to_sched %s paused return charge %0d, returned with %0d", where_of(item),
+                       item.charge, x.item.charge));
+      end
+    end else begin
+      charge_t expect_active;
+      bit ok;
+      expect_active = charge_of(cfg_active[g], item.entry.wire_len);
+      ok = item.charge == expect_active;
+      if (mode == MODE_UNSURE) begin
+        ok = ok || item.charge == charge_of(cfg_prev[g], item.entry.wire_len);
+        ok = ok || pending[g] && item.charge == charge_of(cfg_new[g], item.entry.wire_len);
+      end
+      if (!ok) begin
+        fail($sformatf("to_sched %s charge %0d, expected %0d (w %0d, enable %0b)", where_of(item),
+                       item.charge, expect_active, item.entry.wire_len, cfg_active[g].enable));
+      end
+    end
+
+    // disabled groups pass in order of each input
+    if ((x.source == SRC_DIRECT || x.source == SRC_RELEASED) && x.mode == MODE_DISABLED &&
+        mode == MODE_DISABLED) begin
+      if (x.seq <= last_disabled_seq[x.source]) begin
+        fail($sformatf("to_sched %s of a disabled group left out of input order", where_of(item)));
+      end
+      last_disabled_seq[x.source] = x.seq;
+    end
+
+    if (x.source != SRC_PAUSED) begin
+      // must park
+      if (x.mode == MODE_ENABLED && mode == MODE_ENABLED && x.min_excess > PARK_MARGIN) begin
+        fail($sformatf(
+             "to_sched %s left although its group could not send it (E_p at least %0d ticks beyond now + R since it came in)",
+             where_of(item), x.min_excess));
+      end
+
+      // paused class stays parked
+      if (tm.class_paused[c] && cycle - paused_since[c] >= OUTPUT_SLACK && x.parked_sure &&
+          mode == MODE_ENABLED && x.mode == MODE_ENABLED) begin
+        fail($sformatf("to_sched %s returned from its parked list while class %0d is paused",
+                       where_of(item), c));
+      end
+
+      // list order within (group, class)
+      for (int y = 0; y < NUM_QUEUES; y++) begin
+        held_t o;
+        if (y == q || !held[y].valid) continue;
+        o = held[y];
+        if (o.item.entry.group != g || o.item.entry.cls != c || o.source == SRC_PAUSED) continue;
+        if (o.mode != x.mode || x.mode == MODE_UNSURE) continue;
+        if (x.source != SRC_BOUNCED && o.source != SRC_BOUNCED) begin
+          if (o.key + ORDER_SLACK < x.key || o.source == x.source && o.key < x.key) begin
+            fail($sformatf("to_sched %s overtook queue %0d of the same group and class",
+                           where_of(item), y));
+          end
+        end else if (x.source != SRC_BOUNCED && o.source == SRC_BOUNCED && x.mode == MODE_ENABLED)
+        begin
+          if (x.key > o.key + ORDER_SLACK &&
+              (o.admit_edge + BOUNCE_SLACK <= x.admit_edge ||
+               x.parked_sure && o.admit_edge + OUTPUT_SLACK <= cycle)) begin
+            fail($sformatf("to_sched %s left ahead of bounced queue %0d admitted before it",
+                           where_of(item), y));
+          end
+        end
+      end
+
+      // pending commit holds the group
+      if (pending[g] && !zero_since_record[g] && cycle - record_edge[g] > SETTLE &&
+          (x.parked_sure && cycle - record_edge[g] > OUTPUT_SLACK || x.key > record_edge[g] + SETTLE))
+      begin
+        fail($sformatf("to_sched %s left while a commit of its group is pending", where_of(item)));
+      end
+
+      charges[g][c] += item.charge;
+      if (x.parked_sure || cycle - x.admit_edge > DECIDE) parked_returns++;
+    end
+
+    leaves_gc[g][c]++;
+    last_charge_gc[g][c] = item.charge;
+    eligible_since[g] = -1;
+    held[q].valid = 1'b0;
+    pool[c].push_back(item);
+    left_total++;
+    last_progress = cycle;
+  endtask
+
+  // LOOKUP CHECKS
+  task automatic observe_apply(group_t g, string how);
+    if (!zero_since_record[g]) begin
+      fail($sformatf("group %0d commit applied (seen by %s) while a lookup of the group was outstanding since the commit",
+                     g, how));
+    end
+    cfg_prev[g] = cfg_active[g];
+    cfg_active[g] = cfg_new[g];
+    gen_active[g] = gen_active[g] + 1'b1;
+    pending[g] = 1'b0;
+    applied_edge[g] = cycle;
+    lim_known[g] = 1'b0;
+    lim_known_prev[g] = 1'b0;
+    commits_applied++;
+  endtask
+
+  task automatic check_response(inout pick_t p, input time_t now);
+    group_t g;
+    group_cfg_t c;
+    len_t w;
+    bit old_contract;
+    g = p.item.entry.group;
+    w = p.item.entry.wire_len;
+    lookups++;
+    if (cycle - p.check_edge != RSP_EDGES) begin
+      fail($sformatf("lookup of group %0d answered %0d cycles after the check, expected 3", g,
+                     cycle - p.check_edge - 1));
+    end
+
+    if (pending[g] && grp.rsp_gen == gen_active[g] + 1'b1 && !grp.rsp_pending) begin
+      observe_apply(g, "lookup");
+    end
+    old_contract = 1'b0;
+    if (grp.rsp_gen == gen_active[g]) begin
+      c = cfg_active[g];
+    end else if (grp.rsp_gen == gen_active[g] - 1'b1 && p.check_edge <= applied_edge[g]) begin
+      c = cfg_prev[g];
+      old_contract = 1'b1;
+    end else begin
+      fail($sformatf("lookup of group %0d generation %0d, expected %0d", g, grp.rsp_gen,
+                     gen_active[g]));
+      c = cfg_active[g];
+    end
+
+    // contract fields
+    if (grp.rsp_enable !== c.enable) fail($sformatf("lookup of group %0d enable %0b, expected %0b",
+                                                  g, grp.rsp_enable, c.enable));
+    if (grp.rsp_tau !== time_t'(tau_of(c)))
+      fail($sformatf("lookup of group %0d tau %0d, expected %0d", g, grp.rsp_tau, tau_of(c)));
+    if (grp.rsp_sustain !== product_of(w, c.sustain))
+      fail($sformatf("lookup of group %0d w %0d sustain product %0h, expected %0h", g, w,
+                     grp.rsp_sustain, product_of(w, c.sustain)));
+    if (grp.rsp_peak_ceil !== time_t'(ceil_ticks(product_of(w, c.peak))))
+      fail($sformatf("lookup of group %0d w %0d peak %0d, expected %0d", g, w, grp.rsp_peak_ceil,
+                     ceil_ticks(product_of(w, c.peak))));
+
+    // pending flag
+    if (!old_contract) begin
+      if (pending[g] && p.check_edge > record_edge[g] && grp.rsp_pending !== 1'b1)
+        fail($sformatf("lookup of group %0d made while its commit is pending, rsp_pending 0", g));
+      if (!pending[g] && p.check_edge > applied_edge[g] + 1 && record_edge[g] < applied_edge[g] &&
+          grp.rsp_pending !== 1'b0)
+        fail($sformatf("lookup of group %0d without a pending commit, rsp_pending 1", g));
+    end
+
+    // group state
+    if (never_written[g]) begin
+      if (grp.rsp_full !== 1'b1) fail($sformatf("lookup of group %0d full 0 before any departure",
+                                                g));
+    end else if (!pending[g] && !old_contract && cycle - applied_edge[g] > CONTRACT_SLACK) begin
+      bit known;
+      spoint_t s;
+      time_t e;
+      bit use_prev;
+      use_prev = write_edge[g] == cycle - 1;
+      known = lim_known[g];
+      s = lim_s[g];
+      e = lim_e[g];
+      // A write in the response cycle itself may be missed, and the state
+      // before it is unknown right after a commit.
+      if (known && grp.rsp_full === 1'b0 &&
+          (grp.rsp_s_point !== s || grp.rsp_eligible !== e)) begin
+        if (!(use_prev && (!lim_known_prev[g] || grp.rsp_s_point === lim_s_prev[g] &&
+              grp.rsp_eligible === lim_e_prev[g]))) begin
+          fail($sformatf("lookup of group %0d S %0h E %0h, expected S %0h E %0h", g,
+                         grp.rsp_s_point, grp.rsp_eligible, s, e));
+        end
+      end
+      if (known && grp.rsp_full === 1'b1 &&
+          ahead(spoint_ceil(s) + time_t'(tau_of(c)), now) > 4 * CYCLE_TICKS) begin
+        fail($sformatf("lookup of group %0d full, although S + tau lies %0d ticks ahead", g,
+                       ahead(spoint_ceil(s) + time_t'(tau_of(c)), now)));
+      end
+    end
+
+    p.has_rsp = 1'b1;
+    p.enable = grp.rsp_enable;
+    p.pending = grp.rsp_pending;
+    p.tau = grp.rsp_tau;
+    p.sustain = grp.rsp_sustain;
+    p.peak_ceil = grp.rsp_peak_ceil;
+  endtask
+
+  // STATUS CHECKS
+  task automatic check_status(status_req_t r);
+    group_t g;
+    logic p;
+    gen_t gen;
+    g = r.group;
+    p = cfg.group_status_pending;
+    gen = cfg.group_status_gen;
+    status_reads++;
+    if (r.directed) begin
+      directed_pending = p;
+      directed_gen = gen;
+      directed_status_done = 1'b1;
+    end
+    if (!pending[g]) begin
+      if (p !== 1'b0 || gen !== gen_active[g]) begin
+        if (!(cycle - applied_edge[g] <= CONTRACT_SLACK + STATUS_TIMEOUT &&
+              r.req_edge <= applied_edge[g] + 1 && p === 1'b1 && gen === gen_active[g] - 1'b1))
+          fail($sformatf("GROUP_STATUS of group %0d pending %0b gen %0d, expected 0 and %0d", g, p,
+                         gen, gen_active[g]));
+      end
+      return;
+    end
+    if (p === 1'b1) begin
+      if (gen !== gen_active[g]) fail($sformatf(
+                                      "GROUP_STATUS of group %0d pending with gen %0d, expected %0d",
+                                      g, gen, gen_active[g]));
+      if (r.must_applied) fail($sformatf(
+                               "GROUP_STATUS of group %0d still pending %0d cycles after its last lookup closed",
+                               g, r.req_edge - zero_from[g]));
+    end else if (r.req_edge <= record_edge[g] + 1) begin
+      // asked around the commit, so the answer may come before or after it
+      if (gen === gen_active[g] + 1'b1) observe_apply(g, "GROUP_STATUS");
+      else if (gen !== gen_active[g])
+        fail($sformatf("GROUP_STATUS of group %0d gen %0d, expected %0d or %0d", g, gen,
+                       gen_active[g], gen_active[g] + 1'b1));
+    end else begin
+      if (!zero_since_record[g]) fail($sformatf(
+                                      "GROUP_STATUS of group %0d not pending while a lookup has been outstanding since the commit",
+                                      g));
+      if (gen !== gen_active[g] + 1'b1) fail($sformatf(
+                                             "GROUP_STATUS of group %0d applied with gen %0d, expected %0d",
+                                             g, gen, gen_active[g] + 1'b1));
+      observe_apply(g, "GROUP_STATUS");
+    end
+  endtask
+
+  // PHASE HELPERS
+  // A second commit to a group whose first is not yet seen applied could
+  // count once or twice, so a commit waits for that unless it replaces on purpose.
+  task automatic commit_group(group_t g, group_cfg_t c, bit replace = 1'b0);
+    group_commit_t gc;
+    int start;
+    start = cycle;
+    while (!replace && (pending[g] || queued_for(g))) begin
+      @(posedge clk);
+      if (cycle - start > 3000) begin
+        fail($sformatf("commit of group %0d not seen applied within 3,000 cycles", g));
+        if (pending[g]) observe_apply(g, "timeout");
+        start = cycle;
+      end
+    end
+    gc.group = g;
+    gc.cfg = c;
+    gc.derived.tau = tau_of(c);
+    gc.derived.debt_limit = limit_of(c);
+    commit_queue.push_back(gc);
+  endtask
+
+  function automatic bit queued_for(group_t g);
+    foreach (commit_queue[i]) if (commit_queue[i].group == g) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic wait_commits();
+    int start;
+    start = cycle;
+    while (commit_queue.size() != 0 || cfg.group_commit_valid) begin
+      @(posedge clk);
+      if (cycle - start > 1000) begin
+        fail("commit not taken within 1,000 cycles");
+        return;
+      end
+    end
+  endtask
+
+  task automatic settle_commits();
+    int start;
+    bit any;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      any = 1'b0;
+      for (int g = 0; g < NUM_GROUPS; g++) any |= pending[g];
+      if (cycle - start > 3000) begin
+        fail("commits not seen applied within 3,000 cycles");
+        for (int g = 0; g < NUM_GROUPS; g++) if (pending[g]) observe_apply(group_t'(g), "timeout");
+        return;
+      end
+    end while (any || commit_queue.size() != 0);
+  endtask
+
+  task automatic read_status(group_t g, output logic p, output gen_t gen);
+    int start;
+    directed_status_done = 1'b0;
+    status_issue.push_back('{group: g, req_edge: 0, must_applied: 1'b0, directed: 1'b1});
+    start = cycle;
+    while (!directed_status_done) begin
+      @(posedge clk);
+      if (cycle - start > 2 * STATUS_TIMEOUT) begin
+        fail($sformatf("directed GROUP_STATUS read of group %0d not answered", g));
+        p = 1'bx;
+        gen = 'x;
+        return;
+      end
+    end
+    p = directed_pending;
+    gen = directed_gen;
+  endtask
+
+  function automatic int count_inside(int g);
+    int n;
+    n = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (held[q].valid && (g < 0 || held[q].item.entry.group == g)) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic int count_class(int g, int c);
+    int n;
+    n = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (held[q].valid && held[q].item.entry.group == g && held[q].item.entry.cls == c) n++;
+    end
+    return n;
+  endfunction
+
+  // Wait until the group's eligible time from its last departure has passed
+  task automatic wait_group_eligible(group_t g);
+    while (!disp_full[g] && ahead(disp_e[g], tm.now) >= 0) @(posedge clk);
+    repeat (8) @(posedge clk);
+  endtask
+
+  function automatic int count_pool();
+    int n;
+    n = stage_valid + picks.size() + return_busy;
+    for (int c = 0; c < NUM_CLASSES; c++) n += pool[c].size();
+    return n;
+  endfunction
+
+  function automatic bit all_idle();
+    if (count_inside(-1) != 0 || count_pool() != 0 || upd_line.size() != 0) return 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) if (queue_busy[q]) return 1'b0;
+    return !direct.valid && !released.valid;
+  endfunction
+
+  task automatic drain(string what, int limit);
+    int start;
+    offer_percent = 0;
+    start = cycle;
+    while (!all_idle()) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: not drained after %0d cycles (%0d in the limiter, %0d in the stand-ins)",
+                       what, limit, count_inside(-1), count_pool()));
+        return;
+      end
+    end
+  endtask
+
+  // A quarter of the groups, so that each class list of a group serves several queues
+  task automatic set_map_dense();
+    int groups;
+    groups = NUM_GROUPS >= 4 ? NUM_GROUPS / 4 : 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_group[q] = group_t'(q % groups);
+      queue_class[q] = class_t'((q / groups) % NUM_CLASSES);
+      queue_active[q] = 1'b1;
+    end
+  endtask
+
+  task automatic set_map_default();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_group[q] = group_t'(q % NUM_GROUPS);
+      queue_class[q] = class_t'((q / NUM_GROUPS) % NUM_CLASSES);
+      queue_active[q] = 1'b1;
+    end
+  endtask
+
+  // MAIN LOOP
+  // Every DUT output is sampled at the clock edge and every input is driven
+  // with a nonblocking assignment, so both sides see the values of the cycle
+  // that just ended.
+  initial begin
+    direct.valid = 1'b0;
+    direct.data = '0;
+    released.valid = 1'b0;
+    released.data = '0;
+    returned.valid = 1'b0;
+    returned.data = '0;
+    to_sched.ready = 1'b0;
+    grp.check_valid = 1'b0;
+    grp.check_group = '0;
+    grp.check_wire = '0;
+    grp.upd_valid = 1'b0;
+    grp.upd_group = '0;
+    grp.upd_s_point = '0;
+    grp.upd_eligible = '0;
+    grp.upd_class = '0;
+    grp.upd_charge = '0;
+    grp.idle = 1'b1;
+    cfg.global_cfg = '{
+        overhead: '0,
+        release_lead: RELEASE_LEAD_RESET,
+        lookahead: LOOKAHEAD_RESET,
+        pause_map: {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0},
+        shared_limit: count_t'(NUM_DESCRIPTORS)
+    };
+    cfg.group_commit_valid = 1'b0;
+    cfg.group_commit = '0;
+    cfg.group_status_req = 1'b0;
+    cfg.group_status_group = '0;
+    tm.now = START;
+    tm.class_paused = '0;
+    tm.stop = 1'b0;
+    clear_reference();
+    set_map_default();
+  end
+
+  int reset_edges = 0;
+  bit hold_reported = 1'b0;
+  int last_commit_offer = -1000;
+  bit ready_reported = 1'b0;
+  int status_gap_count = 0;
+  int status_rr = 0;
+
+  always @(posedge clk) begin
+    time_t now;
+    cycle <= cycle + 1;
+    now = tm.now;
+
+    if (!rst_n) begin
+      reset_edges++;
+      if (reset_edges > 1 && to_sched.valid === 1'b1) fail("to_sched valid in reset");
+      tm.now <= START;
+      direct.valid <= 1'b0;
+      released.valid <= 1'b0;
+      returned.valid <= 1'b0;
+      grp.check_valid <= 1'b0;
+      grp.upd_valid <= 1'b0;
+      grp.idle <= 1'b1;
+      cfg.group_commit_valid <= 1'b0;
+      cfg.group_status_req <= 1'b0;
+      to_sched.ready <= 1'b0;
+    end else begin
+      reset_edges = 0;
+      tm.now <= now + time_t'(TICKS_PER_CYCLE);
+
+      if (!sys_ready) begin
+        if (to_sched.valid === 1'b1) fail("to_sched valid during the init sweep");
+        if (direct.valid && direct.ready || released.valid && released.ready)
+          fail("entry taken during the init sweep");
+      end
+
+      // INPUT HANDSHAKES
+      if (direct.valid && direct.ready) begin
+        admit('{entry: direct.data, tie: '0, charge: '0, desc: '0}, SRC_DIRECT, now);
+        admitted++;
+      end
+      if (released.valid && released.ready) begin
+        admit('{entry: released.data, tie: '0, charge: '0, desc: '0}, SRC_RELEASED, now);
+        admitted++;
+      end
+      if (returned.valid && returned.ready) begin
+        group_t g;
+        g = returned.data.item.entry.group;
+        if (returned.data.bounce) begin
+          charges[g][returned.data.item.entry.cls] -= returned.data.item.charge;
+          admit(returned.data.item, SRC_BOUNCED, now);
+        end else begin
+          admit(returned.data.item, SRC_PAUSED, now);
+        end
+        outstanding[g]--;
+        return_busy = 1'b0;
+      end
+
+      // TO_SCHED
+      if (to_sched.valid === 1'b1 && to_sched.ready) check_leave(to_sched.data, now);
+
+      // LOOKUP RESPONSES
+      if (grp.rsp_valid === 1'b1) begin
+        int index;
+        index = -1;
+        for (int i = 0; i < picks.size(); i++) begin
+          if (!picks[i].has_rsp) begin
+            index = i;
+            break;
+          end
+        end
+        if (index < 0) begin
+          fail("lookup response in a cycle with no lookup outstanding");
+        end else begin
+          pick_t answered;
+          answered = picks[index];
+          check_response(answered, now);
+          picks[index] = answered;
+        end
+      end
+      foreach (picks[i]) begin
+        if (!picks[i].has_rsp && cycle - picks[i].check_edge > RSP_EDGES) begin
+          fail($sformatf("lookup of group %0d not answered", picks[i].item.entry.group));
+          picks[i].has_rsp = 1'b1;
+          picks[i].enable = 1'b0;
+          picks[i].pending = 1'b0;
+        end
+      end
+
+      // COMMIT AND STATUS
+      if (cfg.group_commit_valid && cfg.group_commit_ready) begin
+        group_t g;
+        g = cfg.group_commit.group;
+        if (!pending[g]) begin
+          zero_since_record[g] = outstanding[g] == 0;
+        end
+        pending[g] = 1'b1;
+        cfg_new[g] = cfg.group_commit.cfg;
+        record_edge[g] = cycle;
+        void'(commit_queue.pop_front());
+        last_progress = cycle;
+      end
+      if (sys_ready && cfg.group_init_done && cfg.group_commit_ready !== 1'b1 && !ready_reported)
+      begin
+        fail("group_commit_ready low after the init sweep (reported once)");
+        ready_reported = 1'b1;
+      end
+      if (sys_ready && grp.hold !== 1'b0 && !hold_reported) begin
+        fail("hold raised, although a commit must not hold picks (reported once)");
+        hold_reported = 1'b1;
+      end
+
+      if (cfg.group_status_valid === 1'b1) begin
+        if (status_wait.size() == 0) fail("GROUP_STATUS answer without a request");
+        else check_status(status_wait.pop_front());
+      end
+      if (status_wait.size() != 0 && cycle - status_wait[0].req_edge > STATUS_TIMEOUT) begin
+        fail($sformatf("GROUP_STATUS request for group %0d not answered within %0d cycles",
+                       status_wait[0].group, STATUS_TIMEOUT));
+        if (status_wait[0].directed) begin
+          directed_pending = 1'bx;
+          directed_gen = 'x;
+          directed_status_done = 1'b1;
+        end
+        void'(status_wait.pop_front());
+      end
+
+      // GROUP BOOKKEEPING
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (outstanding[g] == 0) begin
+          zero_since_record[g] = 1'b1;
+          if (zero_from[g] < 0) zero_from[g] = cycle;
+        end else begin
+          zero_from[g] = -1;
+        end
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!tm.class_paused[c]) paused_since[c] = cycle + 1;
+        if (tm.class_paused[c]) unpaused_since[c] = cycle + 1;
+      end
+
+      // PARKING AND LIVENESS
+      begin
+        longint excess[NUM_GROUPS];
+        bit waiting[NUM_GROUPS];
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          excess[g] = park_excess(group_t'(g), now);
+          waiting[g] = 1'b0;
+        end
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          group_t g;
+          if (!held[q].valid) continue;
+          g = held[q].item.entry.group;
+          if (excess[g] < held[q].min_excess) held[q].min_excess = excess[g];
+          if (cycle - held[q].admit_edge <= DECIDE && excess[g] < held[q].decide_excess)
+            held[q].decide_excess = excess[g];
+          if (cycle - held[q].admit_edge == DECIDE && held[q].mode == MODE_ENABLED &&
+              mode_of(g) == MODE_ENABLED && held[q].decide_excess > PARK_MARGIN &&
+              held[q].source != SRC_PAUSED)
+            held[q].parked_sure = 1'b1;
+          if (held[q].source != SRC_PAUSED && cycle - held[q].admit_edge > DECIDE &&
+              !tm.class_paused[held[q].item.entry.cls] &&
+              cycle - unpaused_since[held[q].item.entry.cls] > PAUSE_SETTLE)
+            waiting[g] = 1'b1;
+          if ((held[q].mode == MODE_DISABLED || held[q].source == SRC_PAUSED) &&
+              record_edge[g] < held[q].admit_edge &&
+              cycle - held[q].admit_edge == PASS_BOUND) begin
+            fail($sformatf("%s passed in %0d cycles ago and has not left (%s)",
+                           where_of(held[q].item), PASS_BOUND,
+                           held[q].source == SRC_PAUSED ? "paused return" : "disabled group"));
+          end
+        end
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          bit live;
+          live = waiting[g] && mode_of(group_t'(g)) == MODE_ENABLED && lim_known[g] &&
+              cycle - write_edge[g] > SETTLE && tau_of(cfg_active[g]) == 0 &&
+              live_excess(group_t'(g), now) <= -LIVE_MARGIN;
+          if (!live) begin
+            eligible_since[g] = -1;
+          end else if (eligible_since[g] < 0) begin
+            eligible_since[g] = cycle;
+          end else begin
+            if (cycle - eligible_since[g] > live_wait_max) live_wait_max = cycle - eligible_since[g];
+            if (cycle - eligible_since[g] == LIVE_BOUND) begin
+              fail($sformatf(
+                   "group %0d eligible for %0d cycles with parked entries in unpaused classes and nothing returned",
+                   g, LIVE_BOUND));
+            end
+          end
+        end
+      end
+
+      // DISPATCH STAND-IN: DEPARTURE
+      if (stage_valid && !freeze_output && $urandom_range(0, 99) < depart_percent) begin
+        group_t g;
+        time_t a;
+        upd_t u;
+        g = stage.item.entry.group;
+        a = time_max(stage_stamp, now);
+        wire_free = a + time_t'(64 * int'(stage.item.entry.wire_len));
+        if (stage.enable) begin
+          spoint_t base;
+          spoint_t restart;
+          restart = {a, 16'h0} - {time_t'(stage.tau), 16'h0};
+          base = (disp_full[g] || spoint_diff(restart, disp_s[g]) > 0) ? restart : disp_s[g];
+          disp_s[g] = base + spoint_t'(stage.sustain);
+          disp_e[g] = time_max(a + stage.peak_ceil, spoint_ceil(disp_s[g]));
+          disp_full[g] = 1'b0;
+        end
+        u.due_cycle = cycle + UPD_DELAY;
+        u.group = g;
+        u.s_point = disp_s[g];
+        u.eligible = disp_e[g];
+        u.cls = stage.item.entry.cls;
+        u.charge = stage.item.charge;
+        u.enabled = stage.enable;
+        upd_line.push_back(u);
+        stage_valid = 1'b0;
+        departures++;
+        queue_busy[stage.item.entry.queue] = 1'b0;
+        last_progress = cycle;
+      end
+
+      // DISPATCH STAND-IN: UPDATE WRITE
+      grp.upd_valid <= 1'b0;
+      if (upd_line.size() != 0 && upd_line[0].due_cycle <= cycle) begin
+        upd_t u;
+        u = upd_line.pop_front();
+        grp.upd_valid <= 1'b1;
+        grp.upd_group <= u.group;
+        grp.upd_s_point <= u.s_point;
+        grp.upd_eligible <= u.eligible;
+        grp.upd_class <= u.cls;
+        grp.upd_charge <= u.charge;
+        charges[u.group][u.cls] -= u.charge;
+        lim_s_prev[u.group] = lim_s[u.group];
+        lim_e_prev[u.group] = lim_e[u.group];
+        lim_known_prev[u.group] = lim_known[u.group];
+        lim_s[u.group] = u.s_point;
+        lim_e[u.group] = u.eligible;
+        if (u.enabled) lim_known[u.group] = 1'b1;
+        never_written[u.group] = 1'b0;
+        write_edge[u.group] = cycle;
+        outstanding[u.group]--;
+      end
+
+      // DISPATCH STAND-IN: LOAD
+      if (!stage_valid && !freeze_output && !tm.stop && !return_busy && picks.size() != 0 &&
+          picks[0].has_rsp) begin
+        pick_t p;
+        group_t g;
+        bit bounce;
+        bit paused_return;
+        p = picks.pop_front();
+        g = p.item.entry.group;
+        paused_return = tm.class_paused[p.item.entry.cls];
+        bounce = p.pending ||
+            p.enable && !disp_full[g] && ahead(disp_e[g], now) > LOOKAHEAD ||
+            p.enable && $urandom_range(0, 99) < bounce_percent;
+        if (paused_return || bounce) begin
+          return_t r;
+          r.item = p.item;
+          r.bounce = !paused_return;
+          r.group_eligible = disp_e[g];
+          returned.valid <= 1'b1;
+          returned.data <= r;
+          return_busy = 1'b1;
+          if (paused_return) pause_returns++;
+          else bounces++;
+        end else begin
+          stage = p;
+          stage_valid = 1'b1;
+          stage_stamp = time_max(wire_free, now);
+          if (p.enable && !disp_full[g]) stage_stamp = time_max(stage_stamp, disp_e[g]);
+        end
+      end
+      if (!return_busy) returned.valid <= 1'b0;
+
+      // DISPATCH STAND-IN: PICK
+      grp.check_valid <= 1'b0;
+      // Picks also wait while hold is raised, although hold is checked to stay
+      // low, so that the checker bound into a limiter that still holds picks
+      // does not stop the run before the other checks report.
+      if (cfg.group_commit_valid) last_commit_offer = cycle;
+      if (!freeze_picks && grp.hold !== 1'b1 && picks.size() < PICK_DEPTH &&
+          !(hold_reported && cycle - last_commit_offer <= 2) &&
+          $urandom_range(0, 99) < pick_percent) begin
+        longint projected;
+        projected = ahead(time_max(wire_free, now), now);
+        foreach (picks[i]) projected += 64 * longint'(picks[i].item.entry.wire_len);
+        if (stage_valid) projected += 64 * longint'(stage.item.entry.wire_len);
+        if (projected <= LOOKAHEAD) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            int best;
+            if (tm.class_paused[c] || pool[c].size() == 0) continue;
+            best = 0;
+            for (int i = 1; i < pool[c].size(); i++) begin
+              longint d;
+              d = longint'($signed(pool[c][i].entry.due - pool[c][best].entry.due));
+              if (d < 0 ||
+                  d == 0 && longint'($signed(pool[c][i].tie - pool[c][best].tie)) < 0)
+                best = i;
+            end
+            begin
+              pick_t p;
+              p.item = pool[c][best];
+              pool[c].delete(best);
+              if (!p.item.desc.valid) begin
+                p.item.desc.valid = 1'b1;
+                p.item.desc.rsp.queue = p.item.entry.queue;
+                p.item.desc.rsp.handle = $urandom;
+                p.item.desc.rsp.len = p.item.entry.wire_len - len_t'(WIRE_EXTRA);
+                p.item.desc.rsp.last = 1'b1;
+                p.item.desc.rsp.next_len = '0;
+              end
+              p.check_edge = cycle;
+              p.has_rsp = 1'b0;
+              picks.push_back(p);
+              outstanding[p.item.entry.group]++;
+              grp.check_valid <= 1'b1;
+              grp.check_group <= p.item.entry.group;
+              grp.check_wire <= p.item.entry.wire_len;
+            end
+            break;
+          end
+        end
+      end
+      grp.idle <= picks.size() == 0 && !stage_valid && !return_busy && upd_line.size() == 0;
+
+      // SCHEDULER STAND-IN
+      to_sched.ready <= $urandom_range(0, 99) < sched_ready_percent;
+
+      // SOURCES
+      if (direct.valid && direct.ready) direct.valid <= 1'b0;
+      if (released.valid && released.ready) released.valid <= 1'b0;
+      if (sys_ready) begin
+        if (!(direct.valid && !direct.ready) && $urandom_range(0, 99) < offer_percent) begin
+          int q;
+          q = free_queue();
+          if (q >= 0) begin
+            queue_busy[q] = 1'b1;
+            direct.valid <= 1'b1;
+            direct.data <= make_entry(queue_t'(q), now);
+          end
+        end
+        if (!(released.valid && !released.ready) && $urandom_range(0, 99) < offer_percent) begin
+          int q;
+          q = free_queue();
+          if (q >= 0) begin
+            queue_busy[q] = 1'b1;
+            released.valid <= 1'b1;
+            released.data <= make_entry(queue_t'(q), now);
+          end
+        end
+      end
+
+      // COMMIT DRIVER
+      if (cfg.group_commit_valid && cfg.group_commit_ready) cfg.group_commit_valid <= 1'b0;
+      if (sys_ready && commit_queue.size() != 0 &&
+          !(cfg.group_commit_valid && !cfg.group_commit_ready)) begin
+        cfg.group_commit_valid <= 1'b1;
+        cfg.group_commit <= commit_queue[0];
+      end else if (cfg.group_commit_valid && cfg.group_commit_ready) begin
+        cfg.group_commit_valid <= 1'b0;
+      end
+
+      // STATUS DRIVER
+      cfg.group_status_req <= 1'b0;
+      status_gap_count++;
+      if (sys_ready && (status_issue.size() != 0 || auto_status && status_gap_count >= status_gap))
+      begin
+        status_req_t r;
+        if (status_issue.size() != 0) begin
+          r = status_issue.pop_front();
+        end else begin
+          int g;
+          g = -1;
+          for (int i = 0; i < NUM_GROUPS; i++) begin
+            int k;
+            k = (status_rr + i) % NUM_GROUPS;
+            if (pending[k]) begin
+              g = k;
+              break;
+            end
+          end
+          if (g < 0) g = $urandom_range(0, NUM_GROUPS - 1);
+          status_rr = (g + 1) % NUM_GROUPS;
+          r.group = group_t'(g);
+          r.directed = 1'b0;
+        end
+        status_gap_count = 0;
+        r.req_edge = cycle;
+        r.must_applied = pending[r.group] && zero_from[r.group] >= 0 &&
+            cycle - zero_from[r.group] > APPLY_BOUND && cycle - record_edge[r.group] > APPLY_BOUND;
+        status_wait.push_back(r);
+        cfg.group_status_req <= 1'b1;
+        cfg.group_status_group <= r.group;
+      end
+
+      // PAUSE AND STOP
+      tm.class_paused <= pause_request;
+      tm.stop <= stop_request;
+
+      // WATCHDOG
+      if (all_idle()) last_progress = cycle;
+      if (cycle - last_progress > STALL_CYCLES) begin
+        fail($sformatf("watchdog: nothing moved for %0d cycles with %0d entries in the limiter",
+                       STALL_CYCLES, count_inside(-1)));
+        last_progress = cycle;
+      end
+    end
+  end
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("FAIL %s: watchdog after %0d cycles, %0d errors", test_name, WATCHDOG_CYCLES, errors);
+    $fatal(1, "watchdog");
+  end
+
+  // RESET
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #0;
+    clear_reference();
+    pause_request = '0;
+    stop_request = 1'b0;
+    freeze_picks = 1'b0;
+    freeze_output = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait (sys_ready);
+    @(posedge clk);
+  endtask
+
+  // PHASES
+  task automatic phase_first_access();
+    logic p;
+    gen_t gen;
+    // entry, commit and status read in the first cycle after the sweep
+    offer_percent = 100;
+    commit_group(group_t'(NUM_GROUPS - 1), contract(1'b1, 20, 0, 1'b0));
+    status_issue.push_back('{group: group_t'(0), req_edge: 0, must_applied: 1'b0, directed: 1'b0});
+    repeat (2) @(posedge clk);
+    offer_percent = 0;
+    read_status(group_t'(0), p, gen);
+    if (p !== 1'b0 || gen !== 0) fail($sformatf("GROUP_STATUS after reset pending %0b gen %0d", p, gen));
+    settle_commits();
+    drain("first access", 2000);
+    commit_group(group_t'(NUM_GROUPS - 1), '0);
+    settle_commits();
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic phase_disabled();
+    offer_percent = 60;
+    repeat (1500) @(posedge clk);
+    drain("disabled groups", 2000);
+  endtask
+
+  task automatic phase_random(int cycles);
+    // contracts: fast, over rate, bursty, peak below sustain
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      case (g % 4)
+        0: commit_group(group_t'(g), contract(1'b1, 2, 0, 1'b0));
+        1: commit_group(group_t'(g), contract(1'b1, 40 + 4 * (g % 13), 0, 1'b0));
+        2: commit_group(group_t'(g), contract(1'b1, 15, 0, 1'b1));
+        default: commit_group(group_t'(g), contract(1'b1, 30, 4000 + 100 * g, 1'b0));
+      endcase
+    end
+    settle_commits();
+    repeat (40) @(posedge clk);
+    set_map_dense();
+    offer_percent = 50;
+    bounce_percent = 3;
+    for (int t = 0; t < cycles; t += 100) begin
+      repeat (100) @(posedge clk);
+      if ($urandom_range(0, 9) == 0) pause_request[$urandom_range(0, NUM_CLASSES - 1)] ^= 1'b1;
+      if ($urandom_range(0, 29) == 0) stop_request = !stop_request;
+      if ($urandom_range(0, 3) == 0) begin
+        group_t g;
+        g = group_t'($urandom_range(0, NUM_GROUPS - 1));
+        if (!pending[g] && !queued_for(g))
+          commit_group(g, contract($urandom_range(0, 7) != 0, $urandom_range(2, 80),
+                                   $urandom_range(0, 1) ? 0 : $urandom_range(0, 20000),
+                                   $urandom_range(0, 1)));
+      end
+    end
+    pause_request = '0;
+    stop_request = 1'b0;
+    bounce_percent = 0;
+    offer_percent = 0;
+    for (int g = 0; g < NUM_GROUPS; g++) commit_group(group_t'(g), '0);
+    settle_commits();
+    drain("random traffic", 20_000);
+    set_map_default();
+  endtask
+
+  // A group with parked entries in classes 0 and 1, class 0 paused
+  task automatic phase_paused_class();
+    group_t g;
+    int class0[$];
+    int class1[$];
+    int left_before;
+    int departures_before;
+    g = group_t'(1 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 16 && k < NUM_QUEUES; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k < 8 ? 0 : 1);
+    end
+    commit_group(g, contract(1'b1, 10, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    pause_request[0] = 1'b1;
+    repeat (8) @(posedge clk);
+
+    // A long class 2 frame in the heap, paused, whose charge alone exceeds R
+    // and must not hold back class 1.
+    freeze_picks = 1'b1;
+    queue_group[16] = g;
+    queue_class[16] = class_t'(2 % NUM_CLASSES);
+    queue_active[16] = 1'b1;
+    frame_override = 1538;
+    offer_percent = 100;
+    repeat (4) @(posedge clk);
+    offer_percent = 0;
+    queue_active[16] = 1'b0;
+    repeat (8) @(posedge clk);
+    frame_override = 0;
+    if (pool[2 % NUM_CLASSES].size() != 1) fail("paused class: the long class 2 frame did not reach the scheduler");
+    pause_request[2 % NUM_CLASSES] = 1'b1;
+    repeat (8) @(posedge clk);
+
+    // class 1 first, so that its charges park the class 0 entries
+    for (int k = 8; k < 16; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (12) @(posedge clk);
+    for (int k = 0; k < 8; k++) queue_active[k] = 1'b1;
+    repeat (20) @(posedge clk);
+    offer_percent = 0;
+    for (int k = 0; k < 16; k++) queue_active[k] = 1'b0;
+    repeat (8) @(posedge clk);
+    if (pool[0].size() != 0) fail("paused class: a class 0 entry reached the scheduler while class 1 held the group");
+    freeze_picks = 1'b0;
+
+    // class 1 must drain while class 0 stays parked
+    begin
+      int start;
+      bit busy;
+      start = cycle;
+      do begin
+        @(posedge clk);
+        busy = 1'b0;
+        for (int q = 8; q < 16; q++) busy |= queue_busy[q];
+      end while (busy && cycle - start < 4000);
+      if (busy) fail("paused class: class 1 did not drain within 4,000 cycles while class 0 was paused");
+    end
+    if (count_class(g, 0) != 8) fail($sformatf("paused class: %0d class 0 entries parked, expected 8",
+                                               count_class(g, 0)));
+
+    // resume with dispatch frozen: the head must come back without a departure
+    freeze_picks = 1'b1;
+    freeze_output = 1'b1;
+    repeat (300) @(posedge clk);
+    left_before = leaves_gc[g][0];
+    departures_before = departures;
+    pause_request[0] = 1'b0;
+    repeat (RESUME_BOUND) @(posedge clk);
+    if (leaves_gc[g][0] == left_before)
+      fail($sformatf("paused class: group %0d class 0 got no parked head back within %0d cycles of its resume",
+                     g, RESUME_BOUND));
+    if (departures != departures_before) fail("paused class: a departure happened while frozen");
+    freeze_picks = 1'b0;
+    freeze_output = 1'b0;
+    pause_request = '0;
+    drain("paused class", 20_000);
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Pending commit with a pick outstanding, a replaced commit, then a disable with parked entries
+  task automatic phase_pending();
+    group_t g;
+    logic p;
+    gen_t gen0;
+    gen_t gen;
+    int start;
+    int inside_at_disable;
+    g = group_t'(2 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 32 && k < NUM_QUEUES; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k < 16 ? 1 : 2);
+    end
+    commit_group(g, contract(1'b1, 10, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    read_status(g, p, gen0);
+
+    // hold the first command in the output stage
+    freeze_output = 1'b1;
+    freeze_picks = 1'b1;
+    for (int k = 0; k < 20; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (16) @(posedge clk);
+    offer_percent = 0;
+    freeze_picks = 1'b0;
+    start = cycle;
+    while (picks.size() == 0 && cycle - start < 200) @(posedge clk);
+    freeze_picks = 1'b1;
+    repeat (8) @(posedge clk);
+    if (picks.size() == 0) fail("pending: no pick of the group to hold");
+
+    // commit while the pick is outstanding
+    commit_group(g, contract(1'b1, 20, 0, 1'b0), 1'b1);
+    wait_commits();
+    freeze_picks = 1'b0;
+    repeat (60) @(posedge clk);
+    read_status(g, p, gen);
+    if (p !== 1'b1 || gen !== gen0)
+      fail($sformatf("pending: GROUP_STATUS pending %0b gen %0d with a pick outstanding, expected 1 and %0d",
+                     p, gen, gen0));
+    commit_group(g, contract(1'b1, 25, 0, 1'b0), 1'b1);
+    wait_commits();
+    offer_percent = 100;
+    for (int k = 0; k < 32; k++) queue_active[k] = 1'b1;
+    repeat (40) @(posedge clk);
+    offer_percent = 0;
+    read_status(g, p, gen);
+    if (p !== 1'b1 || gen !== gen0)
+      fail($sformatf("pending: GROUP_STATUS pending %0b gen %0d after the replacing commit, expected 1 and %0d",
+                     p, gen, gen0));
+
+    // release the held pick, the commit applies once the bounces are back
+    freeze_output = 1'b0;
+    repeat (APPLY_BOUND + 40) @(posedge clk);
+    read_status(g, p, gen);
+    if (p !== 1'b0 || gen !== gen0 + 8'd1)
+      fail($sformatf("pending: GROUP_STATUS pending %0b gen %0d after the group went quiet, expected 0 and %0d",
+                     p, gen, gen0 + 8'd1));
+
+    // disable with parked entries
+    freeze_picks = 1'b1;
+    repeat (60) @(posedge clk);
+    inside_at_disable = count_inside(g);
+    if (inside_at_disable == 0) fail("pending: no entry parked before the disable");
+    commit_group(g, contract(1'b0, 25, 0, 1'b0));
+    wait_commits();
+    start = cycle;
+    while (count_inside(g) != 0 && cycle - start < 64 + 4 * inside_at_disable) @(posedge clk);
+    if (count_inside(g) != 0)
+      fail($sformatf("pending: %0d of %0d parked entries still in the limiter %0d cycles after the disable",
+                     count_inside(g), inside_at_disable, cycle - start));
+    for (int c = 1; c <= 2; c++) if (leaves_gc[g][c] != 0 && last_charge_gc[g][c] != 0)
+      fail($sformatf("pending: drained entry of class %0d charged %0d", c, last_charge_gc[g][c]));
+    freeze_picks = 1'b0;
+    drain("pending", 20_000);
+    set_map_default();
+  endtask
+
+  // Picks bounced at the load go ahead of the entries parked after them
+  task automatic phase_bounce();
+    group_t g;
+    int start;
+    int bounces_before;
+    g = group_t'(3 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 12; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(1);
+    end
+    commit_group(g, contract(1'b1, 10, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    freeze_picks = 1'b1;
+    freeze_output = 1'b1;
+    for (int k = 0; k < 12; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (12) @(posedge clk);
+    offer_percent = 0;
+    for (int k = 0; k < 12; k++) queue_active[k] = 1'b0;
+    freeze_picks = 1'b0;
+    start = cycle;
+    while (pool[1].size() != 0 && cycle - start < 200) @(posedge clk);
+    freeze_picks = 1'b1;
+    if (count_inside(g) == 0) fail("bounce: nothing parked behind the picks");
+    bounces_before = bounces;
+    bounce_percent = 100;
+    freeze_output = 1'b0;
+    start = cycle;
+    while (picks.size() != 0 && cycle - start < 200) @(posedge clk);
+    bounce_percent = 0;
+    if (bounces == bounces_before) fail("bounce: no pick bounced");
+    freeze_picks = 1'b0;
+    drain("bounce", 20_000);
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Every group over its rate at once
+  task automatic phase_overload();
+    int left_start;
+    int returns_start;
+    int departures_start;
+    int window;
+    real rate;
+    set_map_default();
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      commit_group(group_t'(g), contract(1'b1, NUM_GROUPS + NUM_GROUPS / 8, 0, 1'b0));
+    end
+    settle_commits();
+    repeat (40) @(posedge clk);
+    long_frame_percent = 0;
+    sched_ready_percent = 90;
+    depart_percent = 100;
+    pick_percent = 100;
+    offer_percent = 100;
+    repeat (3000) @(posedge clk);
+    window = 5000;
+    left_start = left_total;
+    returns_start = parked_returns;
+    departures_start = departures;
+    repeat (window) @(posedge clk);
+    rate = real'(parked_returns - returns_start) / real'(window);
+    $display("overload: %0d groups over rate, %0d returns from parking, %0d entries to the scheduler, %0d departures in %0d cycles, %0.3f returns per cycle",
+             NUM_GROUPS, parked_returns - returns_start, left_total - left_start,
+             departures - departures_start, window, rate);
+    if (parked_returns - returns_start == 0) fail("overload: no parked entry returned");
+    offer_percent = 0;
+    long_frame_percent = 10;
+    sched_ready_percent = 75;
+    depart_percent = 80;
+    pick_percent = 90;
+    for (int g = 0; g < NUM_GROUPS; g++) commit_group(group_t'(g), '0);
+    settle_commits();
+    drain("overload", 20_000);
+  endtask
+
+  task automatic phase_reset();
+    for (int g = 0; g < NUM_GROUPS; g++) commit_group(group_t'(g), contract(1'b1, 30, 0, 1'b0));
+    settle_commits();
+    offer_percent = 60;
+    bounce_percent = 3;
+    repeat (1500) @(posedge clk);
+    do_reset(6);
+    resets_done++;
+    // everything starts empty: groups disabled at generation 0
+    offer_percent = 60;
+    repeat (800) @(posedge clk);
+    bounce_percent = 0;
+    drain("after reset", 5000);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("group: seed %0d, %0d groups, %0d classes, %0d queues, live bound %0d cycles", seed,
+             NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
+    repeat (4) @(posedge clk);
+    do_reset(4);
+    phase_first_access();
+    $display("cycle %0d: disabled groups", cycle);
+    phase_disabled();
+    $display("cycle %0d: random traffic", cycle);
+    phase_random(12_000);
+    $display("cycle %0d: paused class", cycle);
+    phase_paused_class();
+    $display("cycle %0d: pending commits", cycle);
+    phase_pending();
+    $display("cycle %0d: bounces", cycle);
+    phase_bounce();
+    $display("cycle %0d: overload", cycle);
+    phase_overload();
+    $display("cycle %0d: reset in traffic", cycle);
+    phase_reset();
+
+    $display(
+        "SUMMARY cycles %0d admitted %0d to_sched %0d departures %0d bounces %0d paused returns %0d lookups %0d status reads %0d commits applied %0d longest eligible wait %0d",
+        cycle, admitted, left_total, departures, bounces, pause_returns, lookups, status_reads,
+        commits_applied, live_wait_max);
+    foreach (error_kinds[kind]) $display("errors %6d  %s", error_kinds[kind], kind);
+    if (errors != 0) begin
+      $display("FAIL %s: %0d errors", test_name, errors);
+      $fatal(1, "errors");
+    end
+    $display("PASS %s:", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+-f rtl/cbtm_reduced.f
+dv/group/cbtm_group_tb.sv

@@ -1,0 +1,55 @@
+# Group limiter alone in the reduced build, with stand-ins for the scheduler,
+# dispatch, the register block and the time base
+
+TESTS += group group_model group_model_faults
+
+GROUP_BUILD := $(BUILD)/group
+GROUP_SEED ?= 1
+GROUP_SOURCES := $(RTL_SOURCES) $(wildcard dv/group/*.sv dv/group/*.f)
+GROUP_RUN_ARGS := +verilator+seed+$(GROUP_SEED) +verilator+rand+reset+2 +seed=$(GROUP_SEED)
+
+$(GROUP_BUILD)/Vcbtm_group_tb: $(GROUP_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) -f dv/group/group.f -f rtl/cbtm_chk.f \
+		--top-module cbtm_group_tb --Mdir $(@D)/obj -o ../Vcbtm_group_tb
+
+# The same bench around a behavioural limiter, which shows that the bench
+# passes a limiter that follows the rules
+$(GROUP_BUILD)/Vcbtm_group_model_tb: $(GROUP_SOURCES)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) +define+GROUP_MODEL -f dv/group/group.f \
+		dv/group/cbtm_group_model.sv --top-module cbtm_group_tb --Mdir $(@D)/model_obj \
+		-o ../Vcbtm_group_model_tb
+
+# Run a binary and require its PASS line
+group_run = $(1) $(GROUP_RUN_ARGS) $(3) > $(GROUP_BUILD)/$(2).log 2>&1; \
+	status=$$?; cat $(GROUP_BUILD)/$(2).log; \
+	[[ $$status -eq 0 ]] && grep -q '^PASS group:' $(GROUP_BUILD)/$(2).log
+
+.PHONY: test-group test-group_model test-group_model_faults
+
+test-group: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group)
+
+test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
+	$(call group_run,$<,group_model)
+
+# Deliberate test faults in the behavioural limiter, each of which the bench
+# must fail. They live in the bench's own model, never in the RTL.
+#   1  no parking: every entry is sent at once
+#   2  a parked list returns its tail first
+#   3  a failing return pass arms no timer
+#   4  charges of paused classes count toward the projected eligible time
+#   5  heads of paused classes are returned
+#   6  a bounced entry goes to the tail of its list
+#   7  a pending commit is never applied
+GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7
+
+test-group_model_faults: $(GROUP_BUILD)/Vcbtm_group_model_tb
+	@missed=0; for fault in $(GROUP_MODEL_FAULTS); do \
+	  if $(call group_run,$<,group_fault_$$fault,+model_fault=$$fault) > /dev/null; then \
+	    echo "fault $$fault: not caught"; missed=1; \
+	  else \
+	    echo "fault $$fault: caught"; grep '^errors\|^FAIL\|Assertion' $(GROUP_BUILD)/group_fault_$$fault.log; \
+	  fi; \
+	done; [[ $$missed -eq 0 ]]
