@@ -22,7 +22,11 @@ module cbtm_group_tb;
   localparam int CONTRACT_SLACK = 8;
   localparam int OUTPUT_SLACK = 16;  // an entry taken from its list may still wait this long at the output
   localparam int PASS_BOUND = 64;
+  // No bound is specified for applying a commit. A lone commit must apply
+  // within APPLY_BOUND cycles of its group going quiet, and one among several
+  // within APPLY_PER_COMMIT cycles more per group, as they may apply one at a time.
   localparam int APPLY_BOUND = 32;
+  localparam int APPLY_PER_COMMIT = 8;
   localparam int STATUS_TIMEOUT = 64;
   localparam int RESUME_BOUND = 48;
   localparam int LIVE_BOUND = 64 + 8 * NUM_GROUPS;
@@ -64,6 +68,8 @@ module cbtm_group_tb;
     time_t        tau;
     product_t     sustain;
     time_t        peak_ceil;
+    spoint_t      s_point;
+    time_t        eligible;
   } pick_t;
 
   typedef struct {
@@ -183,7 +189,8 @@ module cbtm_group_tb;
   time_t lim_e_prev[NUM_GROUPS];
   bit lim_known[NUM_GROUPS];
   bit lim_known_prev[NUM_GROUPS];
-  bit never_written[NUM_GROUPS];
+  bit pristine[NUM_GROUPS];  // no departure update since reset, so full must still be set
+  bit floor_known[NUM_GROUPS];  // lim_e holds the limiter's E_g or less
   int write_edge[NUM_GROUPS];
   longint unsigned charges[NUM_GROUPS][NUM_CLASSES];
   int eligible_since[NUM_GROUPS];
@@ -242,6 +249,17 @@ module cbtm_group_tb;
     error_kinds[kind]++;
     if (error_kinds[kind] <= 3) $display("ERROR cycle %0d: %s", cycle, msg);
   endtask
+
+  // +trace_group=N prints every event of group N
+  int trace_group = -1;
+
+  initial begin
+    if (!$value$plusargs("trace_group=%d", trace_group)) trace_group = -1;
+  end
+
+  function automatic void trace(int g, string msg);
+    if (g == trace_group) $display("TRACE cycle %0d now %0h group %0d: %s", cycle, tm.now, g, msg);
+  endfunction
 
   function automatic string where_of(sched_entry_t item);
     return $sformatf("group %0d class %0d queue %0d", item.entry.group, item.entry.cls,
@@ -325,7 +343,7 @@ module cbtm_group_tb;
 
   function automatic time_t lim_eligible_floor(group_t g, time_t now);
     time_t e;
-    if (never_written[g]) return now;
+    if (!floor_known[g]) return now;
     e = (cycle - write_edge[g] <= SETTLE) ? lim_e_prev[g] : lim_e[g];
     return time_max(e, now);
   endfunction
@@ -345,7 +363,7 @@ module cbtm_group_tb;
     longint unsigned q;
     q = 0;
     for (int c = 0; c < NUM_CLASSES; c++) q += charges[g][c];
-    if (never_written[g]) return longint'(q) - LEAD;
+    if (!floor_known[g]) return longint'(q) - LEAD;
     return ahead(time_max(lim_e[g], now), now) + longint'(q) - LEAD;
   endfunction
 
@@ -390,7 +408,8 @@ module cbtm_group_tb;
       lim_e_prev[g] = '0;
       lim_known[g] = 1'b0;
       lim_known_prev[g] = 1'b0;
-      never_written[g] = 1'b1;
+      pristine[g] = 1'b1;
+      floor_known[g] = 1'b0;
       write_edge[g] = -1_000_000;
       eligible_since[g] = -1;
       for (int c = 0; c < NUM_CLASSES; c++) charges[g][c] = 0;
@@ -445,6 +464,8 @@ module cbtm_group_tb;
     x.min_excess = park_excess(g, now);
     x.decide_excess = x.min_excess;
     held[q] = x;
+    trace(g, $sformatf("in q %0d class %0d source %0d w %0d key %0d mode %0d excess %0d", q,
+                       item.entry.cls, source, item.entry.wire_len, x.key, x.mode, x.min_excess));
     last_progress = cycle;
   endtask
 
@@ -464,6 +485,8 @@ module cbtm_group_tb;
     end
     x = held[q];
     mode = mode_of(g);
+    trace(g, $sformatf("out q %0d class %0d charge %0d tie %0h source %0d key %0d min excess %0d parked %0b",
+                       q, c, item.charge, item.tie, x.source, x.key, x.min_excess, x.parked_sure));
 
     // fields kept
     if (item.entry != x.item.entry) begin
@@ -584,6 +607,7 @@ module cbtm_group_tb;
     gen_active[g] = gen_active[g] + 1'b1;
     pending[g] = 1'b0;
     applied_edge[g] = cycle;
+    trace(g, $sformatf("apply seen by %s, gen %0d", how, gen_active[g]));
     lim_known[g] = 1'b0;
     lim_known_prev[g] = 1'b0;
     commits_applied++;
@@ -597,6 +621,9 @@ module cbtm_group_tb;
     g = p.item.entry.group;
     w = p.item.entry.wire_len;
     lookups++;
+    trace(g, $sformatf("rsp q %0d enable %0b gen %0d pending %0b tau %0d sustain %0h S %0h E %0h full %0b",
+                       p.item.entry.queue, grp.rsp_enable, grp.rsp_gen, grp.rsp_pending, grp.rsp_tau,
+                       grp.rsp_sustain, grp.rsp_s_point, grp.rsp_eligible, grp.rsp_full));
     if (cycle - p.check_edge != RSP_EDGES) begin
       fail($sformatf("lookup of group %0d answered %0d cycles after the check, expected 3", g,
                      cycle - p.check_edge - 1));
@@ -639,7 +666,7 @@ module cbtm_group_tb;
     end
 
     // group state
-    if (never_written[g]) begin
+    if (pristine[g]) begin
       if (grp.rsp_full !== 1'b1) fail($sformatf("lookup of group %0d full 0 before any departure",
                                                 g));
     end else if (!pending[g] && !old_contract && cycle - applied_edge[g] > CONTRACT_SLACK) begin
@@ -661,7 +688,7 @@ module cbtm_group_tb;
                          grp.rsp_s_point, grp.rsp_eligible, s, e));
         end
       end
-      if (known && grp.rsp_full === 1'b1 &&
+      if (known && !use_prev && grp.rsp_full === 1'b1 &&
           ahead(spoint_ceil(s) + time_t'(tau_of(c)), now) > 4 * CYCLE_TICKS) begin
         fail($sformatf("lookup of group %0d full, although S + tau lies %0d ticks ahead", g,
                        ahead(spoint_ceil(s) + time_t'(tau_of(c)), now)));
@@ -674,6 +701,8 @@ module cbtm_group_tb;
     p.tau = grp.rsp_tau;
     p.sustain = grp.rsp_sustain;
     p.peak_ceil = grp.rsp_peak_ceil;
+    p.s_point = grp.rsp_s_point;
+    p.eligible = grp.rsp_eligible;
   endtask
 
   // STATUS CHECKS
@@ -685,6 +714,8 @@ module cbtm_group_tb;
     p = cfg.group_status_pending;
     gen = cfg.group_status_gen;
     status_reads++;
+    trace(g, $sformatf("status pending %0b gen %0d asked at %0d, bench pending %0b gen %0d", p, gen,
+                       r.req_edge, pending[g], gen_active[g]));
     if (r.directed) begin
       directed_pending = p;
       directed_gen = gen;
@@ -1004,6 +1035,9 @@ module cbtm_group_tb;
         pending[g] = 1'b1;
         cfg_new[g] = cfg.group_commit.cfg;
         record_edge[g] = cycle;
+        trace(g, $sformatf("commit enable %0b sustain %0h burst %0d, outstanding %0d",
+                           cfg.group_commit.cfg.enable, cfg.group_commit.cfg.sustain,
+                           cfg.group_commit.cfg.burst, outstanding[g]));
         void'(commit_queue.pop_front());
         last_progress = cycle;
       end
@@ -1114,10 +1148,12 @@ module cbtm_group_tb;
           disp_e[g] = time_max(a + stage.peak_ceil, spoint_ceil(disp_s[g]));
           disp_full[g] = 1'b0;
         end
+        // A disabled group's state is not updated, so its update writes back
+        // what the lookup read.
         u.due_cycle = cycle + UPD_DELAY;
         u.group = g;
-        u.s_point = disp_s[g];
-        u.eligible = disp_e[g];
+        u.s_point = stage.enable ? disp_s[g] : stage.s_point;
+        u.eligible = stage.enable ? disp_e[g] : stage.eligible;
         u.cls = stage.item.entry.cls;
         u.charge = stage.item.charge;
         u.enabled = stage.enable;
@@ -1139,15 +1175,20 @@ module cbtm_group_tb;
         grp.upd_eligible <= u.eligible;
         grp.upd_class <= u.cls;
         grp.upd_charge <= u.charge;
+        trace(u.group, $sformatf("upd class %0d charge %0d S %0h E %0h enabled %0b", u.cls, u.charge,
+                                 u.s_point, u.eligible, u.enabled));
         charges[u.group][u.cls] -= u.charge;
-        lim_s_prev[u.group] = lim_s[u.group];
-        lim_e_prev[u.group] = lim_e[u.group];
-        lim_known_prev[u.group] = lim_known[u.group];
-        lim_s[u.group] = u.s_point;
-        lim_e[u.group] = u.eligible;
-        if (u.enabled) lim_known[u.group] = 1'b1;
-        never_written[u.group] = 1'b0;
-        write_edge[u.group] = cycle;
+        if (u.enabled) begin
+          lim_s_prev[u.group] = lim_s[u.group];
+          lim_e_prev[u.group] = lim_e[u.group];
+          lim_known_prev[u.group] = lim_known[u.group];
+          lim_s[u.group] = u.s_point;
+          lim_e[u.group] = u.eligible;
+          lim_known[u.group] = 1'b1;
+          floor_known[u.group] = 1'b1;
+          write_edge[u.group] = cycle;
+        end
+        pristine[u.group] = 1'b0;
         outstanding[u.group]--;
       end
 
@@ -1171,6 +1212,8 @@ module cbtm_group_tb;
           r.group_eligible = disp_e[g];
           returned.valid <= 1'b1;
           returned.data <= r;
+          trace(g, $sformatf("return q %0d bounce %0b E_g %0h", p.item.entry.queue, r.bounce,
+                             r.group_eligible));
           return_busy = 1'b1;
           if (paused_return) pause_returns++;
           else bounces++;
@@ -1224,6 +1267,8 @@ module cbtm_group_tb;
               p.has_rsp = 1'b0;
               picks.push_back(p);
               outstanding[p.item.entry.group]++;
+              trace(p.item.entry.group, $sformatf("check q %0d w %0d", p.item.entry.queue,
+                                                  p.item.entry.wire_len));
               grp.check_valid <= 1'b1;
               grp.check_group <= p.item.entry.group;
               grp.check_wire <= p.item.entry.wire_len;
@@ -1297,8 +1342,15 @@ module cbtm_group_tb;
         end
         status_gap_count = 0;
         r.req_edge = cycle;
-        r.must_applied = pending[r.group] && zero_from[r.group] >= 0 &&
-            cycle - zero_from[r.group] > APPLY_BOUND && cycle - record_edge[r.group] > APPLY_BOUND;
+        begin
+          int waiting_commits;
+          int bound;
+          waiting_commits = 0;
+          for (int k = 0; k < NUM_GROUPS; k++) waiting_commits += pending[k];
+          bound = waiting_commits > 1 ? APPLY_BOUND + APPLY_PER_COMMIT * NUM_GROUPS : APPLY_BOUND;
+          r.must_applied = pending[r.group] && zero_from[r.group] >= 0 &&
+              cycle - zero_from[r.group] > bound && cycle - record_edge[r.group] > bound;
+        end
         status_wait.push_back(r);
         cfg.group_status_req <= 1'b1;
         cfg.group_status_group <= r.group;
