@@ -79,6 +79,34 @@ Unit tests
      - dispatch, group limiter and wire unit with scripted picks: stamp
        floor, group recurrence, group commits under traffic (S4), one group
        at line rate with 64-byte frames (R2)
+   * - ``group``
+     - group limiter alone in the reduced build, with stand-ins for the
+       scheduler (random TREADY), dispatch (pick-time lookups, departure
+       updates from the group recurrence, bounces and pause returns), the
+       register block (commits, ``GROUP_STATUS``) and the time base. Every
+       entry leaves on ``to_sched`` exactly once with its entry, tie stamp
+       and descriptor, disabled groups pass in input order with charge 0,
+       and the charge is ⌈\ *w* · *I_s*\ ⌉ of the active contract. Within a
+       group and class, entries leave in list order and a bounced entry
+       leaves ahead of later admissions. No entry leaves while a lower bound
+       of *E_p* stays beyond ``now`` + *R*, and a group whose upper bound of
+       *E_p* is within *R* returns an entry within 64 + 8 · ``NUM_GROUPS``
+       cycles. Parked entries of a paused class stay parked, and a resumed
+       class gets its head back with dispatch frozen (S5). Pending commits
+       are checked through ``GROUP_STATUS`` and ``rsp_pending``, are applied
+       only once no lookup of the group is outstanding, count once when
+       replaced, and a disable drains the parked entries in list order.
+       Every lookup is answered three cycles after its check with the
+       expected fields, ``group_commit_ready`` stays high after the init
+       sweep, and ``hold`` stays low. Reset in traffic, and returns per cycle
+       with every group over its rate (printed, not judged)
+   * - ``group_model``
+     - the ``group`` bench around a behavioural limiter in ``dv/group``,
+       written from the specification, which shows that the bench passes a
+       limiter that follows the rules
+   * - ``group_model_faults``
+     - seven deliberate test faults in that behavioural limiter (listed in
+       ``dv/group/test.mk``), each of which the bench must fail
    * - ``qstate``, ``qstate_calc``, ``qstate_default``
      - queue state table: arrival against a packet in flight with the hold
        varied from 0 to 20 cycles (R4), pending and replaced commits,
@@ -102,6 +130,27 @@ Unit tests
        reference on an unwrapped time line
    * - ``top_model_selftest``
      - the reference model's self-test
+
+The ``group`` bench sees the limiter only at its ports, so some rules are
+checked through bounds and some not at all:
+
+- Whether an entry is parked is inferred from the projected eligible time.
+  The bench computes a lower bound of *E_p* for the rule that an entry must
+  park, and an upper bound for the rule that it must return. An entry near
+  either bound is not judged.
+- The return bound is applied only to groups with τ = 0. With a burst
+  tolerance, *E_p* can fall faster than the timer armed from it.
+- An entry already taken from its list may still wait at the output, so the
+  order, pause and pending checks allow it 16 cycles.
+- The charge of an entry sent within 8 cycles of a commit may follow either
+  contract.
+- No bound is specified for applying a commit. The bench requires 32 cycles
+  after the group goes quiet for a lone commit, and 32 + 8 · ``NUM_GROUPS``
+  when several wait.
+- Timer arming, the return request set and the single read of a head in the
+  return pipeline (P1) are seen only through their effect on ``to_sched``.
+- The group scrubber is not driven. A lookup may report full whenever
+  ⌈\ *S_g*\ ⌉ + τ is behind ``now``.
 
 Top-level tests
 ---------------

@@ -28,6 +28,7 @@ module cbtm_group_tb;
   localparam int APPLY_BOUND = 32;
   localparam int APPLY_PER_COMMIT = 8;
   localparam int STATUS_TIMEOUT = 64;
+  localparam int SETTLE_TIMEOUT = 600 + 8 * NUM_GROUPS;  // status reads of every pending group take 4 cycles each
   localparam int RESUME_BOUND = 48;
   localparam int LIVE_BOUND = 64 + 8 * NUM_GROUPS;
   localparam int QUEUES_PER_GROUP = NUM_QUEUES / NUM_GROUPS;
@@ -763,8 +764,8 @@ module cbtm_group_tb;
     start = cycle;
     while (!replace && (pending[g] || queued_for(g))) begin
       @(posedge clk);
-      if (cycle - start > 3000) begin
-        fail($sformatf("commit of group %0d not seen applied within 3,000 cycles", g));
+      if (cycle - start > SETTLE_TIMEOUT) begin
+        fail($sformatf("commit of group %0d not seen applied within %0d cycles", g, SETTLE_TIMEOUT));
         if (pending[g]) observe_apply(g, "timeout");
         start = cycle;
       end
@@ -801,8 +802,8 @@ module cbtm_group_tb;
       @(posedge clk);
       any = 1'b0;
       for (int g = 0; g < NUM_GROUPS; g++) any |= pending[g];
-      if (cycle - start > 3000) begin
-        fail("commits not seen applied within 3,000 cycles");
+      if (cycle - start > SETTLE_TIMEOUT) begin
+        fail($sformatf("commits not seen applied within %0d cycles", SETTLE_TIMEOUT));
         for (int g = 0; g < NUM_GROUPS; g++) if (pending[g]) observe_apply(group_t'(g), "timeout");
         return;
       end
