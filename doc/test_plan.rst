@@ -105,7 +105,7 @@ Unit tests
        written from the specification, which shows that the bench passes a
        limiter that follows the rules
    * - ``group_model_faults``
-     - seven deliberate test faults in that behavioural limiter (listed in
+     - eight deliberate test faults in that behavioural limiter (listed in
        ``dv/group/test.mk``), each of which the bench must fail
    * - ``qstate``, ``qstate_calc``, ``qstate_default``
      - queue state table: arrival against a packet in flight with the hold

@@ -302,7 +302,7 @@ module cbtm_group_model
         pending[cfg.group_commit.group] = 1'b1;
       end
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (pending[g] && outstanding[g] == 0 && FAULT != 7) apply(group_t'(g), now);
+        if (pending[g] && (outstanding[g] == 0 || FAULT == 8) && FAULT != 7) apply(group_t'(g), now);
       end
       cfg.group_status_valid <= 1'b0;
       if (statuses.size() != 0 && statuses[0].due == cycle) begin

@@ -176,6 +176,8 @@ module cbtm_group_tb;
   bit zero_since_record[NUM_GROUPS];
   int outstanding[NUM_GROUPS];
   int zero_from[NUM_GROUPS];
+  int last_zero[NUM_GROUPS];  // last cycle with no lookup of the group outstanding
+  int pending_seen[NUM_GROUPS];  // last cycle at which the limiter was seen holding a commit
   int commits_applied = 0;
 
   // group state kept by the dispatch stand-in
@@ -400,6 +402,8 @@ module cbtm_group_tb;
       zero_since_record[g] = 1'b1;
       outstanding[g] = 0;
       zero_from[g] = 0;
+      last_zero[g] = 0;
+      pending_seen[g] = -1_000_000;
       disp_s[g] = '0;
       disp_e[g] = '0;
       disp_full[g] = 1'b1;
@@ -599,6 +603,12 @@ module cbtm_group_tb;
 
   // LOOKUP CHECKS
   task automatic observe_apply(group_t g, string how);
+    // The commit was applied after the last cycle it was seen pending, so a
+    // lookup must have been outstanding in none of the cycles since then.
+    if (zero_since_record[g] && last_zero[g] < pending_seen[g]) begin
+      fail($sformatf("group %0d commit applied (seen by %s) with lookups outstanding in every cycle since it was last seen pending at cycle %0d",
+                     g, how, pending_seen[g]));
+    end
     if (!zero_since_record[g]) begin
       fail($sformatf("group %0d commit applied (seen by %s) while a lookup of the group was outstanding since the commit",
                      g, how));
@@ -658,6 +668,8 @@ module cbtm_group_tb;
                      ceil_ticks(product_of(w, c.peak))));
 
     // pending flag
+    if (pending[g] && grp.rsp_pending === 1'b1 && p.check_edge > pending_seen[g])
+      pending_seen[g] = p.check_edge;
     if (!old_contract) begin
       if (pending[g] && p.check_edge > record_edge[g] && grp.rsp_pending !== 1'b1)
         fail($sformatf("lookup of group %0d made while its commit is pending, rsp_pending 0", g));
@@ -732,6 +744,7 @@ module cbtm_group_tb;
       return;
     end
     if (p === 1'b1) begin
+      if (r.req_edge > pending_seen[g]) pending_seen[g] = r.req_edge;
       if (gen !== gen_active[g]) fail($sformatf(
                                       "GROUP_STATUS of group %0d pending with gen %0d, expected %0d",
                                       g, gen, gen_active[g]));
@@ -1071,6 +1084,7 @@ module cbtm_group_tb;
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (outstanding[g] == 0) begin
           zero_since_record[g] = 1'b1;
+          last_zero[g] = cycle;
           if (zero_from[g] < 0) zero_from[g] = cycle;
         end else begin
           zero_from[g] = -1;

@@ -43,7 +43,8 @@ test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 #   5  heads of paused classes are returned
 #   6  a bounced entry goes to the tail of its list
 #   7  a pending commit is never applied
-GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7
+#   8  a pending commit is applied with lookups of its group outstanding
+GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7 8
 
 test-group_model_faults: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	@missed=0; for fault in $(GROUP_MODEL_FAULTS); do \
