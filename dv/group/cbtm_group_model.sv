@@ -1,4 +1,3 @@
-// Behavioural group limiter with parking, used to check the group testbench itself.
 module cbtm_group_model
   import cbtm_pkg::*;
 (

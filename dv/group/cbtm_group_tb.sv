@@ -31,7 +31,6 @@ module cbtm_group_tb;
   localparam int SETTLE_TIMEOUT = 600 + 8 * NUM_GROUPS;  // status reads of every pending group take 4 cycles each
   localparam int RESUME_BOUND = 48;
   localparam int LIVE_BOUND = 64 + 8 * NUM_GROUPS;
-  localparam int QUEUES_PER_GROUP = NUM_QUEUES / NUM_GROUPS;
 
   typedef enum int {
     SRC_DIRECT,
