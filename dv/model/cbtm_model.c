@@ -43,6 +43,7 @@ typedef unsigned __int128 u128;
    16 cycles turnaround, one fine wheel slot and one cycle of rounding. */
 #define ORDER_BASE_CYCLES 38
 #define ORDER_WALK_LIMIT 1024
+#define BAD_FOREVER INT64_MAX
 
 /* Counters */
 #define COUNTER_BYTES 0
@@ -141,7 +142,13 @@ typedef struct {
   uint64_t last_hs_cycle;
   int had_hs;
   int seq;
-  int wait_key; /* group * 16 + class of the waiting entry, or -1 */
+
+  /* Group charge of the entry, counted from the earliest cycle in which it
+     can reach the group limiter until its departure */
+  int charge_state; /* 0 none, 1 scheduled, 2 counted */
+  int charge_group;
+  int charge_seq;
+  i128 charge;
 
   uint64_t n_def;
   uint64_t n_pres;
@@ -161,6 +168,8 @@ typedef struct {
 typedef struct {
   contract_t contract;
   int gen;
+  uint64_t issued;   /* write handshake */
+  uint64_t recorded; /* write response */
 } group_commit_t;
 
 typedef struct {
@@ -168,7 +177,12 @@ typedef struct {
   int gen;
   i128 s_point;
   i128 eligible;
-  int64_t clear_adj; /* stall-adjusted cycle from which the group is known eligible */
+  int64_t clear_adj;  /* stall-adjusted cycle from which a commit no longer matters */
+  i128 charges;       /* charges of entries that can have reached the limiter */
+  int64_t bad_adj;    /* last stall-adjusted cycle in which entries may have parked */
+  int64_t bounce_adj; /* last stall-adjusted cycle in which a command may have bounced */
+  uint64_t last_dep_cycle;
+  int had_dep;
   group_commit_t *queued;
   int n_queued;
   int cap_queued;
@@ -238,7 +252,8 @@ static int g_class_masked_ever[16];
 static uint64_t g_stop_cycle;
 static int g_stop_ever;
 static heap_t g_ready_heap[16], g_due_heap[16];
-static int *g_class_waiting;         /* waiting entries per group and class */
+static heap_t g_charge_heap;
+static uint64_t g_group_order_checks, g_status_checks;
 static counter_read_t *g_reads;
 static int64_t g_n_reads, g_cap_reads;
 static int g_quiet;
@@ -466,15 +481,42 @@ static int group_may_limit(const group_t *g) {
   return 0;
 }
 
-/* The group counts as eligible for the order check from one order window
-   after it last changed, and only while its E_g lies within R of now. */
+/* A commit changes the group state at a time the ports do not show, so the
+   order checks leave the group alone until an order window after it. */
 static void group_touch(int gn, uint64_t cycle) {
   group_t *g = &g_groups[gn];
-  int64_t ready = cycle_at(g->eligible - (i128)g_release_lead);
-  int64_t clear;
-  if (ready < (int64_t)cycle) ready = (int64_t)cycle;
-  clear = ready - (int64_t)g_stall_cycles + order_window();
+  int64_t clear = (int64_t)cycle - (int64_t)g_stall_cycles + order_window();
   if (clear > g->clear_adj) g->clear_adj = clear;
+}
+
+/* Entries of a group may park while max(E_g, now) plus the charges of its
+   entries that can have reached the limiter lies beyond now + R. Between two
+   events E_g and the charges stay fixed, so the condition holds from one
+   cycle on, or never while the charges exceed R. The last cycle that may
+   fail is kept. */
+static void group_eval(int gn) {
+  group_t *g = &g_groups[gn];
+  int64_t stall = (int64_t)g_stall_cycles;
+  int64_t fits;
+  if (g->bad_adj == BAD_FOREVER) g->bad_adj = (int64_t)g_cycle - stall;
+  if (g->charges > (i128)g_release_lead) {
+    g->bad_adj = BAD_FOREVER;
+    return;
+  }
+  fits = cycle_at(g->eligible + g->charges - (i128)g_release_lead);
+  if (fits > (int64_t)g_cycle && fits - stall > g->bad_adj) g->bad_adj = fits - stall;
+}
+
+/* A command of the group bounces at the load while E_g lies beyond now + the
+   lookahead. The departure that raised E_g is processed a few cycles after
+   its handshake, which the order window covers. */
+static void group_bounce_window(int gn) {
+  group_t *g = &g_groups[gn];
+  int64_t until = cycle_at(g->eligible - (i128)g_lookahead);
+  if (until > (int64_t)g_cycle) {
+    int64_t adj = until - (int64_t)g_stall_cycles;
+    if (adj > g->bounce_adj) g->bounce_adj = adj;
+  }
 }
 
 static void apply_group_contract(int gn, const group_commit_t *gc, uint64_t cycle) {
@@ -483,6 +525,8 @@ static void apply_group_contract(int gn, const group_commit_t *gc, uint64_t cycl
   g->act = gc->contract;
   g->gen = gc->gen;
   group_touch(gn, cycle);
+  if ((int64_t)cycle - (int64_t)g_stall_cycles > g->bounce_adj) g->bounce_adj = (int64_t)cycle - (int64_t)g_stall_cycles;
+  group_eval(gn);
 }
 
 /* PACKET POOL */
@@ -541,19 +585,70 @@ static void form_entry_with(int qn, int use_arrival) {
 
 static void form_entry(int qn) { form_entry_with(qn, 1); }
 
-/* Waiting entries per group and class. While another entry of the same
-   group and class waits, an entry may sit in the parked list behind it. The
-   departure of that other entry restarts the group's order window, which
-   covers the return of the parked head. */
-static void waiting_update(int qn) {
+/* GROUP CHARGES */
+/* The largest sustained interval the group can charge with, zero while the
+   group cannot limit */
+static uint64_t charge_interval(const group_t *g) {
+  uint64_t interval = g->act.enable ? g->act.sustain : 0;
+  int i;
+  for (i = 0; i < g->n_queued; i++)
+    if (g->queued[i].contract.enable && g->queued[i].contract.sustain > interval)
+      interval = g->queued[i].contract.sustain;
+  return interval;
+}
+
+static void charge_drop(int qn, int eval) {
   queue_t *q = &g_queues[qn];
-  int key = -1;
-  if (q->entry.valid && !q->presented && q->count > 0 && q->entry.group < g_num_groups)
-    key = q->entry.group * 16 + q->entry.cls;
-  if (key == q->wait_key) return;
-  if (q->wait_key >= 0) g_class_waiting[q->wait_key]--;
-  if (key >= 0) g_class_waiting[key]++;
-  q->wait_key = key;
+  if (q->charge_state == 2) {
+    g_groups[q->charge_group].charges -= q->charge;
+    if (eval) group_eval(q->charge_group);
+  }
+  q->charge_state = 0;
+  q->charge_seq++;
+}
+
+static void charge_count(int qn) {
+  queue_t *q = &g_queues[qn];
+  q->charge_state = 2;
+  g_groups[q->charge_group].charges += q->charge;
+  group_eval(q->charge_group);
+}
+
+/* The charge is counted from the earliest cycle in which the entry can
+   leave the wheel, so the sum never falls below what the limiter holds. */
+static void charge_update(int qn) {
+  queue_t *q = &g_queues[qn];
+  const group_t *g;
+  uint64_t interval;
+  heap_item_t item;
+  int64_t ready;
+  charge_drop(qn, 1);
+  if (!q->entry.valid || q->count == 0 || q->entry.group >= g_num_groups) return;
+  g = &g_groups[q->entry.group];
+  interval = charge_interval(g);
+  if (interval == 0) return;
+  q->charge_group = q->entry.group;
+  q->charge = ceil_ticks((i128)q->entry.wire * interval);
+  ready = cycle_at(q->entry.eligible - (i128)g_release_lead - 2 * FINE_SLOT);
+  if (ready <= (int64_t)g_cycle) {
+    charge_count(qn);
+    return;
+  }
+  q->charge_state = 1;
+  item.key = ready;
+  item.ready = ready;
+  item.queue = qn;
+  item.seq = q->charge_seq;
+  heap_push(&g_charge_heap, &item);
+}
+
+static void charge_advance(uint64_t cycle) {
+  while (g_charge_heap.size > 0 && g_charge_heap.items[0].key <= (int64_t)cycle) {
+    heap_item_t item = g_charge_heap.items[0];
+    queue_t *q = &g_queues[item.queue];
+    heap_pop(&g_charge_heap);
+    if (q->charge_seq == item.seq && q->charge_state == 1) charge_count(item.queue);
+  }
 }
 
 static void schedule_order_check(int qn) {
@@ -562,7 +657,7 @@ static void schedule_order_check(int qn) {
   heap_item_t item;
   int64_t ready;
   q->seq++;
-  waiting_update(qn);
+  charge_update(qn);
   if (!q->entry.valid || q->presented || q->count == 0) return;
   p = &g_packets[q->head];
   if (p->maybe) return;
@@ -603,7 +698,10 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   free(g_groups);
   free(g_packets);
   free(g_records);
-  free(g_class_waiting);
+  free(g_charge_heap.items);
+  memset(&g_charge_heap, 0, sizeof g_charge_heap);
+  g_group_order_checks = 0;
+  g_status_checks = 0;
   free(g_reads);
   g_reads = NULL;
   g_n_reads = g_cap_reads = 0;
@@ -627,12 +725,10 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   for (i = 0; i < 8; i++) g_pause_map |= (uint32_t)(i * num_classes / 8) << (3 * i);
   g_queues = calloc((size_t)num_queues, sizeof(queue_t));
   g_groups = calloc((size_t)num_groups, sizeof(group_t));
-  g_class_waiting = calloc((size_t)num_groups * 16, sizeof(int));
 
   /* Full buckets, as if idle forever */
   for (i = 0; i < num_queues; i++) {
     g_queues[i].head = g_queues[i].tail = -1;
-    g_queues[i].wait_key = -1;
     g_queues[i].act = make_contract(0, 0, 0, 0, 0, 0, 0);
     g_queues[i].s_point = MINUS_INF_FRAC;
     g_queues[i].e_stored = MINUS_INF;
@@ -640,6 +736,9 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   for (i = 0; i < num_groups; i++) {
     g_groups[i].s_point = MINUS_INF_FRAC;
     g_groups[i].eligible = MINUS_INF;
+    g_groups[i].clear_adj = INT64_MIN;
+    g_groups[i].bad_adj = INT64_MIN;
+    g_groups[i].bounce_adj = INT64_MIN;
   }
 
   g_packets = NULL;
@@ -721,22 +820,127 @@ void cbtm_model_queue_commit(int qn, uint64_t sustain, uint64_t peak, uint32_t b
   q->pending = 1;
 }
 
+static void reconvert_group(group_t *g, const group_t *before, int last, uint64_t cycle) {
+  int j;
+  g->s_point = before->s_point;
+  g->eligible = before->eligible;
+  g->act = before->act;
+  for (j = 0; j <= last; j++) {
+    if (g->queued[j].contract.enable)
+      convert_bucket(&g->s_point, &g->eligible, NULL, g->act.tau, &g->queued[j].contract, now_abs(cycle), 1);
+    g->act = g->queued[j].contract;
+  }
+}
+
+/* Apply the recorded commits up to index last, which the presented group
+   generation shows applied. The apply cycle lies between the later of the
+   write handshake and the group's last departure, and this presentation. It
+   only matters when the debt limit clamps the bucket point, and then the
+   first cycle whose E_g explains the stamp is taken. */
+static void apply_group_commits(int gn, int last, uint64_t stamp, i128 floor, uint64_t cycle) {
+  group_t *g = &g_groups[gn];
+  group_t before = *g;
+  uint64_t lo = g->queued[0].issued, c;
+  int j;
+  for (j = 0; j <= last; j++) apply_group_contract(gn, &g->queued[j], cycle);
+  if (!g->act.enable || port_time(max_time(floor, g->eligible)) == stamp) return;
+  if (g->had_dep && g->last_dep_cycle > lo) lo = g->last_dep_cycle;
+  if (cycle - lo > (UINT64_C(1) << 20)) lo = cycle - (UINT64_C(1) << 20);
+  for (c = lo; c < cycle; c++) {
+    reconvert_group(g, &before, last, c);
+    if (port_time(max_time(floor, g->eligible)) == stamp) {
+      model_note("group %d: the commit matches the stamp when applied in cycle %llu", gn, (unsigned long long)c);
+      return;
+    }
+  }
+  reconvert_group(g, &before, last, cycle);
+}
+
+/* A command of the group presented since before cycle is still presented */
+static int group_held(int gn, uint64_t cycle) {
+  const queue_t *q;
+  if (g_presented_queue < 0) return 0;
+  q = &g_queues[g_presented_queue];
+  return q->entry.group == gn && q->present_cycle <= cycle;
+}
+
 void cbtm_model_group_commit(int gn, uint64_t sustain, uint64_t peak, uint32_t burst, int enable,
                              uint64_t cycle) {
   group_t *g = &g_groups[gn];
   group_commit_t *gc;
-  int gen;
+  uint64_t issued = g_commit_issued_valid && g_commit_issued <= cycle ? g_commit_issued : cycle;
+  int gen, i;
   g_cycle = cycle;
-  gen = ((g->n_queued ? g->queued[g->n_queued - 1].gen : g->gen) + 1) & 0xFF;
-  if (g->n_queued == g->cap_queued) {
-    g->cap_queued = g->cap_queued ? 2 * g->cap_queued : 4;
-    g->queued = realloc(g->queued, sizeof(group_commit_t) * (size_t)g->cap_queued);
+  g_commit_issued_valid = 0;
+
+  /* A commit recorded while the last one is certainly still pending replaces
+     it. Otherwise the earlier one is taken as applied in between. */
+  if (g->n_queued > 0 && group_held(gn, g->queued[g->n_queued - 1].issued)) {
+    gc = &g->queued[g->n_queued - 1];
+    gen = gc->gen;
+  } else {
+    gen = ((g->n_queued ? g->queued[g->n_queued - 1].gen : g->gen) + 1) & 0xFF;
+    if (g->n_queued == g->cap_queued) {
+      g->cap_queued = g->cap_queued ? 2 * g->cap_queued : 4;
+      g->queued = realloc(g->queued, sizeof(group_commit_t) * (size_t)g->cap_queued);
+    }
+    gc = &g->queued[g->n_queued++];
   }
-  gc = &g->queued[g->n_queued++];
   gc->contract = make_contract(sustain, peak, burst, 0, gn, enable, 0);
   gc->gen = gen;
+  gc->issued = issued;
+  gc->recorded = cycle;
   group_touch(gn, cycle);
-  cbtm_policer_group_contract(gn, gen, sustain, peak, burst, enable, (int64_t)now_abs(cycle));
+  cbtm_policer_group_contract(gn, gen, sustain, peak, burst, enable, (int64_t)now_abs(issued));
+
+  /* Entries still ahead of the limiter are charged under the new contract */
+  for (i = 0; i < g_num_queues; i++) {
+    queue_t *q = &g_queues[i];
+    if (q->entry.valid && !q->presented && q->count > 0 && q->entry.group == gn) charge_update(i);
+  }
+}
+
+/* GROUP_STATUS read with its address handshake in ar_cycle and data in
+   r_cycle. A commit cannot be applied while a command of its group that was
+   presented before the commit's write handshake is still presented. */
+int cbtm_model_group_status_check(int gn, uint32_t value, uint64_t ar_cycle, uint64_t r_cycle) {
+  group_t *g;
+  int pending = (int)(value & 1);
+  int gen = (int)((value >> 8) & 0xFF);
+  int i, ok = 0;
+  if (r_cycle > g_cycle) g_cycle = r_cycle;
+  if (gn < 0 || gn >= g_num_groups || ar_cycle > r_cycle) {
+    model_error("GROUP_STATUS check of group %d with cycles %llu and %llu cannot be made", gn,
+                (unsigned long long)ar_cycle, (unsigned long long)r_cycle);
+    return 0;
+  }
+  g = &g_groups[gn];
+  g_status_checks++;
+  if (value & ~UINT32_C(0xFF01)) {
+    model_error("GROUP_STATUS of group %d reads %08x, unused bits set", gn, value);
+    return 0;
+  }
+  for (i = 0; i < g->n_queued; i++)
+    if (g->queued[i].recorded >= ar_cycle) {
+      model_error("GROUP_STATUS of group %d read before the write response of its commit", gn);
+      return 0;
+    }
+  if (g->n_queued == 0) {
+    ok = !pending && gen == g->gen;
+  } else if (group_held(gn, g->queued[0].issued)) {
+    ok = pending && gen == g->gen;
+  } else {
+    for (i = 0; i <= g->n_queued && !ok; i++) ok = gen == ((g->gen + i) & 0xFF);
+    if (ok && !pending && gen == g->queued[g->n_queued - 1].gen) {
+      for (i = 0; i < g->n_queued; i++) apply_group_contract(gn, &g->queued[i], r_cycle);
+      g->n_queued = 0;
+    }
+  }
+  if (!ok)
+    model_error("GROUP_STATUS of group %d reads pending %d generation %d, applied %d with %d commits recorded since%s",
+                gn, pending, gen, g->gen, g->n_queued,
+                g->n_queued && group_held(gn, g->queued[0].issued) ? " while a command of the group is presented" : "");
+  return ok;
 }
 
 void cbtm_model_commit_issued(uint64_t cycle) {
@@ -757,6 +961,7 @@ void cbtm_model_cycle(uint64_t cycle, int pause, int stop, int stalled) {
   int p, c;
   g_cycle = cycle;
   if (stalled) g_stall_cycles++;
+  charge_advance(cycle);
   for (p = 0; p < 8; p++) {
     if (pause & (1 << p)) {
       c = (int)((g_pause_map >> (3 * p)) & 7);
@@ -1015,22 +1220,42 @@ static int class_masked_recently(int c, uint64_t cycle, uint64_t window) {
   return g_class_masked_ever[c] && g_class_masked_cycle[c] + window >= cycle;
 }
 
-/* An entry of a group that can limit may be parked, legally, while the group
-   is not eligible within R, for an order window after any change of the
-   group, and while another entry of its group and class waits. Past 2^46
-   ticks in a heap the due-date order is not kept. */
+/* An entry of a group that can limit is judged only once the group has let
+   every entry through for an order window, with no commit pending or recent.
+   Past 2^46 ticks in a heap the due-date order is not kept. */
+static int group_open(int gn, int64_t adj) {
+  const group_t *g = &g_groups[gn];
+  int64_t window = order_window();
+  if (!group_may_limit(g)) return 1;
+  if (g->n_queued > 0 || g->clear_adj > adj) return 0;
+  if (g->bad_adj == BAD_FOREVER || g->bad_adj + window >= adj) return 0;
+  return g->bounce_adj + window < adj;
+}
+
 static int judgeable(const heap_item_t *it, uint64_t cycle) {
   const queue_t *q = &g_queues[it->queue];
-  const group_t *g;
-  int key;
   int64_t adj = adjusted(cycle);
   if ((i128)(adj - it->ready) * TICKS_PER_CYCLE > (i128)HEAP_WAIT_LIMIT) return 0;
   if (q->entry.group >= g_num_groups) return 1;
-  g = &g_groups[q->entry.group];
-  if (!group_may_limit(g)) return 1;
-  if (g->n_queued > 0 || g->clear_adj > adj) return 0;
-  key = q->entry.group * 16 + q->entry.cls;
-  return g_class_waiting[key] == 1;
+  return group_open(q->entry.group, adj);
+}
+
+/* A parked list leaves in the order it entered, and a returned entry keeps
+   its due date and tie order. So an entry of the same group and class that
+   reached the limiter before the presented one could, with an earlier or
+   equal due date, sits in the heap by the time the presented one is picked,
+   unless it bounced or its group changed since. */
+static int same_list_judgeable(const heap_item_t *it, int group, int64_t earliest, uint64_t cycle) {
+  const queue_t *q = &g_queues[it->queue];
+  const group_t *g;
+  int64_t adj = adjusted(cycle);
+  int64_t earliest_adj = earliest - (int64_t)g_stall_cycles;
+  if (q->entry.group != group || group >= g_num_groups) return 0;
+  if ((i128)(adj - it->ready) * TICKS_PER_CYCLE > (i128)HEAP_WAIT_LIMIT) return 0;
+  if (it->ready >= earliest_adj) return 0;
+  g = &g_groups[group];
+  if (g->n_queued > 0 || g->clear_adj > earliest_adj) return 0;
+  return g->bounce_adj + order_window() < earliest_adj;
 }
 
 /* Earliest cycle in which the presented entry can have joined its heap */
@@ -1041,13 +1266,14 @@ static int64_t earliest_insert(const queue_t *q, const packet_t *p) {
   return earliest;
 }
 
-static void check_order(int qn, int cls, i128 due, int64_t earliest, uint64_t cycle) {
+static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, uint64_t cycle) {
   int64_t threshold = adjusted(cycle);
   uint64_t window = (uint64_t)order_window();
   static heap_item_t *held;
   static int held_cap;
   int k;
   g_order_checks++;
+  if (group < g_num_groups && group_may_limit(&g_groups[group])) g_group_order_checks++;
   for (k = 0; k <= cls && k < g_num_classes; k++) {
     heap_item_t *top;
     int n_held = 0, i;
@@ -1069,6 +1295,17 @@ static void check_order(int qn, int cls, i128 due, int64_t earliest, uint64_t cy
         continue;
       }
       if (k == cls && (i128)top->key > due) break;
+      if (k == cls && !judgeable(top, cycle) && same_list_judgeable(top, group, earliest, cycle)) {
+        if ((i128)top->key < due)
+          model_error("group list: queue %d of group %d with due %012llx presented while queue %d of the same group and class with due %012llx reached the limiter first",
+                      qn, group, (unsigned long long)port_time(due), top->queue,
+                      (unsigned long long)port_time(other->entry.due));
+        else
+          model_error("group list: queue %d of group %d presented ahead of queue %d of the same group and class with the same due %012llx, which reached the limiter first",
+                      qn, group, top->queue, (unsigned long long)port_time(due));
+        heap_pop(&g_due_heap[k]);
+        continue;
+      }
       if (judgeable(top, cycle)) {
         if (k < cls) {
           model_error("priority: queue %d of class %d presented while queue %d of class %d had been ready for too long",
@@ -1373,8 +1610,7 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
     g = &g_groups[e->group];
     for (i = 0; !found && i < g->n_queued; i++) {
       if (g->queued[i].gen == group_gen) {
-        int j;
-        for (j = 0; j <= i; j++) apply_group_contract(e->group, &g->queued[j], cycle);
+        apply_group_commits(e->group, i, stamp, max_time(max_time(now, g_wire_free), e->eligible), cycle);
         memmove(g->queued, g->queued + i + 1, sizeof(group_commit_t) * (size_t)(g->n_queued - i - 1));
         g->n_queued -= i + 1;
         found = 1;
@@ -1399,9 +1635,8 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   count_unpresented(q, was_unpres);
   earliest = earliest_insert(q, &g_packets[pk]);
   q->seq++;
-  waiting_update(qn);
   g_presented_queue = qn;
-  check_order(qn, cls, e->due, earliest, cycle);
+  check_order(qn, cls, e->group, e->due, earliest, cycle);
 }
 
 void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
@@ -1448,11 +1683,17 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   q->d_slack = min_time(ceil_ticks(e->prod_sustain - e->prod_peak), e->tau);
 
   /* Group recurrence under the contract in force at presentation */
+  charge_drop(qn, 0);
   if (e->group < g_num_groups) g = &g_groups[e->group];
   if (g && g->act.enable) {
     g->s_point = max_time(whole(a - (i128)g->act.tau), g->s_point) + (i128)e->wire * g->act.sustain;
     g->eligible = max_time(a + ceil_ticks((i128)e->wire * g->act.peak), ceil_ticks(g->s_point));
-    group_touch(e->group, cycle);
+    group_bounce_window(e->group);
+  }
+  if (g) {
+    group_eval(e->group);
+    g->last_dep_cycle = cycle;
+    g->had_dep = 1;
   }
 
   verdict = cbtm_policer_departure(qn, e->group, e->gen, g ? g->gen : 0, (int64_t)a, e->wire);
@@ -1517,6 +1758,8 @@ uint64_t cbtm_model_order_checks(void) { return g_order_checks; }
 uint64_t cbtm_model_wire_bytes(void) { return g_wire_bytes; }
 uint64_t cbtm_model_bound_errors(void) { return g_bound_errors; }
 uint64_t cbtm_model_counter_checks(void) { return g_counter_checks; }
+uint64_t cbtm_model_group_order_checks(void) { return g_group_order_checks; }
+uint64_t cbtm_model_group_status_checks(void) { return g_status_checks; }
 void cbtm_model_quiet(int quiet) { g_quiet = quiet; }
 
 /* ADMISSION TEST AND DELAY BOUND */

@@ -44,6 +44,11 @@ uint64_t cbtm_model_queue_eligible(int queue);
    which that commit can take effect */
 void cbtm_model_commit_issued(uint64_t cycle);
 
+/* GROUP_STATUS read of a group, address handshake in ar_cycle and data in
+   r_cycle, after the write responses of its commits. Returns 1 when the
+   value is allowed. */
+int cbtm_model_group_status_check(int group, uint32_t value, uint64_t ar_cycle, uint64_t r_cycle);
+
 /* Port events */
 void cbtm_model_cycle(uint64_t cycle, int pause, int stop, int stalled);
 void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64_t cycle);
@@ -74,6 +79,8 @@ int cbtm_model_last_gen(int queue);
 uint64_t cbtm_model_wire_bytes(void);
 uint64_t cbtm_model_bound_errors(void);
 uint64_t cbtm_model_counter_checks(void);
+uint64_t cbtm_model_group_order_checks(void);
+uint64_t cbtm_model_group_status_checks(void);
 void cbtm_model_quiet(int quiet);
 
 /* Admission test and delay bound, in wire bytes. A flow stands for count

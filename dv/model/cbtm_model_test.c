@@ -537,15 +537,19 @@ static void test_bound(void) {
    with D = 145,000, and queue 71 (class 0, group 6, disabled) in cycle 11
    with D = 150,000. Queue 71 is presented in cycle 300 while queue 70 has
    waited since cycle 96 with the earlier due date, which breaks the order.
-   The same overtaking is legal when the group changed within the order
-   window (a group commit in cycle 250), when another entry of the group
-   and class waits (queue 74), and when the group is far from eligible
-   (1 Mb/s peak, E_g = 120,000 + 84 * 12,800,000). */
+   A second waiting entry of the group and class (queue 74) makes no
+   difference, because the group can send both within R, so neither may
+   park. The same overtaking is legal when the group changed within the
+   order window (a group commit in cycle 250), when the group is far from
+   eligible (1 Mb/s peak, E_g = 120,000 + 84 * 12,800,000), and when one
+   entry's charge exceeds R (1 Mb/s sustained, 64.0 peak, charge
+   84 * 12,800,000), because its entries may park. */
 static uint64_t group_order_case(int variant) {
   uint64_t before;
   uint64_t group_peak = variant == 3 ? RATE(SUSTAIN_1M) : RATE(64);
+  uint64_t group_sustain = variant == 3 || variant == 4 ? RATE(SUSTAIN_1M) : RATE(64);
   cbtm_model_init(256, 64, 4, 4096, 0);
-  cbtm_model_group_commit(5, group_peak, group_peak, UINT32_C(1) << 24, 1, 1);
+  cbtm_model_group_commit(5, group_sustain, group_peak, UINT32_C(1) << 24, 1, 1);
   cbtm_model_queue_commit(72, RATE(64), RATE(64), 0, 0x50021, 16, 1);
   cbtm_model_queue_commit(70, RATE(64), RATE(64), 0, 0x50001, 16, 1);
   cbtm_model_queue_commit(71, RATE(64), RATE(64), 0, 0x60001, 16, 1);
@@ -556,7 +560,7 @@ static uint64_t group_order_case(int variant) {
   if (variant == 2) cbtm_model_enqueue(74, 64, 0x7400, 12);
   present(72, 0x7200, 64, 2, 120000, 120000, 120000, 1, 1, 5, 24);
   cbtm_model_departure(72, 120000, 24);
-  if (variant == 1) cbtm_model_group_commit(5, group_peak, group_peak, UINT32_C(1) << 24, 1, 250);
+  if (variant == 1) cbtm_model_group_commit(5, group_sustain, group_peak, UINT32_C(1) << 24, 1, 250);
   before = cbtm_model_errors();
   cbtm_model_quiet(1);
   present(71, 0x7100, 64, 0, 1500000, 150000, 150000, 1, 0, 6, 300);
@@ -567,8 +571,96 @@ static uint64_t group_order_case(int variant) {
 static void test_group_order(void) {
   expect_u64("overtaking in an eligible group", group_order_case(0), 1);
   expect_u64("overtaking after a group commit", group_order_case(1), 0);
-  expect_u64("overtaking behind a parked entry", group_order_case(2), 0);
+  expect_u64("overtaking with two entries of the group waiting", group_order_case(2), 1);
   expect_u64("overtaking under the group stamp floor", group_order_case(3), 0);
+  expect_u64("overtaking while the group charges exceed R", group_order_case(4), 0);
+}
+
+/* PARKED LIST ORDER
+   Group 7 has a 1 Mb/s sustained rate, so the charge of one 64-byte entry
+   (84 * 12,800,000 ticks) exceeds R and its entries may park. Queue 82
+   (class 2) departs in cycle 24 at 120,000 and shows the group commit
+   applied. With a 64.0 peak and a 16 MiB burst E_g becomes 125,376, so no
+   command of the group can bounce. Queue 80 (class 1) arrives in cycle 10
+   with D = 145,000 and reaches the limiter by cycle 96. Queue 81 (class 1)
+   arrives in cycle 200 with D = 1,095,000 and cannot reach it before
+   cycle 200. Its list is FIFO, so presenting queue 81 first is an error.
+   Queue 80 first is legal, and so is queue 81 first with a 1 Mb/s peak,
+   because E_g then lies 215,040 cycles ahead and queue 80 may have
+   bounced. */
+static uint64_t list_case(int variant) {
+  uint64_t before;
+  uint64_t peak = variant == 2 ? RATE(SUSTAIN_1M) : RATE(64);
+  uint64_t group_eligible = variant == 2 ? 120000 + UINT64_C(84) * SUSTAIN_1M : 125376;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_group_commit(7, RATE(SUSTAIN_1M), peak, UINT32_C(1) << 24, 1, 1);
+  cbtm_model_queue_commit(80, RATE(64), RATE(64), 0, 0x70011, 16, 1);
+  cbtm_model_queue_commit(81, RATE(64), RATE(64), 0, 0x70011, 16, 1);
+  cbtm_model_queue_commit(82, RATE(64), RATE(64), 0, 0x70021, 16, 1);
+  cbtm_model_enqueue(82, 64, 0x8200, 5);
+  cbtm_model_enqueue(80, 64, 0x8000, 10);
+  present(82, 0x8200, 64, 2, 120000, 120000, 120000, 1, 1, 7, 24);
+  cbtm_model_departure(82, 120000, 24);
+  cbtm_model_enqueue(81, 64, 0x8100, 200);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  if (variant == 1) {
+    present(80, 0x8000, 64, 1, 1095000, 145000, 145000, 1, 1, 7, 219);
+    cbtm_model_departure(80, 1095000, 219);
+    present(81, 0x8100, 64, 1, 1100376, 1095000, 1095000, 1, 1, 7, 220);
+  } else {
+    uint64_t stamp = group_eligible > 1100000 ? group_eligible : 1100000;
+    present(81, 0x8100, 64, 1, stamp, 1095000, 1095000, 1, 1, 7, 220);
+  }
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
+static void test_list_order(void) {
+  expect_u64("parked list overtaken", list_case(0), 1);
+  expect_u64("parked list in order", list_case(1), 0);
+  expect_u64("parked list after a possible bounce", list_case(2), 0);
+  expect_true("group list checks counted", cbtm_model_group_order_checks() > 0);
+}
+
+/* GROUP_STATUS
+   Queue 84 of group 9 is presented in cycle 30 and held. A commit of group
+   9 is written in cycle 40 (response in cycle 42). While the command is
+   presented the commit cannot apply, so only pending 1 with generation 1
+   is allowed. After the departure, pending 1 with generation 1 and
+   pending 0 with generation 2 are both allowed. Once a presentation shows
+   generation 2, only pending 0 with generation 2 is. */
+static void test_group_status(void) {
+  uint64_t before, start;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  start = cbtm_model_errors();
+  cbtm_model_group_commit(9, RATE(640), RATE(64), 100000, 1, 1);
+  cbtm_model_queue_commit(84, RATE(64), RATE(64), 0, 0x90001, 16, 1);
+  cbtm_model_enqueue(84, 64, 0x8400, 10);
+  cbtm_model_enqueue(84, 64, 0x8401, 11);
+  present(84, 0x8400, 64, 0, 150000, 145000, 145000, 1, 1, 9, 30);
+  expect_true("status with the first commit applied", cbtm_model_group_status_check(9, 0x0100, 35, 37));
+  cbtm_model_commit_issued(40);
+  cbtm_model_group_commit(9, RATE(640), RATE(64), 200000, 1, 42);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  expect_true("pending while held", cbtm_model_group_status_check(9, 0x0101, 50, 52));
+  expect_true("applied while held refused", !cbtm_model_group_status_check(9, 0x0200, 50, 52));
+  expect_true("old generation without pending refused", !cbtm_model_group_status_check(9, 0x0100, 50, 52));
+  cbtm_model_quiet(0);
+  expect_u64("status errors while held", cbtm_model_errors() - before, 2);
+  cbtm_model_departure(84, 300000, 60);
+  expect_true("pending after the departure", cbtm_model_group_status_check(9, 0x0101, 70, 72));
+  present(84, 0x8401, 64, 0, 400000, 305376, 305376, 1, 2, 9, 80);
+  cbtm_model_departure(84, 400000, 80);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  expect_true("pending after the new generation refused", !cbtm_model_group_status_check(9, 0x0201, 90, 92));
+  cbtm_model_quiet(0);
+  expect_true("applied after the new generation", cbtm_model_group_status_check(9, 0x0200, 90, 92));
+  expect_u64("status errors after the new generation", cbtm_model_errors() - before, 1);
+  expect_u64("status case errors", cbtm_model_errors() - start, 3);
+  expect_u64("status checks counted", cbtm_model_group_status_checks(), 7);
 }
 
 /* FIFO TIES
@@ -828,6 +920,8 @@ int main(void) {
   test_bound();
   test_group_order();
   test_fifo_ties();
+  test_list_order();
+  test_group_status();
   test_ideal_block();
   if (failures) {
     printf("FAIL cbtm_model self-test: %d checks failed\n", failures);
