@@ -42,9 +42,10 @@ The checks below run on every test, whatever it drives:
   the two, and prints the delay it saw in the ``SUMMARY`` line.
 - No frame starts before the previous one ends on the wire.
 - The model checks every presented command (handle, length, class, group,
-  generation, *E*, *D*, stamp floor), the order within each class, every
-  reject reason, and that each accepted descriptor departs exactly once. It
-  also checks that no entry's *E* lies more than 2 *L* after its formation.
+  generation, *E*, *D*, stamp floor), the order within each class (see
+  below), every reject reason, and that each accepted descriptor departs
+  exactly once. It also checks that no entry's *E* lies more than 2 *L*
+  after its formation.
 - The policer checks every departure against the queue and group contracts.
   The bench fails the run unless the policer saw every departure.
 - No command of a paused class or under ``global_stop`` is newly presented
@@ -55,6 +56,85 @@ The checks below run on every test, whatever it drives:
   The scan stops after 20 mismatches, which already fail the run.
 - A cycle watchdog fails the run when nothing moves while descriptors are
   outstanding.
+
+Order checks
+------------
+
+The model keeps every waiting entry in a ready set of its class from the
+cycle by which the block must have put it in its heap. That cycle is the
+latest of the enqueue handshake, the previous handshake of the queue and
+*E* − *R*, plus 38 cycles (20 cycles enqueue to TVALID, 16 cycles
+turnaround, a fine wheel slot and rounding) plus Λ. Cycles in which a
+command waits for TREADY are not counted. When a command is presented, an
+entry in the ready set is judged against it as follows:
+
+- a waiting entry of a higher class is an error,
+- in the same class, a waiting entry with an earlier due date, or the same
+  due date and an earlier ready cycle, is an error.
+
+An entry is judged only if its class was not paused or stopped within the
+last order window (54 cycles plus Λ, 102 cycles at reset) and it has
+waited less than 2^46 ticks. The walk stops after 1,024 entries that
+cannot be judged.
+
+An entry of an enabled group can legally wait parked, so the model decides
+from the ports when the group has let every entry through. It charges
+each formed entry of the group ⌈*w* · *I_s,g*⌉, with the largest sustained
+interval among the active contract and the recorded commits, from the
+earliest cycle in which the entry can leave the wheel (*E* − *R* less two
+fine slots) until its departure. The group is open while
+
+    max(*E_g*, ``now``) + charges ≤ ``now`` + *R*
+
+and an entry of the group is judged like any other once its group has been
+open for a whole order window, with no commit recorded and not yet seen
+applied, no commit applied within the window, and *E_g* within ``now`` + Λ
+over the window, so that no command of the group can have bounced. The
+condition takes the charges of every entry that can have reached the
+limiter, so it never counts fewer than the block holds.
+
+While the group is not open, the model still checks the order of its parked
+lists. A list leaves in the order it entered, and a returned entry keeps its
+due date and tie order, so an entry of the same group and class that surely
+reached the limiter before the presented one could, and has an earlier or
+the same due date, must be presented first. The rule is waived while a
+command of the group can have bounced, and for an order window after a
+commit of the group.
+
+Group commits
+~~~~~~~~~~~~~
+
+A group commit is recorded at its write handshake and applied when no
+command of the group is picked or presented. The model learns the apply
+from the group generation in TUSER, or from a ``GROUP_STATUS`` read that
+shows it. The apply cycle matters only when the debt limit clamps the
+bucket point, and the model then takes the first cycle that explains the
+stamp, between the later of the write handshake and the group's last
+departure, and the presentation. A commit recorded while the previous one
+is certainly pending replaces it, which the model knows only while a
+command of the group presented before the earlier write handshake is still
+presented. Otherwise it takes the earlier commit as applied.
+
+``GROUP_STATUS`` reads are checked as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Situation at the read
+     - Allowed value
+   * - every recorded commit seen applied
+     - ``PENDING`` 0, generation of the last applied commit
+   * - a command of the group presented since before the first unseen
+       commit's write handshake is still presented
+     - ``PENDING`` 1, generation before that commit
+   * - otherwise
+     - any ``PENDING``, a generation between the applied one and the last
+       recorded one. A read of ``PENDING`` 0 with the last generation
+       applies the commits in the model
+
+A command that bounces keeps its descriptor popped, and the model's depth
+and shared limit checks already allow one popped, unpresented descriptor
+per queue, as for a paused pick.
 
 Unit tests
 ----------
@@ -240,6 +320,41 @@ Top-level tests
      - wrap
      - a 1 Mb/s queue with an entry in wheel level 2 that comes due after the
        wrap, and a 10 Mb/s queue across the wrap
+   * - ``top_park_s1``
+     - reduced
+     - two queues of a 1 Mb/s group (peak 1 Mb/s, *B* = 0) get a packet in
+       successive cycles beside 32 class 0 queues of 10 Gb/s at full load.
+       The second packet must not depart during the 40,000-cycle
+       utilization window (99.5 % or more), and departs at *E_g*, 215,040
+       cycles after the first
+   * - ``top_park_s3``
+     - default
+     - 512 groups at 400 Mb/s, each with 16 backlogged queues of 30 Mb/s in
+       every class, 64-byte frames, 297.6 Mpps and 99.5 % utilization over
+       24,000 of 32,000 cycles
+   * - ``top_park_r2``
+     - default
+     - four groups at 50 Gb/s, 64 backlogged queues of 4 Gb/s each, 99.5 %
+       utilization with 64-byte frames and then with 64 to 1,518 bytes
+   * - ``top_park_s5``
+     - reduced
+     - a 20 Gb/s group with four 10 Gb/s queues in class 0 and four in class
+       2. With class 0 paused, the group still delivers 99 % of its rate
+       over 30,000 cycles, and class 0 does not depart
+   * - ``top_park_over``
+     - default
+     - a 20 Gb/s group of 1,000 queues of 1 Gb/s in all classes. Delivered
+       group rate 99 % or more, and at least 100 presentations checked
+       under the group list rule
+   * - ``top_park_events``
+     - reduced
+     - a 5 Gb/s group of sixteen 2 Gb/s queues beside a disabled group, with
+       random pauses and stops, a 3,000-cycle stop with entries parked, a
+       group commit while a command of the group is held by TREADY (write
+       response during the hold, ``GROUP_STATUS`` pending with the old
+       generation, then applied), and a reset in mid-traffic with a
+       ``GROUP_SELECT`` write and a ``GROUP_STATUS`` read in the first cycle
+       after it
 
 Corner cases of the requirements
 --------------------------------
@@ -284,7 +399,7 @@ Design review rows
    * - R1
      - ``top_r1_rate``
    * - R2
-     - ``dispatch``, ``top_r1_rate`` (100 Gb/s case)
+     - ``dispatch``, ``top_r1_rate`` (100 Gb/s case), ``top_park_r2``
    * - R3
      - ``top_r3_group_classes``, ``top_paused_pick``
    * - R4
@@ -301,13 +416,30 @@ Design review rows
      - ``top_r9_debt_clamp``, ``calc_debt_window``, ``policer``
    * - R10
      - ``top_r10_stalled_commit``, ``top_commit_waiting``
-   * - S1, S2, S3, S5
-     - not covered, the features are not built
+   * - S1
+     - ``top_park_s1``
+   * - S2
+     - not covered, the run registers are not built
+   * - S3
+     - ``top_park_s3``
+   * - S5
+     - ``top_park_s5``
    * - S4
      - ``top_s4_group_rate``, ``dispatch``
    * - S6
      - ``top_s6_stamp_hold``, and the stability and departure report checks
        of every run
+   * - P1
+     - the order and exactly-once checks of the model in every parking test.
+       The group unit test with requests on every trigger in one cycle is
+       not written
+   * - P2
+     - ``top_park_s1``
+   * - P3
+     - ``top_park_events`` (commit while the group's command is held), with
+       the policer on every departure
+   * - P4
+     - ``top_park_s3``, ``top_park_r2``
 
 Cover points
 ------------
@@ -353,13 +485,29 @@ Not checked
   idle for the 2^45 ticks (7 million cycles) after which the scrubber acts
   on it, so a scrubber fault shows only if it changes a value it should
   have left alone.
-- Order in the few cases the model's order check leaves out: entries of a
-  class paused or stopped within the last 54 cycles plus the lookahead,
-  entries of an enabled group whose *E_g* lies beyond ``now`` + *R* or
-  that may be parked, and entries behind 1,024 others the check cannot
-  judge.
-- Group parking, the pick-time group check and same-queue runs, which are
-  not built (S1, S2, S3, S5).
+- Order in the cases the model's order check leaves out: entries of a
+  class paused or stopped within the last order window, and entries behind
+  1,024 others the check cannot judge.
+- Due-date order between entries of a group that is not open. A parked
+  entry returns to its heap when a return pass reaches it, which the ports
+  do not show, so a later entry of the group with an earlier due date can
+  legally be served first, and so can an entry of another group. Only the
+  order within one parked list is checked then. A group whose charges
+  exceed *R* is never open, which covers every over-rate group and every
+  group slower than 6.72 Gb/s, where one 64-byte entry is charged more
+  than *R*.
+- How long an entry of an open group can wait. The order check catches an
+  entry passed over by a later one, and the watchdog catches a block that
+  stops, but an entry of an open group that waits while nothing of its
+  class is presented is not bounded by a check of its own.
+- The apply cycle of a group commit beyond what the stamps and
+  ``GROUP_STATUS`` show. A commit seen applied only through
+  ``GROUP_STATUS`` is applied in the model at the read, so a debt clamp at
+  an earlier cycle would give a stamp mismatch that the model does not
+  resolve. No test clamps a group bucket that way.
+- Replacement of a pending group commit when the model cannot tell whether
+  the earlier one was applied. The tests write one group commit at a time.
+- Same-queue runs, which are not built (S2).
 - An entry that waits in a heap for more than 2^46 ticks.
 - The 2 *L* bound for a 1 Mb/s contract. Only bounds of a few hundred
   thousand cycles are reached. The rules themselves break the bound after a

@@ -634,6 +634,7 @@ module cbtm_tb #(
         queue_busy[w.target] = 0;
       end
       ACT_GROUP_COMMIT: begin
+        cbtm_model_commit_issued(w.issued);
         cbtm_model_group_commit(w.target, w.sustain, w.peak, w.burst, int'(w.control & 1), cycle);
       end
       ACT_COUNTER_SELECT: counter_select_tb = int'(w.data[15:0]);
@@ -857,6 +858,7 @@ module cbtm_tb #(
     end
     if (global_stop && cycle >= stop_rise + PAUSE_REACTION)
       tb_error($sformatf("queue %0d presented %0d cycles after global_stop rose", q, cycle - stop_rise));
+    park_presented();
   endfunction
 
   function automatic void dispatch_handshake();
@@ -879,6 +881,7 @@ module cbtm_tb #(
     wire_end = dep_time + 48'(64 * w);
     wire_end_valid = 1;
     cbtm_model_departure(q, {16'd0, dep_time}, cycle);
+    park_departed(w, dep_time);
     total_departed++;
     if (near_stamp_now) begin
       if (disp_valid_cycles < 11)
