@@ -258,6 +258,7 @@ static counter_read_t *g_reads;
 static int64_t g_n_reads, g_cap_reads;
 static int g_quiet;
 static int g_trace = -1;
+static int g_trace_pause, g_trace_stop;
 static uint64_t g_commit_issued;
 static int g_commit_issued_valid;
 
@@ -962,6 +963,10 @@ void cbtm_model_cycle(uint64_t cycle, int pause, int stop, int stalled) {
   g_cycle = cycle;
   if (stalled) g_stall_cycles++;
   charge_advance(cycle);
+  if (tracing() && (pause != g_trace_pause || stop != g_trace_stop))
+    printf("TRACE %llu pause %02x stop %d\n", (unsigned long long)cycle, pause, stop);
+  g_trace_pause = pause;
+  g_trace_stop = stop;
   for (p = 0; p < 8; p++) {
     if (pause & (1 << p)) {
       c = (int)((g_pause_map >> (3 * p)) & 7);
@@ -1266,6 +1271,19 @@ static int64_t earliest_insert(const queue_t *q, const packet_t *p) {
   return earliest;
 }
 
+/* Group state of a passed-over entry, for the error report */
+static void note_group(int qn, uint64_t cycle) {
+  const queue_t *q = &g_queues[qn];
+  const group_t *g;
+  if (q->entry.group >= g_num_groups) return;
+  g = &g_groups[q->entry.group];
+  if (!g->act.enable) return;
+  model_note("queue %d: group %d E_g is %lld ticks from now, charges %lld ticks, open from cycle %lld, ready since cycle %lld",
+             qn, q->entry.group, (long long)(g->eligible - now_abs(cycle)), (long long)g->charges,
+             (long long)(g->bad_adj + order_window() + (int64_t)g_stall_cycles),
+             (long long)cycle_at(q->entry.eligible - (i128)g_release_lead));
+}
+
 static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, uint64_t cycle) {
   int64_t threshold = adjusted(cycle);
   uint64_t window = (uint64_t)order_window();
@@ -1310,6 +1328,7 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
         if (k < cls) {
           model_error("priority: queue %d of class %d presented while queue %d of class %d had been ready for too long",
                       qn, cls, top->queue, k);
+          note_group(top->queue, cycle);
           heap_pop(&g_due_heap[k]);
           continue;
         }
@@ -1317,6 +1336,7 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
           model_error("EDD: queue %d with due %012llx presented while queue %d with due %012llx had been ready for too long",
                       qn, (unsigned long long)port_time(due), top->queue,
                       (unsigned long long)port_time(other->entry.due));
+          note_group(top->queue, cycle);
           heap_pop(&g_due_heap[k]);
           continue;
         }
