@@ -77,6 +77,12 @@ last order window (54 cycles plus Λ, 102 cycles at reset) and it has
 waited less than 2^46 ticks. The walk stops after 1,024 entries that
 cannot be judged.
 
+The same entries bound the wait of an idle link. When nothing has been
+presented or departed for an order window plus two maximum frames (238
+cycles), which covers a wire booked up to Λ by the last pick, and an entry
+that would be judged waits, the model reports it. The check runs every 16
+cycles.
+
 An entry of an enabled group can legally wait parked, so the model decides
 from the ports when the group has let every entry through. It charges
 each formed entry of the group ⌈*w* · *I_s,g*⌉, with the largest sustained
@@ -496,10 +502,11 @@ Not checked
   exceed *R* is never open, which covers every over-rate group and every
   group slower than 6.72 Gb/s, where one 64-byte entry is charged more
   than *R*.
-- How long an entry of an open group can wait. The order check catches an
-  entry passed over by a later one, and the watchdog catches a block that
-  stops, but an entry of an open group that waits while nothing of its
-  class is presented is not bounded by a check of its own.
+- How long an entry waits while other classes are served. An entry passed
+  over by its own or a lower class is caught by the order check, and an
+  entry left waiting on an idle link by the wait bound, but an entry that
+  waits behind a higher class has no bound, because strict priority allows
+  it.
 - The apply cycle of a group commit beyond what the stamps and
   ``GROUP_STATUS`` show. A commit seen applied only through
   ``GROUP_STATUS`` is applied in the model at the read, so a debt clamp at

@@ -45,6 +45,9 @@ typedef unsigned __int128 u128;
 #define ORDER_WALK_LIMIT 1024
 #define BAD_FOREVER INT64_MAX
 
+/* Cycles a maximum-size frame occupies on the wire, rounded up */
+#define MAX_FRAME_CYCLES 119
+
 /* Counters */
 #define COUNTER_BYTES 0
 #define COUNTER_DROPS 1
@@ -254,6 +257,8 @@ static int g_stop_ever;
 static heap_t g_ready_heap[16], g_due_heap[16];
 static heap_t g_charge_heap;
 static uint64_t g_group_order_checks, g_status_checks;
+static int64_t g_last_activity_adj; /* last presentation or departure, stall-adjusted */
+static uint64_t g_idle_errors;
 static counter_read_t *g_reads;
 static int64_t g_n_reads, g_cap_reads;
 static int g_quiet;
@@ -447,6 +452,7 @@ static void apply_queue_contract(int qn, const contract_t *c, uint64_t cycle, ui
 }
 
 static void form_entry(int qn);
+static void check_idle(uint64_t cycle);
 
 /* Redo a clamped conversion at the first cycle of its window that gives the
    presented E and D. Returns 1 when one was found. */
@@ -703,6 +709,8 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   memset(&g_charge_heap, 0, sizeof g_charge_heap);
   g_group_order_checks = 0;
   g_status_checks = 0;
+  g_last_activity_adj = 0;
+  g_idle_errors = 0;
   free(g_reads);
   g_reads = NULL;
   g_n_reads = g_cap_reads = 0;
@@ -967,6 +975,9 @@ void cbtm_model_cycle(uint64_t cycle, int pause, int stop, int stalled) {
     printf("TRACE %llu pause %02x stop %d\n", (unsigned long long)cycle, pause, stop);
   g_trace_pause = pause;
   g_trace_stop = stop;
+  if (g_presented_queue < 0 && (cycle & 15) == 0 &&
+      adjusted(cycle) - g_last_activity_adj > order_window() + 2 * MAX_FRAME_CYCLES)
+    check_idle(cycle);
   for (p = 0; p < 8; p++) {
     if (pause & (1 << p)) {
       c = (int)((g_pause_map >> (3 * p)) & 7);
@@ -1358,6 +1369,44 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
   }
 }
 
+/* An entry that the order check would judge must not wait while nothing is
+   presented for an order window plus two maximum frames, which covers a
+   wire booked up to the lookahead by the last pick. */
+static void check_idle(uint64_t cycle) {
+  int64_t threshold = adjusted(cycle);
+  uint64_t window = (uint64_t)order_window();
+  int k;
+  for (k = 0; k < g_num_classes; k++) {
+    heap_item_t *top;
+    heap_item_t held[ORDER_WALK_LIMIT];
+    int n_held = 0, i, found = -1;
+    while ((top = heap_top_live(&g_ready_heap[k])) != NULL && top->key < threshold) {
+      heap_item_t item = *top;
+      heap_pop(&g_ready_heap[k]);
+      item.key = (int64_t)g_queues[item.queue].entry.due;
+      heap_push(&g_due_heap[k], &item);
+    }
+    if (class_masked_recently(k, cycle, window)) continue;
+    while (n_held < ORDER_WALK_LIMIT && (top = heap_top_live(&g_due_heap[k])) != NULL) {
+      if (judgeable(top, cycle)) {
+        found = top->queue;
+        break;
+      }
+      held[n_held++] = *top;
+      heap_pop(&g_due_heap[k]);
+    }
+    for (i = 0; i < n_held; i++) heap_push(&g_due_heap[k], &held[i]);
+    if (found >= 0) {
+      g_idle_errors++;
+      model_error("wait: queue %d of class %d is eligible, but nothing was presented for %lld cycles", found, k,
+                  (long long)(threshold - g_last_activity_adj));
+      note_group(found, cycle);
+      g_last_activity_adj = threshold;
+      return;
+    }
+  }
+}
+
 /* COUNTERS */
 static void count_add(count_log_t *log, uint64_t cycle, uint64_t amount) {
   uint64_t total = log->size ? log->events[log->size - 1].total : 0;
@@ -1656,6 +1705,7 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   earliest = earliest_insert(q, &g_packets[pk]);
   q->seq++;
   g_presented_queue = qn;
+  g_last_activity_adj = adjusted(cycle);
   check_order(qn, cls, e->group, e->due, earliest, cycle);
 }
 
@@ -1735,6 +1785,7 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   q->last_event_cycle = cycle;
   g_presented_queue = -1;
   g_departures++;
+  g_last_activity_adj = adjusted(cycle);
 
   /* A pending commit shapes the next entry only */
   q->clamp_open = 0;
@@ -1780,6 +1831,7 @@ uint64_t cbtm_model_bound_errors(void) { return g_bound_errors; }
 uint64_t cbtm_model_counter_checks(void) { return g_counter_checks; }
 uint64_t cbtm_model_group_order_checks(void) { return g_group_order_checks; }
 uint64_t cbtm_model_group_status_checks(void) { return g_status_checks; }
+uint64_t cbtm_model_idle_errors(void) { return g_idle_errors; }
 void cbtm_model_quiet(int quiet) { g_quiet = quiet; }
 
 /* ADMISSION TEST AND DELAY BOUND */

@@ -81,6 +81,7 @@ uint64_t cbtm_model_bound_errors(void);
 uint64_t cbtm_model_counter_checks(void);
 uint64_t cbtm_model_group_order_checks(void);
 uint64_t cbtm_model_group_status_checks(void);
+uint64_t cbtm_model_idle_errors(void);
 void cbtm_model_quiet(int quiet);
 
 /* Admission test and delay bound, in wire bytes. A flow stands for count

@@ -699,6 +699,29 @@ static void test_fifo_ties(void) {
   expect_u64("FIFO tie kept", fifo_case(1), 0);
 }
 
+/* WAIT BOUND
+   Queue 95 (class 0, no group limit) gets a packet in cycle 10 with
+   E = 145,000 and nothing is presented up to cycle 1,000. It is in the
+   ready set from cycle 96, so the wait is reported once the link has been
+   idle for the order window plus two maximum frames. Under a pause of its
+   class the same wait is legal. */
+static uint64_t idle_case(int paused) {
+  uint64_t before, cycle;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(95, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(95, 64, 0x9500, 10);
+  before = cbtm_model_idle_errors();
+  cbtm_model_quiet(1);
+  for (cycle = 11; cycle <= 1000; cycle++) cbtm_model_cycle(cycle, paused ? 1 : 0, 0, 0);
+  cbtm_model_quiet(0);
+  return cbtm_model_idle_errors() - before;
+}
+
+static void test_wait_bound(void) {
+  expect_u64("eligible entry left waiting", idle_case(0) > 0, 1);
+  expect_u64("entry waiting under a pause", idle_case(1), 0);
+}
+
 /* RANDOM TRAFFIC THROUGH AN IDEAL BLOCK
    A second, plain implementation of the recurrences drives the model as an
    ideal block would: entries join the heap of their class when now reaches
@@ -922,6 +945,7 @@ int main(void) {
   test_fifo_ties();
   test_list_order();
   test_group_status();
+  test_wait_bound();
   test_ideal_block();
   if (failures) {
     printf("FAIL cbtm_model self-test: %d checks failed\n", failures);
