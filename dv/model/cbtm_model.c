@@ -1332,6 +1332,9 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
         else
           model_error("group list: queue %d of group %d presented ahead of queue %d of the same group and class with the same due %012llx, which reached the limiter first",
                       qn, group, top->queue, (unsigned long long)port_time(due));
+        model_note("queue %d reached the limiter by cycle %lld, queue %d not before cycle %lld, bounces possible until cycle %lld",
+                   top->queue, (long long)(top->ready + (int64_t)g_stall_cycles), qn, (long long)earliest,
+                   (long long)(g_groups[group].bounce_adj + (int64_t)g_stall_cycles));
         heap_pop(&g_due_heap[k]);
         continue;
       }
