@@ -142,6 +142,17 @@ A command that bounces keeps its descriptor popped, and the model's depth
 and shared limit checks already allow one popped, unpresented descriptor
 per queue, as for a paused pick.
 
+Parking tests
+~~~~~~~~~~~~~
+
+The ``top_park`` tests add one check of their own. A command of a group
+whose *E_g* lies more than Λ ahead must go back to its parked list, so
+every presentation whose stamp lies more than Λ beyond ``now`` fails the
+run. The group rate shares of ``top_park_s5`` and ``top_park_over`` (99 %
+of the sustained group rate over the window) show that the group is not
+held back. They are no accuracy measurement, because the requirements set
+the 0.01 % figure for queues only.
+
 Unit tests
 ----------
 
@@ -330,9 +341,9 @@ Top-level tests
      - reduced
      - two queues of a 1 Mb/s group (peak 1 Mb/s, *B* = 0) get a packet in
        successive cycles beside 32 class 0 queues of 10 Gb/s at full load.
-       The second packet must not depart during the 40,000-cycle
-       utilization window (99.5 % or more), and departs at *E_g*, 215,040
-       cycles after the first
+       The second packet must not be presented during the 40,000-cycle
+       utilization window (99.5 % or more), and departs no earlier than
+       *E_g*, 215,040 cycles after the first
    * - ``top_park_s3``
      - default
      - 512 groups at 400 Mb/s, each with 16 backlogged queues of 30 Mb/s in
