@@ -348,7 +348,8 @@ Top-level tests
      - default
      - 512 groups at 400 Mb/s, each with 16 backlogged queues of 30 Mb/s in
        every class, 64-byte frames, 297.6 Mpps and 99.5 % utilization over
-       24,000 of 32,000 cycles
+       24,000 of 32,000 cycles. The run, with the 8,704 commits before it,
+       takes about 2.5 minutes of wall time
    * - ``top_park_r2``
      - default
      - four groups at 50 Gb/s, 64 backlogged queues of 4 Gb/s each, 99.5 %
@@ -513,6 +514,11 @@ Not checked
   exceed *R* is never open, which covers every over-rate group and every
   group slower than 6.72 Gb/s, where one 64-byte entry is charged more
   than *R*.
+- The return latency of a parked entry. The specification gives no
+  figure, so the model allows an order window (102 cycles at reset) from
+  the cycle in which the group could send the entry. A slower return is
+  reported as an order error, and the specification then has to state the
+  latency.
 - How long an entry waits while other classes are served. An entry passed
   over by its own or a lower class is caught by the order check, and an
   entry left waiting on an idle link by the wait bound, but an entry that
