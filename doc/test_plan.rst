@@ -240,6 +240,195 @@ Top-level tests
      - wrap
      - a 1 Mb/s queue with an entry in wheel level 2 that comes due after the
        wrap, and a 10 Mb/s queue across the wrap
+   * - ``top_rate_fast_short``
+     - reduced
+     - rate accuracy of a lone queue with 64 and 256-byte frames at 200, 100
+       and 50 Gb/s, six cases in turn
+   * - ``top_rate_fast_long``
+     - reduced
+     - the same with 1,500 and 9,216-byte frames
+   * - ``top_rate_10g``, ``top_rate_1g``
+     - reduced
+     - the same at 10 and at 1 Gb/s with all four lengths
+   * - ``top_rate_r2``
+     - default
+     - rate accuracy of a lone 200 Gb/s queue of 256-byte frames
+   * - ``top_rate_s2``
+     - default
+     - rate accuracy of a 100 Gb/s queue of 64-byte frames beside 1,000
+       backlogged 100 Mb/s queues of its class
+   * - ``top_rate_slow_jumbo``
+     - wrap
+     - a 1 Mb/s jumbo-frame queue at its full contract, one gap of 23.6
+       million cycles with the entry beyond wheel level 1 and across the wrap
+
+Rate accuracy
+-------------
+
+The delivered rate of a queue is measured from the departure times *a* of
+its consecutive packets. A window of *n* packets spans *n* + 1 departures,
+and its rate is the wire bytes of the first *n* packets divided by the time
+from the first to the last of those departures. Wire bytes are counted as the
+contracts count them (frame bytes + 20 + ``OVERHEAD``, with ``OVERHEAD`` at
+0). The error is taken against 2^16 / *I_s* bytes per tick, and each case
+prints its own ``MEASURE`` line and fails on its own against the
+requirement's 0.01 %.
+
+In ``top_rate_fast_short``, ``top_rate_fast_long``, ``top_rate_10g``,
+``top_rate_1g`` and ``top_rate_r2`` the cases run one after another, each on
+a queue of its own that is alone on the link:
+
+- *I_s* is set from the rate, *I_p* at twice the rate (at most 200 Gb/s), and
+  *B* is one frame.
+- The bench keeps up to eight descriptors queued and sends exactly the
+  packets of the case, so the queue stays backlogged to the end of the window
+  and is empty before the next case starts.
+- The first four departures are left out. The burst is spent by the third.
+- The window holds 10,000 packets. Where they would take more than about
+  710,000 cycles, the window is cut to the packets that fit in 150,000
+  cycles, to keep the run time of the tests near four minutes.
+
+The five rates are 64, 128, 256, 1,280 and 12,800 ticks per byte. Every
+sustained product is then a whole number of ticks, so a queue that sends each
+packet at its eligible time measures an error of exactly zero. Fractional
+intervals are measured by ``top_r1_rate``.
+
+``top_rate_s2`` sets queues 0 to 999 to 100 Mb/s with *I_p* = *I_s* and queue
+1,000 to 100 Gb/s, all in class 0 with 64-byte frames, so the rates sum to the
+line rate. The fast queue is measured over 10,000 packets once the first
+packets of the slow queues have left. All queues are preloaded under
+``global_stop``, so the first packet of each queue is late, as the model
+expects.
+
+``top_rate_slow_jumbo`` runs a 1 Mb/s queue of 9,216-byte frames at its full
+contract (*I_s* = *I_p* = 12,800,000.0, *B* = 0) in the wrap build. Its bucket
+is full after reset, so its first frame is expected to leave at *A*. The entry
+of the second frame is formed at that departure with *E* 1.18e11 ticks ahead.
+That is beyond what wheel levels 0 and 1 reach in either build (2^35 ticks in
+the default build), and past the wrap of the time base. The test checks that
+each frame leaves at its *E*, that the second *E* is the first departure plus
+9,236 · 12,800,000 ticks, and that the second frame leaves after the wrap. The
+model and the policer check both departures. One gap takes 23.6 million
+cycles, so the test sends two frames. The first frame is enqueued right
+after the commit response, and it leaves 15,000 ticks after its *E*
+(see the results below).
+
+Results
+~~~~~~~
+
+The errors are signed, negative where the queue ran slow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 20 38
+
+   * - Case
+     - Packets
+     - Error
+     - Make target
+   * - 200 Gb/s, 64 B
+     - 10,000
+     - −93.28 %
+     - ``make test-top_rate_fast_short``
+   * - 200 Gb/s, 256 B
+     - 10,000
+     - −77.92 %
+     - ``make test-top_rate_fast_short``
+   * - 100 Gb/s, 64 B
+     - 10,000
+     - −86.56 %
+     - ``make test-top_rate_fast_short``
+   * - 100 Gb/s, 256 B
+     - 10,000
+     - −55.84 %
+     - ``make test-top_rate_fast_short``
+   * - 50 Gb/s, 64 B
+     - 10,000
+     - −73.12 %
+     - ``make test-top_rate_fast_short``
+   * - 50 Gb/s, 256 B
+     - 10,000
+     - −11.68 %
+     - ``make test-top_rate_fast_short``
+   * - 200 Gb/s, 1,500 B
+     - 10,000
+     - 0.000000 %
+     - ``make test-top_rate_fast_long``
+   * - 200 Gb/s, 9,216 B
+     - 1,264
+     - 0.000000 %
+     - ``make test-top_rate_fast_long``
+   * - 100 Gb/s, 1,500 B
+     - 10,000
+     - 0.000000 %
+     - ``make test-top_rate_fast_long``
+   * - 100 Gb/s, 9,216 B
+     - 629
+     - 0.000000 %
+     - ``make test-top_rate_fast_long``
+   * - 50 Gb/s, 1,500 B
+     - 1,922
+     - 0.000000 %
+     - ``make test-top_rate_fast_long``
+   * - 50 Gb/s, 9,216 B
+     - 312
+     - 0.000000 %
+     - ``make test-top_rate_fast_long``
+   * - 10 Gb/s, 64 B
+     - 10,000
+     - 0.000000 %
+     - ``make test-top_rate_10g``
+   * - 10 Gb/s, 256 B
+     - 10,000
+     - 0.000000 %
+     - ``make test-top_rate_10g``
+   * - 10 Gb/s, 1,500 B
+     - 380
+     - 0.000000 %
+     - ``make test-top_rate_10g``
+   * - 10 Gb/s, 9,216 B
+     - 58
+     - 0.000000 %
+     - ``make test-top_rate_10g``
+   * - 1 Gb/s, 64 B
+     - 693
+     - 0.000000 %
+     - ``make test-top_rate_1g``
+   * - 1 Gb/s, 256 B
+     - 207
+     - 0.000000 %
+     - ``make test-top_rate_1g``
+   * - 1 Gb/s, 1,500 B
+     - 34
+     - 0.000000 %
+     - ``make test-top_rate_1g``
+   * - 1 Gb/s, 9,216 B
+     - 2
+     - 0.000000 %
+     - ``make test-top_rate_1g``
+   * - R2: lone 200 Gb/s, 256 B, default build
+     - 10,000
+     - −77.92 %
+     - ``make test-top_rate_r2``
+   * - S2: 100 Gb/s, 64 B, beside 1,000 queues at 100 Mb/s
+     - 10,000
+     - −86.89 %
+     - ``make test-top_rate_s2``
+   * - 1 Mb/s, 9,216 B, full contract, departures against *E*
+     - 2
+     - first at *E* + 15,000 ticks, second at *E*
+     - ``make test-top_rate_slow_jumbo``
+
+The capped cases send one packet per 16-cycle turnaround (13.4 Gb/s of 64-byte
+frames, 44.2 Gb/s of 256-byte frames), because same-queue runs are not built.
+The fast queue of ``top_rate_s2`` sends one packet per 16.4 cycles (13.1 Gb/s).
+In ``top_rate_slow_jumbo`` the first frame is presented 22 cycles after its
+enqueue handshake, 3 cycles after its arrival time. A probe with an
+uncommitted copy of the bench measured 19 cycles for an enqueue 300 cycles
+after the commit response and 22 to 23 cycles for one right after it, in the
+reduced build. The second frame leaves exactly at its *E*, 118,220,800,000
+ticks after the first departure. These tests are listed in
+``dv/known_failures.txt``.
 
 Corner cases of the requirements
 --------------------------------
@@ -260,7 +449,8 @@ Corner cases of the requirements
    * - thousands of queues coming due in one fine slot
      - ``top_one_slot``
    * - a 1 Mb/s jumbo-frame queue spanning the coarsest level
-     - ``top_slow_wheel_wrap`` in part (see below), ``wheel_coarse``
+     - ``top_rate_slow_jumbo`` for one gap, also ``top_slow_wheel_wrap`` and
+       ``wheel_coarse``
    * - burst tolerance after reset, after a commit and across the wrap
      - ``top_burst_full``, ``top_burst_wrap``
    * - commit against a waiting entry
@@ -282,9 +472,11 @@ Design review rows
    * - Row
      - Tests
    * - R1
-     - ``top_r1_rate``
+     - ``top_r1_rate``, ``top_rate_fast_long``, ``top_rate_10g``,
+       ``top_rate_1g``
    * - R2
-     - ``dispatch``, ``top_r1_rate`` (100 Gb/s case)
+     - ``dispatch``, ``top_rate_r2``, ``top_rate_fast_short``, ``top_r1_rate``
+       (100 Gb/s case)
    * - R3
      - ``top_r3_group_classes``, ``top_paused_pick``
    * - R4
@@ -301,8 +493,10 @@ Design review rows
      - ``top_r9_debt_clamp``, ``calc_debt_window``, ``policer``
    * - R10
      - ``top_r10_stalled_commit``, ``top_commit_waiting``
-   * - S1, S2, S3, S5
+   * - S1, S3, S5
      - not covered, the features are not built
+   * - S2
+     - ``top_rate_s2``, which fails because the run registers are not built
    * - S4
      - ``top_s4_group_rate``, ``dispatch``
    * - S6
@@ -343,10 +537,11 @@ Not checked
 - The burst after a long idle. Refilling a 16 MiB bucket at 1 Mb/s takes
   134 s of block time. Only the bucket after reset, after commits and
   across the wrap is tested.
-- A 1 Mb/s jumbo-frame queue limited by its full contract. Its next entry
-  lies 1.18e11 ticks (23.6 million cycles) ahead, which is too long to
-  simulate. ``top_slow_wheel_wrap`` uses a 1 Mb/s sustained rate with a
-  faster peak, so its entry reaches level 2 but not the far end of it.
+- More than one gap of a 1 Mb/s jumbo-frame queue at its full contract.
+  Each gap is 1.18e11 ticks (23.6 million cycles), so
+  ``top_rate_slow_jumbo`` simulates one.
+- Rate accuracy over 10,000 packets where they take more than about 710,000
+  cycles. Those windows are cut to 150,000 cycles (see the results table).
 - The scrubber. The model does not simulate it, because with full buckets
   it has no visible effect except on an entry that waits in the block for
   more than 2^46 ticks, and no test reaches that. No test leaves a queue
