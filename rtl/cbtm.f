@@ -39,6 +39,13 @@ rtl/cbtm_wheel_drain.sv
 rtl/cbtm_wheel_coarse.sv
 rtl/cbtm_group.sv
 rtl/cbtm_group_mult.sv
+rtl/cbtm_group_charge.sv
+rtl/cbtm_group_project.sv
+rtl/cbtm_group_park.sv
+rtl/cbtm_group_timer.sv
+rtl/cbtm_group_commit.sv
+rtl/cbtm_group_admit.sv
+rtl/cbtm_group_return.sv
 rtl/cbtm_sched.sv
 rtl/cbtm_sched_heap.sv
 rtl/cbtm_wire.sv

@@ -1,4 +1,4 @@
-// Group limiter: entry merge, group state and contracts, commits and scrubbing.
+// Group limiter: group state and contracts, parking, returns, commits and scrubbing.
 module cbtm_group
   import cbtm_pkg::*;
 (
@@ -29,8 +29,22 @@ module cbtm_group
     logic    full;
   } group_state_t;
 
+  typedef struct packed {
+    gen_t  gen;
+    time_t tau;
+  } side_contract_t;
+
+  typedef struct packed {
+    time_t eligible;
+    logic  full;
+  } eligibility_t;
+
   localparam int CONTRACT_W = $bits(group_contract_t);
   localparam int STATE_W = $bits(group_state_t);
+  localparam int SIDE_W = $bits(side_contract_t);
+  localparam int ELIGIBILITY_W = $bits(eligibility_t);
+  localparam int SUM_W = CHARGE_W + QUEUE_W;
+  localparam int LIST_W = GROUP_W + CLASS_W;
   localparam group_t LAST_GROUP = group_t'(NUM_GROUPS - 1);
 
   // INIT SWEEP
@@ -51,70 +65,37 @@ module cbtm_group
 
   assign cfg.group_init_done = init_done;
 
-  // ENTRY MERGE
-  // An entry that dispatch returned goes first and keeps its tie stamp and
-  // descriptor. The direct and released inputs take turns when both wait, and
-  // their entries are stamped with the admission time. The scheduler's insert
-  // port never blocks after reset, so a returned entry is always taken.
-  logic         merge_valid;
-  sched_entry_t merge_data;
-  logic         merge_take;
-  logic         prefer_released;
-  logic         take_released;
-
-  assign merge_take = init_done && (!merge_valid || to_sched.ready);
-  assign take_released = released.valid && (!direct.valid || prefer_released);
-  assign returned.ready = merge_take;
-  assign direct.ready = merge_take && !returned.valid && !take_released;
-  assign released.ready = merge_take && !returned.valid && take_released;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      merge_valid     <= 1'b0;
-      prefer_released <= 1'b0;
-    end else if (merge_take) begin
-      merge_valid <= returned.valid || direct.valid || released.valid;
-      if (!returned.valid && direct.valid && released.valid) begin
-        prefer_released <= !take_released;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (merge_take) begin
-      if (returned.valid) begin
-        merge_data <= returned.data.item;
-      end else begin
-        merge_data <= '{
-            entry: take_released ? released.data : direct.data,
-            tie: tm.now,
-            charge: '0,
-            desc: '0
-        };
-      end
-    end
-  end
-
-  assign to_sched.valid = merge_valid;
-  assign to_sched.data  = merge_data;
+  // GROUP FLAGS
+  logic [NUM_GROUPS-1:0] enabled;
+  logic [NUM_GROUPS-1:0] pending;
+  logic [NUM_GROUPS-1:0] armed;
+  logic [NUM_GROUPS-1:0] in_return;
+  logic [NUM_GROUPS-1:0] locked;
+  logic [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty;
 
   // STATE WRITE PORT
-  // Init, commit, departure and scrub writes share one port. A commit runs
-  // only while dispatch is idle, and a scrub waits for a free cycle.
+  // Init, commit, departure and scrub writes share one port. A commit waits
+  // for a cycle without a departure write, and a scrub for a free cycle.
   logic            state_we;
   group_t          state_wr_group;
   group_state_t    state_wr_data;
   logic            contract_we;
   group_t          contract_wr_group;
   group_contract_t contract_wr_data;
+  logic            depart_write;
 
-  logic            commit_write;
+  logic            commit_valid;
+  logic            commit_ready;
   group_t          commit_group;
   group_state_t    commit_state;
   group_contract_t commit_contract;
   logic            scrub_write;
   group_t          scrub_group;
   group_state_t    scrub_state;
+
+  // A disabled group keeps its state, as if it had no departures.
+  assign depart_write = grp.upd_valid && enabled[grp.upd_group];
+  assign commit_ready = init_done && !depart_write;
 
   always_comb begin
     state_we          = 1'b0;
@@ -134,12 +115,12 @@ module cbtm_group
       contract_we       = 1'b1;
       contract_wr_group = init_group;
       contract_wr_data  = '0;
-    end else if (commit_write) begin
+    end else if (commit_valid && commit_ready) begin
       state_we       = 1'b1;
       state_wr_group = commit_group;
       state_wr_data  = commit_state;
       contract_we    = 1'b1;
-    end else if (grp.upd_valid) begin
+    end else if (depart_write) begin
       state_we = 1'b1;
     end else if (scrub_write) begin
       state_we       = 1'b1;
@@ -148,14 +129,30 @@ module cbtm_group
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled <= '0;
+    end else if (contract_we) begin
+      enabled[contract_wr_group] <= contract_wr_data.enable;
+    end
+  end
+
   // RAMS
+  // Every reader has its own copy of the group state, written in lockstep.
   logic            check_rd_en;
   group_t          check_rd_group;
   logic            side_rd_en;
   group_t          side_rd_group;
+  group_t          admit_rd_group;
+  logic            return_rd_en;
+  group_t          return_rd_group;
   group_state_t    check_state_rd;
   group_state_t    side_state_rd;
+  eligibility_t    admit_state_rd;
+  eligibility_t    return_state_rd;
   group_contract_t contract_rd;
+  side_contract_t  side_contract_rd;
+  interval_t       admit_sustain_rd;
 
   cbtm_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
@@ -170,8 +167,32 @@ module cbtm_group
       .rd_data(contract_rd)
   );
 
-  // Two copies written in lockstep: one read port serves picks, the other
-  // the scrubber, so the scrubber never steals a pick cycle.
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(SIDE_W)
+  ) u_side_contract_ram (
+      .clk    (clk),
+      .wr_en  (contract_we),
+      .wr_addr(contract_wr_group),
+      .wr_data({contract_wr_data.gen, contract_wr_data.tau}),
+      .rd_en  (side_rd_en),
+      .rd_addr(side_rd_group),
+      .rd_data(side_contract_rd)
+  );
+
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(INTERVAL_W)
+  ) u_admit_sustain_ram (
+      .clk    (clk),
+      .wr_en  (contract_we),
+      .wr_addr(contract_wr_group),
+      .wr_data(contract_wr_data.sustain),
+      .rd_en  (1'b1),
+      .rd_addr(admit_rd_group),
+      .rd_data(admit_sustain_rd)
+  );
+
   cbtm_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
       .WIDTH(STATE_W)
@@ -198,39 +219,35 @@ module cbtm_group
       .rd_data(side_state_rd)
   );
 
-  // The scrubber keeps its own copy of tau, so that it never takes the
-  // contract read port from a lookup.
-  time_t scrub_tau;
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(ELIGIBILITY_W)
+  ) u_state_admit_ram (
+      .clk    (clk),
+      .wr_en  (state_we),
+      .wr_addr(state_wr_group),
+      .wr_data({state_wr_data.eligible, state_wr_data.full}),
+      .rd_en  (1'b1),
+      .rd_addr(admit_rd_group),
+      .rd_data(admit_state_rd)
+  );
 
   cbtm_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
-      .WIDTH(TIME_W)
-  ) u_scrub_tau_ram (
+      .WIDTH(ELIGIBILITY_W)
+  ) u_state_return_ram (
       .clk    (clk),
-      .wr_en  (contract_we),
-      .wr_addr(contract_wr_group),
-      .wr_data(contract_wr_data.tau),
-      .rd_en  (side_rd_en),
-      .rd_addr(side_rd_group),
-      .rd_data(scrub_tau)
+      .wr_en  (state_we),
+      .wr_addr(state_wr_group),
+      .wr_data({state_wr_data.eligible, state_wr_data.full}),
+      .rd_en  (return_rd_en),
+      .rd_addr(return_rd_group),
+      .rd_data(return_state_rd)
   );
 
   // PICK-TIME LOOKUP
-  typedef enum logic [2:0] {
-    COMMIT_IDLE,
-    COMMIT_DRAIN,
-    COMMIT_READ,
-    COMMIT_CONVERT,
-    COMMIT_CLAMP,
-    COMMIT_RAISE,
-    COMMIT_WRITE
-  } commit_state_e;
-
-  commit_state_e commit_state_q;
-  group_commit_t commit_request;
-
-  assign check_rd_en = grp.check_valid || (commit_state_q == COMMIT_READ);
-  assign check_rd_group = (commit_state_q == COMMIT_READ) ? commit_request.group : grp.check_group;
+  assign check_rd_en = grp.check_valid;
+  assign check_rd_group = grp.check_group;
 
   logic         write_seen;  // the write of the previous cycle
   group_t       write_seen_group;
@@ -252,17 +269,20 @@ module cbtm_group
   logic         lookup_valid_1;
   group_t       lookup_group_1;
   len_t         lookup_wire_1;
+  logic         lookup_pending_1;
   logic         lookup_valid_2;
   group_t       lookup_group_2;
   group_state_t lookup_state_2;
   logic         lookup_enable_2;
   gen_t         lookup_gen_2;
   time_t        lookup_tau_2;
+  logic         lookup_pending_2;
   logic         lookup_valid_3;
   group_state_t lookup_state_3;
   logic         lookup_enable_3;
   gen_t         lookup_gen_3;
   time_t        lookup_tau_3;
+  logic         lookup_pending_3;
   group_state_t state_fwd_1;
   group_state_t state_fwd_2;
 
@@ -292,18 +312,23 @@ module cbtm_group
     end
   end
 
+  // The pending flag is taken in the pick cycle. A commit written in that
+  // cycle is still pending then, and the contract read returns the old word.
   always_ff @(posedge clk) begin
-    lookup_group_1  <= grp.check_group;
-    lookup_wire_1   <= grp.check_wire;
-    lookup_group_2  <= lookup_group_1;
-    lookup_state_2  <= state_fwd_1;
-    lookup_enable_2 <= contract_rd.enable;
-    lookup_gen_2    <= contract_rd.gen;
-    lookup_tau_2    <= contract_rd.tau;
-    lookup_state_3  <= state_fwd_2;
-    lookup_enable_3 <= lookup_enable_2;
-    lookup_gen_3    <= lookup_gen_2;
-    lookup_tau_3    <= lookup_tau_2;
+    lookup_group_1   <= grp.check_group;
+    lookup_wire_1    <= grp.check_wire;
+    lookup_pending_1 <= pending[grp.check_group];
+    lookup_group_2   <= lookup_group_1;
+    lookup_state_2   <= state_fwd_1;
+    lookup_enable_2  <= contract_rd.enable;
+    lookup_gen_2     <= contract_rd.gen;
+    lookup_tau_2     <= contract_rd.tau;
+    lookup_pending_2 <= lookup_pending_1;
+    lookup_state_3   <= state_fwd_2;
+    lookup_enable_3  <= lookup_enable_2;
+    lookup_gen_3     <= lookup_gen_2;
+    lookup_tau_3     <= lookup_tau_2;
+    lookup_pending_3 <= lookup_pending_2;
   end
 
   product_t sustain_product;
@@ -334,130 +359,397 @@ module cbtm_group
   assign grp.rsp_s_point = lookup_state_3.s_point;
   assign grp.rsp_eligible = lookup_state_3.eligible;
   assign grp.rsp_full = lookup_state_3.full;
-  assign grp.rsp_pending = 1'b0;
+  assign grp.rsp_pending = lookup_pending_3;
+  assign grp.hold = 1'b0;
+
+  // SIDE PORT
+  // The commit switch, the status read and the scrubber share the side
+  // copies, in that order of priority.
+  logic   commit_side_read;
+  group_t commit_side_group;
+  logic   status_wait;
+  group_t status_group;
+  logic   status_read;
+  logic   status_answer;
+  logic   scrub_read;
+  logic   scrub_read_wanted;
+
+  assign status_read = status_wait && !commit_side_read;
+  assign scrub_read = scrub_read_wanted && !commit_side_read && !status_read;
+  assign side_rd_en = commit_side_read || status_read || scrub_read;
+  assign side_rd_group = commit_side_read ? commit_side_group
+      : status_read ? status_group : scrub_group;
 
   // GROUP STATUS
-  assign cfg.group_status_valid = 1'b0;
-  assign cfg.group_status_pending = 1'b0;
-  assign cfg.group_status_gen = '0;
-
-  // COMMIT
-  // A commit is recorded at once, then picks are held until dispatch has
-  // nothing in flight, so no presented command of the group sees the switch.
-  localparam int WIDE_W = SPOINT_W + 3;  // signed distance from now, with fraction
-  localparam logic signed [WIDE_W-1:0] DISTANCE_FLOOR = -$signed(
-      WIDE_W'({CLAMP_BEHIND, FRAC_W'(0)})
-  );
-
-  group_state_t              commit_old;
-  gen_t                      commit_old_gen;
-  time_t                     commit_old_tau;
-  logic signed  [WIDE_W-1:0] commit_distance;
-  logic signed  [WIDE_W-1:0] commit_limit;
-  time_t                     commit_now;
-  spoint_t                   commit_s_point;
-  spoint_t                   old_offset;
-  logic signed  [WIDE_W-1:0] old_distance;
-  logic signed  [WIDE_W-1:0] tau_change;
-  logic signed  [WIDE_W-1:0] new_distance;
-  time_t                     s_ceil;
-
-  function automatic logic not_before(time_t x, time_t y, time_t reference);
-    time_t dx;
-    time_t dy;
-    dx = x - reference;
-    dy = y - reference;
-    return {dx < AHEAD_WINDOW, dx} >= {dy < AHEAD_WINDOW, dy};
-  endfunction
-
-  assign cfg.group_commit_ready = init_done && (commit_state_q == COMMIT_IDLE);
-  assign grp.hold = (commit_state_q != COMMIT_IDLE);
-
-  // The debt clamp needs the converted point without wrapping, because
-  // S + tau - tau' can lie beyond the ahead window after a large cut in tau. A
-  // point that falls further behind than the scrubber floor is held there,
-  // which is exact because such a bucket is full.
-  assign old_offset = commit_old.s_point - {commit_now, FRAC_W'(0)};
-  assign old_distance = (old_offset[SPOINT_W-1-:(TIME_W-AHEAD_WINDOW_W)] == '0) ? $signed(
-      {3'b000, old_offset}
-  ) : $signed(
-      {3'b111, old_offset}
-  );
-  assign tau_change = $signed(
-      WIDE_W'(commit_old_tau)
-  ) - $signed(
-      WIDE_W'(commit_request.derived.tau)
-  );
-  assign new_distance = old_distance + (tau_change <<< FRAC_W);
-  assign s_ceil = commit_s_point[SPOINT_W-1:FRAC_W] + TIME_W'(commit_s_point[FRAC_W-1:0] != '0);
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_state_q <= COMMIT_IDLE;
-      commit_write   <= 1'b0;
+      status_wait   <= 1'b0;
+      status_answer <= 1'b0;
     end else begin
-      commit_write <= 1'b0;
-      case (commit_state_q)
-        COMMIT_IDLE: begin
-          if (cfg.group_commit_valid && init_done) begin
-            commit_state_q <= COMMIT_DRAIN;
-          end
-        end
-        COMMIT_DRAIN: begin
-          if (grp.idle && !lookup_valid_1 && !lookup_valid_2 && !lookup_valid_3) begin
-            commit_state_q <= COMMIT_READ;
-          end
-        end
-        COMMIT_READ: commit_state_q <= COMMIT_CONVERT;
-        COMMIT_CONVERT: commit_state_q <= COMMIT_CLAMP;
-        COMMIT_CLAMP: commit_state_q <= COMMIT_RAISE;
-        COMMIT_RAISE: begin
-          commit_state_q <= COMMIT_WRITE;
-          commit_write   <= 1'b1;
-        end
-        COMMIT_WRITE: commit_state_q <= COMMIT_IDLE;
-        default: commit_state_q <= COMMIT_IDLE;
-      endcase
+      status_answer <= status_read;
+      if (cfg.group_status_req) begin
+        status_wait <= 1'b1;
+      end else if (status_read) begin
+        status_wait <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cfg.group_commit_valid && cfg.group_commit_ready) begin
-      commit_request <= cfg.group_commit;
+    if (cfg.group_status_req) begin
+      status_group <= cfg.group_status_group;
     end
-    case (commit_state_q)
-      COMMIT_CONVERT: begin
-        commit_old     <= check_state_rd;
-        commit_old_gen <= contract_rd.gen;
-        commit_old_tau <= contract_rd.tau;
-        commit_now     <= tm.now;
+  end
+
+  assign cfg.group_status_valid = status_answer;
+  assign cfg.group_status_pending = pending[status_group];
+  assign cfg.group_status_gen = side_contract_rd.gen;
+
+  // COMMITS
+  logic   applied_valid;
+  group_t applied_group;
+
+  assign cfg.group_commit_ready = init_done;
+
+  cbtm_group_commit u_commit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .now           (tm.now),
+      .record_valid  (cfg.group_commit_valid && init_done),
+      .record        (cfg.group_commit),
+      .pick_valid    (grp.check_valid),
+      .pick_group    (grp.check_group),
+      .depart_valid  (grp.upd_valid),
+      .depart_group  (grp.upd_group),
+      .back_valid    (returned.valid && returned.ready),
+      .back_group    (returned.data.item.entry.group),
+      .in_return     (in_return),
+      .side_read     (commit_side_read),
+      .side_group    (commit_side_group),
+      .old_s_point   (side_state_rd.s_point),
+      .old_eligible  (side_state_rd.eligible),
+      .old_full      (side_state_rd.full),
+      .old_tau       (side_contract_rd.tau),
+      .old_gen       (side_contract_rd.gen),
+      .write_valid   (commit_valid),
+      .write_ready   (commit_ready),
+      .write_group   (commit_group),
+      .write_s_point (commit_state.s_point),
+      .write_eligible(commit_state.eligible),
+      .write_full    (commit_state.full),
+      .write_enable  (commit_contract.enable),
+      .write_gen     (commit_contract.gen),
+      .write_sustain (commit_contract.sustain),
+      .write_peak    (commit_contract.peak),
+      .write_tau     (commit_contract.tau),
+      .pending       (pending),
+      .applied_valid (applied_valid),
+      .applied_group (applied_group)
+  );
+
+  // CHARGES
+  // Charges are added when an entry enters its heap and retired at its
+  // departure update or its bounce, so each bank set has one writer.
+  logic    add_valid;
+  group_t  add_group;
+  class_t  add_class;
+  charge_t add_charge;
+  logic    retire_valid;
+  logic    bounce_retire_valid;
+  group_t  bounce_retire_group;
+  class_t  bounce_retire_class;
+  charge_t bounce_retire_charge;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_added;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_retired;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_added;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_retired;
+
+  assign retire_valid = grp.upd_valid || bounce_retire_valid;
+
+  cbtm_group_charge #(
+      .SUM_W(SUM_W)
+  ) u_added (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_valid  (!init_done),
+      .init_group  (init_group),
+      .add_valid   (add_valid),
+      .add_group   (add_group),
+      .add_class   (add_class),
+      .add_charge  (add_charge),
+      .first_valid (1'b1),
+      .first_group (admit_rd_group),
+      .first_sum   (admit_added),
+      .second_valid(return_rd_en),
+      .second_group(return_rd_group),
+      .second_sum  (return_added)
+  );
+
+  cbtm_group_charge #(
+      .SUM_W(SUM_W)
+  ) u_retired (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_valid  (!init_done),
+      .init_group  (init_group),
+      .add_valid   (retire_valid),
+      .add_group   (grp.upd_valid ? grp.upd_group : bounce_retire_group),
+      .add_class   (grp.upd_valid ? grp.upd_class : bounce_retire_class),
+      .add_charge  (grp.upd_valid ? grp.upd_charge : bounce_retire_charge),
+      .first_valid (1'b1),
+      .first_group (admit_rd_group),
+      .first_sum   (admit_retired),
+      .second_valid(return_rd_en),
+      .second_group(return_rd_group),
+      .second_sum  (return_retired)
+  );
+
+  // PARKED LISTS
+  logic                admit_list_read_valid;
+  logic   [LIST_W-1:0] admit_list_read_list;
+  logic                admit_list_op_valid;
+  logic                admit_list_op_push;
+  queue_t              admit_list_op_queue;
+  sched_entry_t        admit_list_op_item;
+  logic                return_list_read_valid;
+  logic   [LIST_W-1:0] return_list_read_list;
+  logic                return_list_remove;
+  sched_entry_t        return_list_item;
+
+  cbtm_group_park u_park (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .admit_read_valid (admit_list_read_valid),
+      .admit_read_list  (admit_list_read_list),
+      .admit_op_valid   (admit_list_op_valid),
+      .admit_op_push    (admit_list_op_push),
+      .admit_op_queue   (admit_list_op_queue),
+      .admit_op_item    (admit_list_op_item),
+      .return_read_valid(return_list_read_valid),
+      .return_read_list (return_list_read_list),
+      .return_remove    (return_list_remove),
+      .return_item      (return_list_item),
+      .nonempty         (nonempty)
+  );
+
+  // TIMERS
+  logic   admit_arm_valid;
+  group_t admit_arm_group;
+  time_t  admit_arm_time;
+  logic   admit_arm_space;
+  logic   return_arm_valid;
+  group_t return_arm_group;
+  time_t  return_arm_time;
+  logic   return_arm_space;
+  logic   timer_valid;
+  group_t timer_group;
+
+  cbtm_group_timer u_timer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .admit_valid (admit_arm_valid),
+      .admit_group (admit_arm_group),
+      .admit_time  (admit_arm_time),
+      .admit_space (admit_arm_space),
+      .return_valid(return_arm_valid),
+      .return_group(return_arm_group),
+      .return_time (return_arm_time),
+      .return_space(return_arm_space),
+      .armed       (armed),
+      .fire_valid  (timer_valid),
+      .fire_group  (timer_group),
+      .global_cfg  (cfg.global_cfg),
+      .sys_ready   (cfg.sys_ready),
+      .tm          (tm)
+  );
+
+  // ADMISSION
+  logic         admit_request_valid;
+  group_t       admit_request_group;
+  logic         fast_valid;
+  sched_entry_t fast_data;
+  logic         fast_ready;
+  logic         queued_valid;
+  sched_entry_t queued_data;
+  logic         queued_add;
+  logic         queued_ready;
+  logic         queued_full;
+
+  cbtm_group_admit #(
+      .SUM_W(SUM_W)
+  ) u_admit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done      (init_done),
+      .direct         (direct),
+      .released       (released),
+      .returned       (returned),
+      .now            (tm.now),
+      .class_paused   (tm.class_paused),
+      .release_lead   (cfg.global_cfg.release_lead),
+      .enabled        (enabled),
+      .pending        (pending),
+      .armed          (armed),
+      .in_return      (in_return),
+      .nonempty       (nonempty),
+      .locked         (locked),
+      .read_group     (admit_rd_group),
+      .read_sustain   (admit_sustain_rd),
+      .read_eligible  (admit_state_rd.eligible),
+      .read_full      (admit_state_rd.full),
+      .read_added     (admit_added),
+      .read_retired   (admit_retired),
+      .list_read_valid(admit_list_read_valid),
+      .list_read_list (admit_list_read_list),
+      .list_op_valid  (admit_list_op_valid),
+      .list_op_push   (admit_list_op_push),
+      .list_op_queue  (admit_list_op_queue),
+      .list_op_item   (admit_list_op_item),
+      .arm_valid      (admit_arm_valid),
+      .arm_group      (admit_arm_group),
+      .arm_time       (admit_arm_time),
+      .arm_space      (admit_arm_space),
+      .request_valid  (admit_request_valid),
+      .request_group  (admit_request_group),
+      .retire_valid   (bounce_retire_valid),
+      .retire_group   (bounce_retire_group),
+      .retire_class   (bounce_retire_class),
+      .retire_charge  (bounce_retire_charge),
+      .retire_ready   (!grp.upd_valid),
+      .fast_valid     (fast_valid),
+      .fast_data      (fast_data),
+      .fast_ready     (fast_ready),
+      .queued_valid   (queued_valid),
+      .queued_data    (queued_data),
+      .queued_add     (queued_add),
+      .queued_ready   (queued_ready),
+      .queued_full    (queued_full)
+  );
+
+  // RETURN
+  logic         head_valid;
+  sched_entry_t head_data;
+  logic         head_add;
+  logic         head_ready;
+  logic         head_full;
+
+  cbtm_group_return #(
+      .SUM_W(SUM_W)
+  ) u_return (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done),
+      .now                (tm.now),
+      .class_paused       (tm.class_paused),
+      .release_lead       (cfg.global_cfg.release_lead),
+      .timer_valid        (timer_valid),
+      .timer_group        (timer_group),
+      .depart_valid       (grp.upd_valid),
+      .depart_group       (grp.upd_group),
+      .applied_valid      (applied_valid),
+      .applied_group      (applied_group),
+      .admit_request_valid(admit_request_valid),
+      .admit_request_group(admit_request_group),
+      .enabled            (enabled),
+      .pending            (pending),
+      .locked             (locked),
+      .armed              (armed),
+      .nonempty           (nonempty),
+      .in_return          (in_return),
+      .read_valid         (return_rd_en),
+      .read_group         (return_rd_group),
+      .read_eligible      (return_state_rd.eligible),
+      .read_full          (return_state_rd.full),
+      .read_added         (return_added),
+      .read_retired       (return_retired),
+      .list_read_valid    (return_list_read_valid),
+      .list_read_list     (return_list_read_list),
+      .list_remove        (return_list_remove),
+      .list_item          (return_list_item),
+      .arm_valid          (return_arm_valid),
+      .arm_group          (return_arm_group),
+      .arm_time           (return_arm_time),
+      .arm_space          (return_arm_space),
+      .out_valid          (head_valid),
+      .out_data           (head_data),
+      .out_add            (head_add),
+      .out_ready          (head_ready),
+      .out_full           (head_full)
+  );
+
+  // SCHEDULER INSERT
+  // Returned heads and the admission side take turns, and a side whose FIFO
+  // is full goes first. A source offered and not yet taken keeps the port,
+  // so the offer stays stable.
+  typedef enum logic [1:0] {
+    FROM_FAST,
+    FROM_QUEUED,
+    FROM_RETURN
+  } source_e;
+
+  source_e source;
+  source_e held_source;
+  logic    held;
+  logic    return_turn;
+  logic    admit_side_valid;
+  logic    return_first;
+
+  assign admit_side_valid = queued_valid || fast_valid;
+  assign return_first = (head_full != queued_full) ? head_full : return_turn;
+
+  always_comb begin
+    if (held) begin
+      source = held_source;
+    end else if (head_valid && (return_first || !admit_side_valid)) begin
+      source = FROM_RETURN;
+    end else if (queued_valid) begin
+      source = FROM_QUEUED;
+    end else begin
+      source = FROM_FAST;
+    end
+  end
+
+  always_comb begin
+    case (source)
+      FROM_RETURN: begin
+        to_sched.valid = head_valid;
+        to_sched.data  = head_data;
       end
-      COMMIT_CLAMP: begin
-        commit_distance <= (new_distance < DISTANCE_FLOOR) ? DISTANCE_FLOOR : new_distance;
-        commit_limit <= $signed(WIDE_W'({TIME_W'(commit_request.derived.debt_limit), FRAC_W'(0)}));
+      FROM_QUEUED: begin
+        to_sched.valid = queued_valid;
+        to_sched.data  = queued_data;
       end
-      COMMIT_RAISE: begin
-        commit_s_point <= {commit_now, FRAC_W'(0)} + ((commit_distance > commit_limit) ?
-            SPOINT_W'(unsigned'(commit_limit)) : SPOINT_W'(unsigned'(commit_distance)));
+      default: begin
+        to_sched.valid = fast_valid;
+        to_sched.data  = fast_data;
       end
-      COMMIT_IDLE, COMMIT_DRAIN, COMMIT_READ, COMMIT_WRITE: ;
-      default: ;
     endcase
   end
 
-  assign commit_group = commit_request.group;
-  assign commit_state.s_point = commit_s_point;
-  assign commit_state.full = commit_old.full;
-  assign commit_state.eligible = not_before(
-      commit_old.eligible, s_ceil, commit_now
-  ) ? commit_old.eligible : s_ceil;
-  assign commit_contract = '{
-          enable: commit_request.cfg.enable,
-          gen: commit_old_gen + 1'b1,
-          sustain: commit_request.cfg.sustain,
-          peak: commit_request.cfg.peak,
-          tau: TIME_W'(commit_request.derived.tau)
-      };
+  assign head_ready = to_sched.ready && (source == FROM_RETURN);
+  assign queued_ready = to_sched.ready && (source == FROM_QUEUED);
+  assign fast_ready = to_sched.ready && (source == FROM_FAST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held        <= 1'b0;
+      held_source <= FROM_FAST;
+      return_turn <= 1'b0;
+    end else begin
+      held        <= to_sched.valid && !to_sched.ready;
+      held_source <= source;
+      if (to_sched.valid && to_sched.ready && head_valid && admit_side_valid) begin
+        return_turn <= (source != FROM_RETURN);
+      end
+    end
+  end
+
+  assign add_valid = to_sched.valid && to_sched.ready
+      && ((source == FROM_QUEUED && queued_add) || (source == FROM_RETURN && head_add));
+  assign add_group = to_sched.data.entry.group;
+  assign add_class = to_sched.data.entry.cls;
+  assign add_charge = to_sched.data.charge;
 
   // SCRUBBER
   typedef enum logic [1:0] {
@@ -472,13 +764,14 @@ module cbtm_group
   group_t scrub_next;
   logic scrub_cancel;
   logic scrub_needed;
+  time_t scrub_tau;
   time_t s_offset;
   time_t e_offset;
   time_t tdt_offset;  // ceil(S_g) + tau_g - now
   logic becomes_full;
 
-  assign side_rd_en = (scrub_state_q == SCRUB_READ);
-  assign side_rd_group = scrub_group;
+  assign scrub_read_wanted = (scrub_state_q == SCRUB_READ);
+  assign scrub_tau = side_contract_rd.tau;
   assign s_offset = side_state_rd.s_point[SPOINT_W-1:FRAC_W] - tm.now;
   assign e_offset = side_state_rd.eligible - tm.now;
   assign tdt_offset = side_state_rd.s_point[SPOINT_W-1:FRAC_W]
@@ -505,7 +798,11 @@ module cbtm_group
             scrub_cancel  <= 1'b0;
           end
         end
-        SCRUB_READ: scrub_state_q <= SCRUB_CHECK;
+        SCRUB_READ: begin
+          if (scrub_read) begin
+            scrub_state_q <= SCRUB_CHECK;
+          end
+        end
         SCRUB_CHECK: begin
           scrub_state_q <= SCRUB_WRITE;
           scrub_needed <= (s_offset >= AHEAD_WINDOW && s_offset < FLOOR_LEAD)
@@ -539,6 +836,6 @@ module cbtm_group
 
   assign scrub_group = scrub_next;
   assign scrub_write = (scrub_state_q == SCRUB_WRITE) && scrub_needed && !scrub_cancel
-      && (commit_state_q == COMMIT_IDLE) && !grp.upd_valid;
+      && !(commit_valid && commit_ready) && !depart_write;
 
 endmodule

@@ -15,6 +15,18 @@ rtl/cbtm_fifo.sv
 rtl/cbtm_wire.sv
 rtl/cbtm_group.sv
 rtl/cbtm_group_mult.sv
+rtl/cbtm_group_charge.sv
+rtl/cbtm_group_project.sv
+rtl/cbtm_group_park.sv
+rtl/cbtm_group_timer.sv
+rtl/cbtm_group_commit.sv
+rtl/cbtm_group_admit.sv
+rtl/cbtm_group_return.sv
+rtl/cbtm_wheel.sv
+rtl/cbtm_wheel_scan.sv
+rtl/cbtm_wheel_list_fifo.sv
+rtl/cbtm_wheel_drain.sv
+rtl/cbtm_wheel_coarse.sv
 rtl/cbtm_dispatch.sv
 rtl/cbtm_dispatch_stamp.sv
 dv/dispatch/cbtm_dispatch_tb.sv

@@ -7,9 +7,19 @@ module cbtm_location_checker
     input logic   form_wheel_valid,
     input logic   form_wheel_ready,
     input queue_t form_wheel_queue,
+    input logic   release_valid,
+    input logic   release_ready,
+    input queue_t release_queue,
     input logic   form_group_valid,
     input logic   form_group_ready,
     input queue_t form_group_queue,
+    input logic   park_valid,
+    input queue_t park_queue,
+    input logic   unpark_valid,
+    input queue_t unpark_queue,
+    input logic   insert_valid,
+    input logic   insert_ready,
+    input queue_t insert_queue,
     input logic   pick_valid,
     input logic   pick_ready,
     input queue_t pick_queue,
@@ -20,20 +30,27 @@ module cbtm_location_checker
     input queue_t feedback_queue
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     AT_NONE,
-    AT_ENTRY,  // in the wheel, the group limiter or a heap
+    AT_WHEEL,
+    AT_GROUP,  // in the group limiter, outside the parked lists
+    AT_PARKED,
+    AT_HEAP,
     AT_DISPATCH  // picked, feedback not yet sent
   } location_e;
 
   location_e location[NUM_QUEUES];
   logic form_wheel;
+  logic release_fire;
   logic form_group;
+  logic insert;
   logic pick;
   logic give_back;
 
   assign form_wheel = form_wheel_valid && form_wheel_ready;
+  assign release_fire = release_valid && release_ready;
   assign form_group = form_group_valid && form_group_ready;
+  assign insert = insert_valid && insert_ready;
   assign pick = pick_valid && pick_ready;
   assign give_back = return_valid && return_ready;
 
@@ -50,14 +67,26 @@ module cbtm_location_checker
       if (pick) begin
         location[pick_queue] <= AT_DISPATCH;
       end
+      if (insert) begin
+        location[insert_queue] <= AT_HEAP;
+      end
+      if (unpark_valid) begin
+        location[unpark_queue] <= AT_GROUP;
+      end
+      if (park_valid) begin
+        location[park_queue] <= AT_PARKED;
+      end
       if (give_back) begin
-        location[return_queue] <= AT_ENTRY;
+        location[return_queue] <= AT_GROUP;
+      end
+      if (release_fire) begin
+        location[release_queue] <= AT_GROUP;
       end
       if (form_wheel) begin
-        location[form_wheel_queue] <= AT_ENTRY;
+        location[form_wheel_queue] <= AT_WHEEL;
       end
       if (form_group) begin
-        location[form_group_queue] <= AT_ENTRY;
+        location[form_group_queue] <= AT_GROUP;
       end
     end
   end
@@ -78,12 +107,28 @@ module cbtm_location_checker
   else $error("queue %0d formed two entries in one cycle", form_wheel_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pick |-> location[pick_queue] == AT_ENTRY)
-  else $error("queue %0d picked without an entry", pick_queue);
+      release_fire |-> location[release_queue] == AT_WHEEL)
+  else $error("queue %0d released from the wheel without an entry there", release_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid |-> location[park_queue] == AT_GROUP)
+  else $error("queue %0d parked without an entry in the group limiter", park_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unpark_valid |-> location[unpark_queue] == AT_PARKED)
+  else $error("queue %0d returned from a parked list it is not in", unpark_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      insert |-> location[insert_queue] == AT_GROUP)
+  else $error("queue %0d inserted into a heap without an entry in the group limiter", insert_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick |-> location[pick_queue] == AT_HEAP)
+  else $error("queue %0d picked without an entry in a heap", pick_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       give_back |-> location[return_queue] == AT_DISPATCH)
-  else $error("queue %0d returned to its heap without a packet at dispatch", return_queue);
+  else $error("queue %0d returned without a packet at dispatch", return_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       feedback_valid |-> location[feedback_queue] == AT_DISPATCH)

@@ -1,0 +1,381 @@
+// Group admission: entry merge, projected eligibility, park or send, and bounce pushes.
+module cbtm_group_admit
+  import cbtm_pkg::*;
+#(
+    parameter int SUM_W = CHARGE_W + QUEUE_W,
+    localparam int LIST_W = GROUP_W + CLASS_W,
+    localparam int TOTAL_W = SUM_W + 4
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      init_done,
+           cbtm_entry_if.sink                         direct,
+           cbtm_entry_if.sink                         released,
+           cbtm_return_if.sink                        returned,
+    input  time_t                                     now,
+    input  logic         [NUM_CLASSES-1:0]            class_paused,
+    input  logic         [LEAD_W-1:0]                 release_lead,
+
+    // Group flags
+    input  logic         [NUM_GROUPS-1:0]             enabled,
+    input  logic         [NUM_GROUPS-1:0]             pending,
+    input  logic         [NUM_GROUPS-1:0]             armed,
+    input  logic         [NUM_GROUPS-1:0]             in_return,
+    input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
+    output logic         [NUM_GROUPS-1:0]             locked,  // a bounce push is on its way
+
+    // Reads of group state, contract and charges, answered one cycle later
+    output group_t                                    read_group,
+    input  interval_t                                 read_sustain,
+    input  time_t                                     read_eligible,
+    input  logic                                      read_full,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_retired,
+
+    // Parked lists
+    output logic                                      list_read_valid,
+    output logic         [LIST_W-1:0]                 list_read_list,
+    output logic                                      list_op_valid,
+    output logic                                      list_op_push,
+    output queue_t                                    list_op_queue,
+    output sched_entry_t                              list_op_item,
+
+    // Timers and return requests
+    output logic                                      arm_valid,
+    output group_t                                    arm_group,
+    output time_t                                     arm_time,
+    input  logic                                      arm_space,
+    output logic                                      request_valid,
+    output group_t                                    request_group,
+
+    // Charge retired by a bounce
+    output logic                                      retire_valid,
+    output group_t                                    retire_group,
+    output class_t                                    retire_class,
+    output charge_t                                   retire_charge,
+    input  logic                                      retire_ready,
+
+    // Entries for the scheduler: the merge register, or the pipeline FIFO
+    output logic                                      fast_valid,
+    output sched_entry_t                              fast_data,
+    input  logic                                      fast_ready,
+    output logic                                      queued_valid,
+    output sched_entry_t                              queued_data,
+    output logic                                      queued_add,
+    input  logic                                      queued_ready,
+    output logic                                      queued_full
+);
+
+  localparam int OUT_DEPTH = 8;
+  localparam int ITEM_W = $bits(sched_entry_t);
+  localparam int STAGES = 5;
+  localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
+
+  typedef enum logic [1:0] {
+    OP_NEW,
+    OP_BOUNCE,
+    OP_PAUSED
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e     kind;
+    sched_entry_t item;
+    time_t        group_eligible;
+  } op_t;
+
+  // MERGE
+  // A returned pick goes first. A paused pick keeps its charge and goes
+  // straight to its heap. A bounce waits while its group is in the return
+  // pipeline or its retire slot is busy, so the return side never sees a
+  // push on a list it is reading.
+  logic     merge_valid;
+  op_t      merge_op;
+  logic     merge_take;
+  logic     merge_advance;
+  logic     merge_fast;
+  logic     prefer_released;
+  logic     take_released;
+  logic     bounce_blocked;
+  logic     pipe_room;
+  group_t   merge_group;
+  logic     returned_bounce;
+  group_t   returned_group;
+
+  logic     retire_pending;
+  group_t   retire_group_q;
+  class_t   retire_class_q;
+  charge_t  retire_charge_q;
+
+  assign returned_bounce = returned.data.bounce;
+  assign returned_group = returned.data.item.entry.group;
+  assign merge_group = merge_op.item.entry.group;
+  assign merge_fast = (merge_op.kind == OP_PAUSED)
+      || (merge_op.kind == OP_NEW && !enabled[merge_group] && !pending[merge_group]);
+  assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room);
+  assign merge_take = init_done && (!merge_valid || merge_advance);
+  assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending);
+  assign take_released = released.valid && (!direct.valid || prefer_released);
+  assign returned.ready = merge_take && !bounce_blocked;
+  assign direct.ready = merge_take && !returned.valid && !take_released;
+  assign released.ready = merge_take && !returned.valid && take_released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merge_valid     <= 1'b0;
+      prefer_released <= 1'b0;
+    end else if (merge_take) begin
+      merge_valid <= (returned.valid && !bounce_blocked)
+          || (!returned.valid && (direct.valid || released.valid));
+      if (!returned.valid && direct.valid && released.valid) begin
+        prefer_released <= !take_released;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_take) begin
+      if (returned.valid) begin
+        merge_op <= '{
+            kind: returned_bounce ? OP_BOUNCE : OP_PAUSED,
+            item: returned.data.item,
+            group_eligible: returned.data.group_eligible
+        };
+      end else begin
+        merge_op <= '{
+            kind: OP_NEW,
+            item: '{
+                entry: take_released ? released.data : direct.data,
+                tie: now,
+                charge: '0,
+                desc: '0
+            },
+            group_eligible: '0
+        };
+      end
+    end
+  end
+
+  assign fast_valid = merge_valid && merge_fast;
+  assign fast_data  = merge_op.item;
+  assign read_group = merge_group;
+
+  // BOUNCE RETIRE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_pending <= 1'b0;
+    end else if (returned.valid && returned.ready && returned_bounce) begin
+      retire_pending <= 1'b1;
+    end else if (retire_ready) begin
+      retire_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (returned.valid && returned.ready && returned_bounce) begin
+      retire_group_q  <= returned_group;
+      retire_class_q  <= returned.data.item.entry.cls;
+      retire_charge_q <= returned.data.item.charge;
+    end
+  end
+
+  assign retire_valid  = retire_pending;
+  assign retire_group  = retire_group_q;
+  assign retire_class  = retire_class_q;
+  assign retire_charge = retire_charge_q;
+
+  // PIPELINE
+  logic [STAGES:1] stage_valid;
+  op_t             stage_op[STAGES+1];
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] in_flight;
+
+  always_comb begin
+    in_flight = '0;
+    for (int s = 1; s <= STAGES; s++) begin
+      in_flight = in_flight + $bits(in_flight)'(stage_valid[s]);
+    end
+  end
+
+  assign pipe_room = (32'(out_count) + 32'(in_flight)) < OUT_DEPTH;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid[1] <= merge_advance && !merge_fast;
+      for (int s = 2; s <= STAGES; s++) begin
+        stage_valid[s] <= stage_valid[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_op[1] <= merge_op;
+    for (int s = 2; s <= STAGES; s++) begin
+      stage_op[s] <= stage_op[s-1];
+    end
+  end
+
+  // Bounce lock: from the merge to the push
+  always_comb begin
+    locked = '0;
+    if (returned.valid && returned_bounce) begin
+      locked[returned_group] = 1'b1;
+    end
+    if (merge_valid && merge_op.kind == OP_BOUNCE) begin
+      locked[merge_group] = 1'b1;
+    end
+    for (int s = 1; s <= STAGES; s++) begin
+      if (stage_valid[s] && stage_op[s].kind == OP_BOUNCE) begin
+        locked[stage_op[s].item.entry.group] = 1'b1;
+      end
+    end
+  end
+
+  // CHARGE
+  product_t charge_product;
+  charge_t  charge_4;
+  charge_t  charge_5;
+
+  cbtm_group_mult #(
+      .ROUND_UP(1'b1)
+  ) u_charge_mult (
+      .clk     (clk),
+      .wire_len(stage_op[1].item.entry.wire_len),
+      .interval(read_sustain),
+      .product (charge_product)
+  );
+
+  always_ff @(posedge clk) begin
+    charge_4 <= CHARGE_W'(charge_product >> FRAC_W);
+    charge_5 <= charge_4;
+  end
+
+  // PROJECTION
+  logic [TOTAL_W-1:0] total_4;
+  logic [TOTAL_W-1:0] total_5;
+  logic               over_5;
+
+  cbtm_group_project #(
+      .SUM_W(SUM_W)
+  ) u_project (
+      .clk     (clk),
+      .added   (read_added),
+      .retired (read_retired),
+      .counted (~class_paused),
+      .eligible(read_eligible),
+      .full    (read_full),
+      .now     (now),
+      .total   (total_4)
+  );
+
+  always_ff @(posedge clk) begin
+    total_5 <= total_4;
+    over_5  <= total_4 > TOTAL_W'(release_lead);
+  end
+
+  // LIST READ
+  assign list_read_valid = stage_valid[3];
+  assign list_read_list  = {stage_op[3].item.entry.group, stage_op[3].item.entry.cls};
+
+  // DECISION
+  // A disabled group sends with no charge. An enabled group parks while a
+  // commit is pending, while the list holds older entries, or while the
+  // projection is beyond the release lead. A parked entry leaves a timer or
+  // a return request behind, so it is never forgotten.
+  op_t    op_5;
+  group_t group_5;
+  logic   enabled_5;
+  logic   pending_5;
+  logic   filled_5;
+  logic   armed_5;
+  logic   park_5;
+  logic   send_5;
+  logic   push_5;
+  time_t  arm_offset;
+  time_t  bounce_offset;
+
+  assign op_5 = stage_op[STAGES];
+  assign group_5 = op_5.item.entry.group;
+  assign enabled_5 = enabled[group_5];
+  assign pending_5 = pending[group_5];
+  assign filled_5 = nonempty[group_5][op_5.item.entry.cls];
+  assign armed_5 = armed[group_5];
+  assign push_5 = stage_valid[STAGES] && op_5.kind == OP_BOUNCE;
+  assign park_5 = stage_valid[STAGES] && op_5.kind == OP_NEW
+      && (pending_5 || (enabled_5 && (filled_5 || over_5)));
+  assign send_5 = stage_valid[STAGES] && !push_5 && !park_5;
+  assign arm_offset = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);
+  assign bounce_offset = (op_5.group_eligible - now >= AHEAD_WINDOW) ? '0
+      : op_5.group_eligible - now;
+
+  assign list_op_valid = push_5 || park_5;
+  assign list_op_push  = push_5;
+  assign list_op_queue = op_5.item.entry.queue;
+
+  always_comb begin
+    list_op_item = op_5.item;
+    if (op_5.kind == OP_NEW) begin
+      list_op_item.charge = enabled_5 ? charge_5 : '0;
+    end
+  end
+
+  always_comb begin
+    arm_valid     = 1'b0;
+    arm_group     = group_5;
+    arm_time      = now + arm_offset;
+    request_valid = 1'b0;
+    request_group = group_5;
+    if (!pending_5 && !armed_5) begin
+      if (push_5) begin
+        arm_valid = arm_space;
+        arm_time  = now + bounce_offset;
+        request_valid = !arm_space;
+      end else if (park_5 && over_5) begin
+        arm_valid = arm_space;
+        request_valid = !arm_space;
+      end else if (park_5) begin
+        request_valid = 1'b1;
+      end
+    end else if (park_5 && !pending_5 && !over_5) begin
+      request_valid = 1'b1;
+    end
+  end
+
+  // OUTPUT FIFO
+  // Room for every operation in the pipeline is reserved at the merge, so
+  // the pipeline never stalls.
+  logic [ITEM_W:0] out_in;
+  logic [ITEM_W:0] out_data;
+  logic            out_in_ready;
+  sched_entry_t    send_item;
+
+  always_comb begin
+    send_item = op_5.item;
+    if (op_5.kind == OP_NEW) begin
+      send_item.charge = enabled_5 ? charge_5 : '0;
+    end
+  end
+
+  assign out_in = {op_5.kind == OP_NEW && enabled_5, send_item};
+
+  cbtm_fifo #(
+      .WIDTH(ITEM_W + 1),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (send_5),
+      .in_ready (out_in_ready),
+      .in_data  (out_in),
+      .out_valid(queued_valid),
+      .out_ready(queued_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  assign queued_full = !out_in_ready;
+  assign queued_data = out_data[ITEM_W-1:0];
+  assign queued_add  = out_data[ITEM_W];
+
+endmodule

@@ -1,0 +1,144 @@
+// Group timers: at most one per group, held on a timing wheel of their own.
+module cbtm_group_timer
+  import cbtm_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  admit_valid,
+    input  group_t                admit_group,
+    input  time_t                 admit_time,
+    output logic                  admit_space,
+    input  logic                  return_valid,
+    input  group_t                return_group,
+    input  time_t                 return_time,
+    output logic                  return_space,
+    output logic [NUM_GROUPS-1:0] armed,
+    output logic                  fire_valid,
+    output group_t                fire_group,
+    input  global_cfg_t           global_cfg,
+    input  logic                  sys_ready,
+           cbtm_time_if.user      tm
+);
+
+  localparam int ARM_W = GROUP_W + TIME_W;
+  localparam int ARM_DEPTH = 4;
+
+  // ARMING
+  // Both sides may arm the same group in one cycle, and the admission side
+  // then gives way. Each side has a small FIFO in front of the wheel, and a
+  // side without room turns its timer into a return request instead.
+  logic   admit_push;
+  logic   return_push;
+  logic   admit_fifo_valid;
+  logic   return_fifo_valid;
+  logic   [ARM_W-1:0] admit_fifo_data;
+  logic   [ARM_W-1:0] return_fifo_data;
+  logic   admit_fifo_ready;
+  logic   return_fifo_ready;
+  logic   [$clog2(ARM_DEPTH+1)-1:0] admit_count;
+  logic   [$clog2(ARM_DEPTH+1)-1:0] return_count;
+
+  assign return_push = return_valid && !armed[return_group];
+  assign admit_push = admit_valid && !armed[admit_group]
+      && !(return_push && return_group == admit_group);
+
+  cbtm_fifo #(
+      .WIDTH(ARM_W),
+      .DEPTH(ARM_DEPTH)
+  ) u_admit_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (admit_push),
+      .in_ready (admit_space),
+      .in_data  ({admit_group, admit_time}),
+      .out_valid(admit_fifo_valid),
+      .out_ready(admit_fifo_ready),
+      .out_data (admit_fifo_data),
+      .count    (admit_count)
+  );
+
+  cbtm_fifo #(
+      .WIDTH(ARM_W),
+      .DEPTH(ARM_DEPTH)
+  ) u_return_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (return_push),
+      .in_ready (return_space),
+      .in_data  ({return_group, return_time}),
+      .out_valid(return_fifo_valid),
+      .out_ready(return_fifo_ready),
+      .out_data (return_fifo_data),
+      .count    (return_count)
+  );
+
+  // WHEEL INSERT
+  cbtm_entry_if timer_in ();
+  cbtm_entry_if timer_out ();
+  cbtm_cfg_if timer_cfg ();
+
+  assign timer_cfg.global_cfg = global_cfg;
+  assign timer_cfg.sys_ready = sys_ready;
+
+  logic turn;
+  logic take_return;
+
+  // The fuller FIFO goes first, and equal ones take turns.
+  assign take_return = return_fifo_valid && (!admit_fifo_valid || return_count > admit_count
+      || (return_count == admit_count && turn));
+  assign timer_in.valid = admit_fifo_valid || return_fifo_valid;
+  assign admit_fifo_ready = timer_in.ready && !take_return;
+  assign return_fifo_ready = timer_in.ready && take_return;
+
+  always_comb begin
+    timer_in.data = '0;
+    timer_in.data.queue = QUEUE_W'(take_return ? return_fifo_data[ARM_W-1:TIME_W]
+        : admit_fifo_data[ARM_W-1:TIME_W]);
+    timer_in.data.group = take_return ? return_fifo_data[ARM_W-1:TIME_W]
+        : admit_fifo_data[ARM_W-1:TIME_W];
+    timer_in.data.eligible = take_return ? return_fifo_data[TIME_W-1:0]
+        : admit_fifo_data[TIME_W-1:0];
+    timer_in.data.due = timer_in.data.eligible;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      turn <= 1'b0;
+    end else if (timer_in.valid && timer_in.ready && admit_fifo_valid && return_fifo_valid) begin
+      turn <= !turn;
+    end
+  end
+
+  cbtm_wheel #(
+      .NUM_NODES(NUM_GROUPS)
+  ) u_wheel (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ins     (timer_in),
+      .released(timer_out),
+      .cfg     (timer_cfg),
+      .tm      (tm)
+  );
+
+  // RELEASE
+  assign timer_out.ready = 1'b1;
+  assign fire_valid = timer_out.valid;
+  assign fire_group = group_t'(timer_out.data.queue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= '0;
+    end else begin
+      if (fire_valid) begin
+        armed[fire_group] <= 1'b0;
+      end
+      if (admit_push) begin
+        armed[admit_group] <= 1'b1;
+      end
+      if (return_push) begin
+        armed[return_group] <= 1'b1;
+      end
+    end
+  end
+
+endmodule
