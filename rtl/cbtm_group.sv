@@ -83,6 +83,7 @@ module cbtm_group
   group_t          contract_wr_group;
   group_contract_t contract_wr_data;
   logic            depart_write;
+  logic            commit_write;
 
   logic            commit_valid;
   logic            commit_ready;
@@ -96,6 +97,7 @@ module cbtm_group
   // A disabled group keeps its state, as if it had no departures.
   assign depart_write = grp.upd_valid && enabled[grp.upd_group];
   assign commit_ready = init_done && !depart_write;
+  assign commit_write = commit_valid && commit_ready;
 
   always_comb begin
     state_we          = 1'b0;
@@ -115,7 +117,7 @@ module cbtm_group
       contract_we       = 1'b1;
       contract_wr_group = init_group;
       contract_wr_data  = '0;
-    end else if (commit_valid && commit_ready) begin
+    end else if (commit_write) begin
       state_we       = 1'b1;
       state_wr_group = commit_group;
       state_wr_data  = commit_state;
@@ -141,7 +143,7 @@ module cbtm_group
   // Every reader has its own copy of the group state, written in lockstep.
   logic            check_rd_en;
   group_t          check_rd_group;
-  logic            side_rd_en;
+  logic            side_port_en;
   group_t          side_rd_group;
   group_t          admit_rd_group;
   logic            return_rd_en;
@@ -175,7 +177,7 @@ module cbtm_group
       .wr_en  (contract_we),
       .wr_addr(contract_wr_group),
       .wr_data({contract_wr_data.gen, contract_wr_data.tau}),
-      .rd_en  (side_rd_en),
+      .rd_en  (side_port_en),
       .rd_addr(side_rd_group),
       .rd_data(side_contract_rd)
   );
@@ -214,7 +216,7 @@ module cbtm_group
       .wr_en  (state_we),
       .wr_addr(state_wr_group),
       .wr_data(state_wr_data),
-      .rd_en  (side_rd_en),
+      .rd_en  (side_port_en),
       .rd_addr(side_rd_group),
       .rd_data(side_state_rd)
   );
@@ -371,12 +373,12 @@ module cbtm_group
   group_t status_group;
   logic   status_read;
   logic   status_answer;
-  logic   scrub_read;
+  logic   side_rd_en;  // the scrubber's read
   logic   scrub_read_wanted;
 
   assign status_read = status_wait && !commit_side_read;
-  assign scrub_read = scrub_read_wanted && !commit_side_read && !status_read;
-  assign side_rd_en = commit_side_read || status_read || scrub_read;
+  assign side_rd_en = scrub_read_wanted && !commit_side_read && !status_read;
+  assign side_port_en = commit_side_read || status_read || side_rd_en;
   assign side_rd_group = commit_side_read ? commit_side_group
       : status_read ? status_group : scrub_group;
 
@@ -799,7 +801,7 @@ module cbtm_group
           end
         end
         SCRUB_READ: begin
-          if (scrub_read) begin
+          if (side_rd_en) begin
             scrub_state_q <= SCRUB_CHECK;
           end
         end
@@ -836,6 +838,6 @@ module cbtm_group
 
   assign scrub_group = scrub_next;
   assign scrub_write = (scrub_state_q == SCRUB_WRITE) && scrub_needed && !scrub_cancel
-      && !(commit_valid && commit_ready) && !depart_write;
+      && !commit_write && !depart_write;
 
 endmodule

@@ -62,7 +62,6 @@ module cbtm_group_commit
     APPLY_READ,
     APPLY_CONVERT,
     APPLY_CLAMP,
-    APPLY_RAISE,
     APPLY_WRITE
   } apply_state_e;
 
@@ -206,8 +205,7 @@ module cbtm_group_commit
         end
         APPLY_READ: state_q <= APPLY_CONVERT;
         APPLY_CONVERT: state_q <= APPLY_CLAMP;
-        APPLY_CLAMP: state_q <= APPLY_RAISE;
-        APPLY_RAISE: state_q <= APPLY_WRITE;
+        APPLY_CLAMP: state_q <= APPLY_WRITE;
         APPLY_WRITE: begin
           if (write_ready) begin
             state_q <= APPLY_IDLE;
@@ -240,7 +238,7 @@ module cbtm_group_commit
         new_s_point <= {keep_now, FRAC_W'(0)} + ((distance > limit) ?
             SPOINT_W'(unsigned'(limit)) : SPOINT_W'(unsigned'(distance)));
       end
-      APPLY_IDLE, APPLY_RAISE, APPLY_WRITE: ;
+      APPLY_IDLE, APPLY_WRITE: ;
       default: ;
     endcase
   end

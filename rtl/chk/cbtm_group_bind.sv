@@ -5,7 +5,7 @@ bind cbtm_group cbtm_group_checker u_group_checker (
     .check_valid     (grp.check_valid),
     .rsp_valid       (grp.rsp_valid),
     .hold            (grp.hold),
-    .commit_write    (commit_valid && commit_ready),
+    .commit_write    (commit_write),
     .depart_write    (depart_write),
     .applied_valid   (applied_valid),
     .applied_idle    (u_commit.idle[applied_group]),
