@@ -649,6 +649,7 @@ module cbtm_group
       .timer_group        (timer_group),
       .depart_valid       (grp.upd_valid),
       .depart_group       (grp.upd_group),
+      .depart_eligible    (grp.upd_eligible),
       .applied_valid      (applied_valid),
       .applied_group      (applied_group),
       .admit_request_valid(admit_request_valid),

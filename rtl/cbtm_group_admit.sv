@@ -252,7 +252,13 @@ module cbtm_group_admit
   end
 
   // PROJECTION
+  // Only the classes that are served before this one count, so a paused or
+  // starved lower class never holds the entry back.
+  logic [NUM_CLASSES-1:0] counted_1;
   logic [TOTAL_W-1:0] total_4;
+
+  assign counted_1 = ~class_paused & NUM_CLASSES'((2 << stage_op[1].item.entry.cls) - 1);
+
   logic [TOTAL_W-1:0] total_5;
   logic               over_5;
 
@@ -262,7 +268,7 @@ module cbtm_group_admit
       .clk     (clk),
       .added   (read_added),
       .retired (read_retired),
-      .counted (~class_paused),
+      .counted (counted_1),
       .eligible(read_eligible),
       .full    (read_full),
       .now     (now),

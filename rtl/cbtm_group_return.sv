@@ -18,6 +18,7 @@ module cbtm_group_return
     input  group_t                                    timer_group,
     input  logic                                      depart_valid,
     input  group_t                                    depart_group,
+    input  time_t                                     depart_eligible,
     input  logic                                      applied_valid,
     input  group_t                                    applied_group,
     input  logic                                      admit_request_valid,
@@ -82,6 +83,13 @@ module cbtm_group_return
   logic                  done_valid;
   group_t                done_group;
 
+  // A departure that leaves E_g within the release lead asks even when a
+  // timer is armed, because a bucket with burst room can make the timer late.
+  logic  depart_near;
+  time_t depart_offset;
+
+  assign depart_offset = depart_eligible - now;
+  assign depart_near = depart_offset >= AHEAD_WINDOW || depart_offset <= TIME_W'(release_lead);
   assign resumed = paused_before & ~class_paused;
   assign in_return = in_pass;
 
@@ -113,7 +121,7 @@ module cbtm_group_return
       if (timer_valid) begin
         request[timer_group] <= 1'b1;
       end
-      if (depart_valid && nonempty[depart_group] != '0 && !armed[depart_group]) begin
+      if (depart_valid && nonempty[depart_group] != '0 && (!armed[depart_group] || depart_near)) begin
         request[depart_group] <= 1'b1;
       end
       if (applied_valid) begin
@@ -235,7 +243,12 @@ module cbtm_group_return
   assign list_read_list  = {stage_pass[1].group, class_1};
 
   // PROJECTION
+  // The chosen class and the classes above it count, as at admission.
+  logic [NUM_CLASSES-1:0] counted_1;
   logic [TOTAL_W-1:0] total_4;
+
+  assign counted_1 = ~class_paused & NUM_CLASSES'((2 << class_1) - 1);
+
   logic [TOTAL_W-1:0] total_5;
   logic               over_5;
 
@@ -245,7 +258,7 @@ module cbtm_group_return
       .clk     (clk),
       .added   (read_added),
       .retired (read_retired),
-      .counted (~class_paused),
+      .counted (counted_1),
       .eligible(read_eligible),
       .full    (read_full),
       .now     (now),
