@@ -59,7 +59,9 @@ Queue state table      ``cbtm_qstate``, ``_activate``, ``_route``,            pe
 Calculator             ``cbtm_calc``, ``cbtm_calc_mult``                      the queue recurrence, contract switch, scrub clamp and entry formation, two instances
 Timing wheel           ``cbtm_wheel``, ``_scan``, ``_coarse``, ``_drain``,    three levels of 4,096 slots (2,048 in the reduced build), payload RAM, released-list FIFO
                        ``_list_fifo``
-Group limiter          ``cbtm_group``, ``cbtm_group_mult``                    entry merge with returned picks, group state and contracts, pick-time lookup, group commit and scrub
+Group limiter          ``cbtm_group``, ``_mult``, ``_admit``, ``_return``,    group state and contracts, pick-time lookup, admission with the entry merge, parked lists, class charges, group timers, return pipeline, pending commits, status and scrub
+                       ``_park``, ``_charge``, ``_project``, ``_timer``,
+                       ``_commit``
 Scheduler              ``cbtm_sched``, ``cbtm_sched_heap``                    one heap per class, strict priority select, entry payload
 Wire-time unit         ``cbtm_wire``                                          ``now``, pause and stop masks, projected wire end, pick gate
 Dispatch               ``cbtm_dispatch``, ``cbtm_dispatch_stamp``             picks, pop, stamp loop with the group recurrence, command output, feedback
@@ -435,17 +437,19 @@ in the same cycle.
 Group limiter
 ~~~~~~~~~~~~~
 
-Entries from the route FIFO and from the wheel pass through one merge register
-to the scheduler, taking turns when both wait, and are stamped with ``now`` as
-their tie stamp there. An entry that dispatch returns goes ahead of both and
-keeps its tie stamp and carried descriptor. The scheduler's insert port never
-blocks after reset, so a returned entry is always taken in the cycle it is
-offered. Nothing is parked yet.
+Entries from the route FIFO, the wheel and dispatch meet in one merge
+register. Dispatch's returns go first, and the route FIFO and the wheel take
+turns when both wait. New entries are stamped with ``now`` as their tie stamp
+there, and a returned entry keeps its tie stamp and carried descriptor. An
+entry of a disabled group with no pending commit, and a paused pick going
+back to its heap, leave the merge register straight for the scheduler, so
+their path is as short as before parking. Every other entry takes the
+admission pipeline of the group parking section.
 
 The limiter holds the active group contracts (enable, generation, *I_s*,
 *I_p*, τ) and the group state (*S_g*, *E_g* and a full flag). Group contracts live here rather
-than beside the queue configuration, because only the pick-time lookup and
-the group commit read them. The group recurrence itself is
+than beside the queue configuration, because only the pick-time lookup, the
+admission and the group commit read them. The group recurrence itself is
 evaluated in the dispatch stamp loop, because the next stamp of a group can
 depend on a departure of that group in the same cycle. The limiter answers a
 lookup at each pick:
@@ -453,18 +457,26 @@ lookup at each pick:
 =====  =============================================================================
 Cycle  Pick-time lookup
 =====  =============================================================================
-0      pick, read contract RAM and state RAM (pick copy)
+0      pick, read contract RAM and state RAM (pick copy), take the pending flag
 1      forward the writes of this and the previous cycle, multiply halves of *w* · *I_s* and *w* · *I_p*
 2      forward the write of this cycle, sum the products (the peak product rounded up)
-3      response: enable, generation, τ, *w* · *I_s*, ⌈\ *w* · *I_p*\ ⌉, *S_g*, *E_g*, full
+3      response: enable, generation, τ, *w* · *I_s*, ⌈\ *w* · *I_p*\ ⌉, *S_g*, *E_g*, full, pending
 =====  =============================================================================
 
-Dispatch writes the group state back two cycles after each handshake. A group
-commit is recorded at once, holds picks until dispatch is idle, then reads,
-converts with the debt clamp, raises *E_g* and writes (about five cycles after
-the drain). The group scrubber reads a second copy of the state, and a copy of τ written
-with the contract, so that it never takes a lookup cycle. It drops its write
-when any other write to the same group came in between.
+Dispatch writes the group state back two cycles after each handshake. The
+limiter takes that write only for an enabled group, so a disabled group keeps
+its state as if it had no departures. The group state has four copies written
+in lockstep (pick, side, admission and return), and the contract has three
+(pick, side with generation and τ, admission with *I_s*). The enable bits are
+also kept in flops.
+
+A group commit is recorded at once and applied later (see "Commits and
+disable" below). The switch reads the side copies, converts with the debt
+clamp, raises *E_g* and writes about four cycles later, in a cycle without a
+departure write. The side copies are shared by the commit switch, the
+``GROUP_STATUS`` read and the group scrubber, in that order of priority, so
+none of them takes a lookup cycle. The scrubber drops its write when any
+other write to the same group came in between.
 
 The full flag marks a bucket with *S_g* + τ\ *_g* behind ``now``. Then
 max(*a* − τ\ *_g*, *S_g*) is *a* − τ\ *_g* at any departure and *E_g* is
@@ -809,153 +821,260 @@ group limiter → scheduler → dispatch. It cannot deadlock for these reasons:
 - A group commit waits only for dispatch to go idle, which needs nothing but
   the handshake of the presented command.
 
-Group parking (planned)
------------------------
+Group parking
+-------------
 
-This section is the plan for group parking. It has been reviewed once (see
-``doc/design_review.rst``) and is not built yet. Group conformance holds by
-the stamp floor alone, so every rule below only decides which entries sit in
-the heaps. None of them can make a departure nonconforming.
+An entry of an enabled group goes to its class heap only while its group
+can send it within the release lead *R*. Otherwise it waits in the parked
+list of its group and class, and a group timer or a return request brings it
+back later with its due date, tie stamp and any carried descriptor. Group
+conformance still holds by the stamp floor alone, so every rule below only
+decides which entries sit in the heaps. None of them can make a departure
+nonconforming. The units are ``cbtm_group_admit`` (merge and admission),
+``cbtm_group_park`` (lists), ``cbtm_group_return`` (request set and return
+pipeline), ``cbtm_group_charge`` and ``cbtm_group_project`` (class charges
+and projection), ``cbtm_group_timer`` (timers) and ``cbtm_group_commit``
+(pending commits).
 
 Storage
 ~~~~~~~
 
-=========================  ======================  =====  ===========================================================
-Structure                  Depth × width           Kind   What it holds
-=========================  ======================  =====  ===========================================================
-parked heads               4,096 × 13              RAM    head queue of each (group, class) list
-parked tails, two copies   4,096 × 13              RAM    tail queue, one copy read by appends, one by returns
-parked links               8,192 × 13              RAM    next queue in a parked list
-parked payload             8,192 × ``sched_entry_t``  RAM    the parked entry with its due date, tie stamp and any carried descriptor
-class charges added        8 × 512 × 32, 2 copies  RAM    per class bank, charges added at admission and return, one copy per reader
-class charges retired      8 × 512 × 32, 2 copies  RAM    per class bank, charges retired at departure updates, one copy per reader
-list non-empty             4,096 bits              flops  one per (group, class)
-timer armed                512 bits                flops  one per group
-return requests            512 bits                flops  groups to look at, served by find-first-set
-pending group commit       512 × ``group_cfg_t``   RAM    with 512 pending flags in flops
-group timers               ``cbtm_wheel``          RAMs   a second wheel instance with ``NUM_GROUPS`` nodes
-=========================  ======================  =====  ===========================================================
+Sizes are for the default build (512 groups, eight classes, 4,096 lists).
 
-Every list holds queue numbers, and a queue has at most one entry, so no list
-or RAM can overflow. The head and tail RAMs have separate read ports for the
-two pipelines below, so an append and a head removal fit in one cycle.
+=============================  ==========================  =====  ============================================================
+Structure                      Depth × width               Kind   What it holds
+=============================  ==========================  =====  ============================================================
+heads written by admission     4,096 × 13, 2 copies        RAM    head after an append to an empty list or a push, one copy per reader
+heads written by returns       4,096 × 13, 2 copies        RAM    head after a removal, one copy per reader
+head select                    4,096 bits                  flops  which of the two head RAMs holds the head of a list
+tails                          4,096 × 13, 2 copies        RAM    tail queue, one copy read by admission, one by returns
+links                          8,192 × 13                  RAM    next queue in a parked list
+payload                        8,192 × 412                 RAM    the parked ``sched_entry_t`` with its charge
+list non-empty                 4,096 bits                  flops  one per (group, class)
+charges added                  8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
+charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
+timer armed                    512 bits                    flops  a timer is in the arm FIFOs or the timer wheel
+return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
+pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
+in-flight picks                512 × 4                     flops  picks looked up and not yet departed or returned
+pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
+group timers                   ``cbtm_wheel``, 512 nodes   RAMs   a second wheel instance, node number in the queue field
+output FIFOs                   8 × 413, 2                  flops  admission and return sides in front of the scheduler port
+arm FIFOs                      4 × 57, 2                   flops  admission and return sides in front of the timer wheel
+=============================  ==========================  =====  ============================================================
+
+Every list holds queue numbers and a queue has at most one entry, so no list
+can overflow. The heads have two RAMs because admission and returns both
+write heads in one cycle. A list's head select flop is cleared by an
+admission head write and set by a return head write.
+
+A charge sum never exceeds ``NUM_QUEUES`` charges of below 2\ :sup:`38`
+ticks, so 51 bits keep the difference of the two monotonic sums exact.
 
 Projected group eligibility
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Admission and return compare a projected eligible time with ``now`` + *R*:
+Admission and return compare a projected eligible time with ``now`` + *R*.
+For an entry of class *c*:
 
-    *E_p* = max(*E_g*, ``now``) + Σ *Q_{g,c}* over the unpaused classes *c*
+    *E_p* = max(*E_g*, ``now``) + Σ *Q_{g,k}* over the unpaused classes *k* ≤ *c*
 
-*E_g* is the group's real eligible time after its last departure. *Q_{g,c}* is
-the sum of ⌈\ *w* · *I_s,g*\ ⌉ over the entries of group *g* and class *c*
-that the limiter has sent to a heap and whose departure update has not been
-written yet. A charge stays until that update, so a packet's cost is never in
-neither *Q* nor *E_g* between its pick and its departure. An entry carries its
-own charge in ``sched_entry_t``. *Q* is kept as the difference of two
-monotonic sums, one added to by admission and return and one by departure
-updates, so each bank has one writer. Charges of a paused class are left out
-of the sum, so heads waiting in a paused heap never hold back the group's
-other classes. *E_p* ignores the burst tolerance, so it
-errs on the late side, which can only park an entry that could have gone.
-The exact check is made at the load into dispatch's output stage.
+*E_g* is the group's eligible time after its last departure update.
+*Q_{g,k}* is the sum of the charges ⌈\ *w* · *I_s,g*\ ⌉ of the entries of
+group *g* and class *k* that went to a heap and whose departure update or
+bounce has not been taken. It is the difference of the added and retired
+sums. A lower class and a paused class are left out, because entries of the
+group in those heaps are served after the entry or not at all, so a starved
+or paused class never holds another class back. *E_p* ignores the burst
+tolerance, so it errs on the late side.
+
+``cbtm_group_project`` forms *E_p* − ``now`` from the two charge answers, the
+stored *E_g* and the full flag in three register stages: the class
+differences, two partial sums, then the total with the *E_g* offset. No stage
+has more than one wide adder after a RAM read.
+
+The charge banks have one adder each, fed by the scheduler insert port
+(added) and by departure updates and bounces (retired). A bounce retire waits
+in a register for a cycle without a departure update. The adder reads in
+stage 0, forwards in stage 1 and writes in stage 2. A reader sees every write
+up to its answer cycle but misses an add still in the adder, and an entry
+waiting in an output FIFO is not counted yet.
 
 Admission
 ~~~~~~~~~
 
-Entries from the route FIFO, the queue wheel and dispatch's pause returns
-pass one merge, which gives each new entry its tie stamp (``now``). A returned
-entry keeps its stamp.
+=====  ==============================================================================
+Stage  Admission
+=====  ==============================================================================
+M      merge register, read admission copies of *E_g*, *I_s* and both charge sums
+1      forward the charge writes, start ⌈\ *w* · *I_s*\ ⌉, class differences
+2      partial sums
+3      total, read head, head select and tail of the (*g*, *c*) list
+4      compare with *R*, forward the list writes of this and the previous cycle
+5      decide with the live enable, pending, non-empty and armed flags, then append, push or send
+=====  ==============================================================================
 
-=====  ==============================================================================
-Cycle  Admission
-=====  ==============================================================================
-0      merge, read group contract and state, class charges and the append-side tail
-1      forward writes of this and the last cycle, multiply ⌈\ *w* · *I_s,g*\ ⌉
-2      decide: a disabled group, or an enabled group with an empty (*g*, *c*) list and *E_p* ≤ ``now`` + *R*, sends the entry to the scheduler and adds its charge; otherwise the entry is appended to the (*g*, *c*) list and, when no timer is armed, a timer at *E_p* − *R* is inserted into the group-timer wheel
-=====  ==============================================================================
+A new entry of a disabled group goes to its heap with charge 0. An entry of an
+enabled group is appended to its list while a commit is pending, while the
+list is not empty, or while *E_p* lies beyond ``now`` + *R*. Otherwise it
+goes to its heap with its charge. A parked entry leaves a timer or a request
+behind:
 
-An append writes the payload RAM, the old tail's link (or the head when the
-list was empty) and both tail copies. Two appends to one list in successive
-cycles meet at the tail read, so cycle 1 forwards the tail written in cycle 2.
+- projection beyond *R* and no timer armed: a timer at *E_p*
+- projection within *R* (older entries are parked): a return request
+- pending commit: nothing, the commit requests a return when applied
+
+An append writes the payload, the old tail's link (or the head when the list
+was empty) and both tail copies. A push writes the payload, the new queue's
+link to the old head (when the list was not empty) and the head. The merge
+takes an entry into stage 1 only when the output FIFO has room for it and for
+every entry in the pipeline, so the pipeline never stalls.
 
 Return
 ~~~~~~
 
-A group is put on the return request set by its timer, by a bounce, and,
-for every group with a non-empty list of a class, when that class resumes. A
-departure update raises a request only when the group has a non-empty list
-and no timer armed. A per-class bitmap of groups with non-empty lists drives
-the wake on resume. Requests are served round-robin by a rotating
-find-first-set. The return pipeline takes one group at a time and stays on
-it, sending one head per cycle, until *E_p* fails or the unpaused lists are
-empty:
+A group is put on the return request set by:
+
+- its timer
+- a departure update, when the group has parked entries and either no timer
+  is armed or its new *E_g* lies within *R*
+- the resume of a class, for every group with a non-empty list of that class
+- an applied commit
+- an admission that parked behind older entries
+- the end of a pass that sent a head and left *E_p* within *R*
+- a timer that could not be armed because its arm FIFO was full
 
 =====  ==============================================================================
-Cycle  Return
+Stage  Return
 =====  ==============================================================================
-0      find-first-set over the request set, read group state, class charges, non-empty bits
-1      choose the highest unpaused class with a non-empty list, read its head
-2      if *E_p* ≤ ``now`` + *R*: read payload and link of the head, else arm the timer at *E_p* − *R* and drop the request
-3      send the head to the scheduler with its charge added, write the new head (or clear non-empty), and forward the head and the charge to cycle 1 for the next head of the same group
+0      round-robin find-first-set over requests that are not in return, pending or locked by a bounce, read the return copies of *E_g* and both charge sums, take the non-empty row
+1      choose the highest unpaused class with a non-empty list (any class when draining), read its head, head select and tail, class differences
+2      partial sums, forward the tail writes
+3      total, read link and payload of the head
+4      compare with *R*, forward the link writes
+5      send the head with its charge and write the new head (or clear non-empty), or arm the timer
 =====  ==============================================================================
 
-A group in the return pipeline is not taken again by cycle 0, and a bounce
-push to a group in the pipeline waits until the group leaves it, so no head is
-read twice.
-A returned head keeps its due date and tie stamp, so it takes its place in the
-heap as if it had never been parked. A return and an append on the same list
-in the same cycle are ordered with the append first. The return of the last
-entry of a list meets an append to the same list through the tail comparison
-of cycle 2, which forwards the append.
+A pass takes one head, and a group is not taken again while it is in the
+pipeline. Passes of different groups overlap, so the pipeline starts one pass
+per cycle. After a head is sent the group asks again only when *E_p* plus the
+sent charge is still within *R*, otherwise its timer is armed, so a group
+over its rate needs one pass per packet. A group is taken only when the
+return FIFO has room for every pass in flight.
 
-Load check and bounce
-~~~~~~~~~~~~~~~~~~~~~
+An append that meets the removal of the last entry of the same list in
+stage 5 becomes the new head, and the list stays non-empty. The head needs no
+forwarding, because a list that was non-empty at stage 0 changes its head
+only by this pass.
 
-Dispatch already knows the exact group state at the load into its output
-stage, because every earlier command of the group has departed by then. At
-that load, a command of an enabled group whose *E_g* lies beyond ``now`` + Λ
-is not presented. Its entry goes back to the group limiter on ``returned``
-with its popped descriptor (``held_desc_t``) and is pushed onto the head of its
-(*g*, *c*) list, ahead of every entry parked after it was admitted. The bounce
-carries the exact *E_g*, and the push arms the group's timer at *E_g* − *R*
-(or earlier, if one is armed), so a bounced entry always returns. Its wire
-reservation is removed. No command is therefore presented with a stamp beyond
-the lookahead because of its group.
+Bounce
+~~~~~~
+
+A command returned with ``bounce`` = 1 enters the merge and takes the
+admission pipeline as a push to the head of its (*g*, *c*) list, keeping its
+due date, tie stamp, charge and descriptor. Its charge is retired at the
+merge. The push arms the group's timer at the bounce's ``group_eligible``
+when none is armed. The bounce is not taken while its group is in the return
+pipeline, and from the merge to the push the group is locked out of the
+return pipeline, so a push and a removal never meet on one list. A returned
+pick with ``bounce`` = 0 goes straight to its heap with its charge, which
+stays counted.
+
+Timers
+~~~~~~
+
+The timers run on a second ``cbtm_wheel`` with ``NUM_GROUPS`` nodes. The
+group number goes in the queue field and *E_p* (or *E_g*) in the eligible
+field, and the wheel releases the timer the release lead ahead, as for
+queues. The armed flag is set when a timer enters an arm FIFO and cleared at
+its release, which puts the group on the request set. The offset is capped
+at 2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
+same group in one cycle the admission side gives way.
+
+Scheduler port
+~~~~~~~~~~~~~~
+
+The merge register (fast path), the admission FIFO and the return FIFO share
+``to_sched``. Returned heads and the admission side take turns, a side whose
+FIFO is full goes first, and an offer not taken keeps the port until it is.
+The added charge is written at the insert handshake.
 
 Commits and disable
 ~~~~~~~~~~~~~~~~~~~
 
-A group commit is recorded at once in the pending RAM, and ``GROUP_STATUS``
-shows it as pending. It is applied when no command of the group is picked or
-presented. While it is pending, a pick of the group is bounced at its load,
-so the group drains within the eight picks that dispatch can hold, and the
-AXI4-Lite port never waits for TREADY. A commit that disables a group puts it
-on the request set with a drain mark, and the return pipeline then sends its
-parked entries to their heaps in list order without the *E_p* test.
+A group commit is recorded at once in the pending RAM and the pending flag
+is set, so ``group_commit_ready`` is high whenever the init sweep is done.
+A later commit of the same group replaces it, and the generation grows by one
+at the switch. The limiter counts per group the picks whose lookup was made
+and that have not yet departed (``upd_valid``) or come back (``returned``).
+A pending group with a zero count that is not in the return pipeline is
+switched, and then put on the request set. A commit recorded during its own
+group's switch keeps the group pending for another switch.
+
+A lookup takes the pending flag in its pick cycle, which is still set in the
+cycle of the write, so a pick answered with the old contract always reads
+``rsp_pending`` = 1. While a commit is pending new entries of the group park
+and no pass of the group sends a head. A disabled group's passes drain its
+lists in list order without the *E_p* test, with charge 0, in all classes.
+
+``GROUP_STATUS`` is answered on ``group_status_*`` two cycles after the
+request, with the pending flag and the generation from the side copy.
 
 Budget
 ~~~~~~
 
-With every group over its rate, each packet costs one admission with an
-append, one timer insert and release, and one return pass, so the admission
-and return pipelines, the group-timer wheel and the tail RAMs each carry 0.93
-operations per cycle at 64-byte line rate. The group-timer wheel has no more
-margin than the queue wheel.
+With every group over its rate each packet costs one admission with an
+append, one timer insert and release, and one return pass with a send, so the
+admission and return pipelines, the timer wheel and the tail RAMs each carry
+about 0.93 operations per cycle at 64-byte line rate. Return passes that find
+*E_p* beyond *R* after a timer are the overhead above that. This has not been
+measured yet.
 
 Reset
 ~~~~~
 
-Reset clears the flops (non-empty, timer armed, request set, pending flags),
-so no RAM content is read before it is written. The class charge RAM is
-cleared by the group init sweep.
+Reset clears the flops (non-empty, head select, timer armed, requests,
+in-return, pending, enable and in-flight counts), so no list RAM is read
+before it is written. The init sweep clears the charge sums.
 
+Checkers
+~~~~~~~~
+
+``cbtm_group_checker`` keeps a shadow of the parked queues and list lengths
+and asserts that no queue is parked twice or returned without being parked,
+that a list's non-empty bit matches its length after every change, that no
+class owes a negative charge at the admission reader, and that a group never
+has two timers. ``cbtm_location_checker`` follows every queue through the
+wheel, the group limiter, the parked lists, the heaps and dispatch.
+
+Departures from the reviewed plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- *E_p* counts only the unpaused classes of the entry's class and above. The
+  plan summed every unpaused class, which let a starved lower class hold back
+  the higher ones.
+- A pass takes one head. The plan's pipeline stayed on one group and sent
+  heads until *E_p* failed, which cannot overlap passes of different groups.
+  A pass that sent a head asks again or arms the timer from *E_p* plus the
+  sent charge, so no failing pass is needed after a send.
+- The heads are kept in two RAMs with a select flop per list, because
+  admission and returns both write heads in one cycle.
+- Charges are added at the scheduler insert port, the single place where
+  admission and returns meet, and the sums are 51 bits with three copies per
+  bank, because the adder needs a read port of its own.
+- A bounce takes the admission pipeline, which does the push, and locks its
+  group out of the return pipeline from the merge to the push.
+- A parked entry keeps the charge computed at its admission, also across a
+  commit, and a drained entry goes out with charge 0.
+- A departure update also asks for a return when its new *E_g* lies within
+  *R*, even with a timer armed, because a bucket with burst room can leave the
+  armed timer late.
+- Departure writes of a disabled group are dropped.
+
+'''
 Not built yet
 -------------
 
-- Group parking: parked lists per group and class, group timers on a wheel of
-  their own, parked-head return and the pause-aware wake. Group conformance
-  holds by the stamp floor alone.
 - The load-time group check, which sends a command of a group far from
   eligible back to its parked list.
 - Same-queue runs (run registers that compete with the heap roots), so a fast

@@ -196,7 +196,7 @@ module cbtm_group_admit
     end
   end
 
-  assign pipe_room = (32'(out_count) + 32'(in_flight)) < OUT_DEPTH;
+  assign pipe_room = (32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -257,7 +257,11 @@ module cbtm_group_admit
   logic [NUM_CLASSES-1:0] counted_1;
   logic [TOTAL_W-1:0] total_4;
 
-  assign counted_1 = ~class_paused & NUM_CLASSES'((2 << stage_op[1].item.entry.cls) - 1);
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      counted_1[k] = !class_paused[k] && class_t'(k) <= stage_op[1].item.entry.cls;
+    end
+  end
 
   logic [TOTAL_W-1:0] total_5;
   logic               over_5;

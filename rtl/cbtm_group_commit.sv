@@ -68,6 +68,8 @@ module cbtm_group_commit
   // IN-FLIGHT PICKS
   logic [NUM_GROUPS-1:0][FLIGHT_W-1:0] in_flight;
   logic [NUM_GROUPS-1:0]               idle;
+  logic                                found;
+  group_t                              found_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,8 +132,6 @@ module cbtm_group_commit
   // SELECT
   // A group is switched when it has no pick in flight and no return pass.
   logic [NUM_GROUPS-1:0] ready_set;
-  logic                  found;
-  group_t                found_group;
 
   assign ready_set = pending & idle & ~in_return;
 

@@ -36,7 +36,13 @@ module cbtm_group_park
   logic [NUM_LISTS-1:0] filled;
   logic [NUM_LISTS-1:0] head_returned;
 
-  assign nonempty = filled;
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        nonempty[g][c] = filled[g*NUM_CLASSES+c];
+      end
+    end
+  end
 
   // WRITE PORTS
   logic   admit_head_we;

@@ -180,7 +180,7 @@ module cbtm_group_return
     end
   end
 
-  assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < OUT_DEPTH - 1);
+  assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
   assign take_group = upper_found ? upper_group : any_group;
   assign read_valid = take;
   assign read_group = take_group;
@@ -247,7 +247,11 @@ module cbtm_group_return
   logic [NUM_CLASSES-1:0] counted_1;
   logic [TOTAL_W-1:0] total_4;
 
-  assign counted_1 = ~class_paused & NUM_CLASSES'((2 << class_1) - 1);
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      counted_1[k] = !class_paused[k] && class_t'(k) <= class_1;
+    end
+  end
 
   logic [TOTAL_W-1:0] total_5;
   logic               over_5;

@@ -77,8 +77,35 @@ module cbtm_group_timer
   cbtm_entry_if timer_out ();
   cbtm_cfg_if timer_cfg ();
 
+  // The wheel reads only the global settings, so the rest of its
+  // configuration interface is tied off.
   assign timer_cfg.global_cfg = global_cfg;
   assign timer_cfg.sys_ready = sys_ready;
+  assign timer_cfg.desc_commit_valid = 1'b0;
+  assign timer_cfg.desc_commit_ready = 1'b0;
+  assign timer_cfg.desc_commit = '0;
+  assign timer_cfg.queue_commit_valid = 1'b0;
+  assign timer_cfg.queue_commit_ready = 1'b0;
+  assign timer_cfg.queue_commit = '0;
+  assign timer_cfg.group_commit_valid = 1'b0;
+  assign timer_cfg.group_commit_ready = 1'b0;
+  assign timer_cfg.group_commit = '0;
+  assign timer_cfg.queue_status_req = 1'b0;
+  assign timer_cfg.queue_status_queue = '0;
+  assign timer_cfg.queue_status_valid = 1'b0;
+  assign timer_cfg.queue_status_pending = 1'b0;
+  assign timer_cfg.queue_status_gen = '0;
+  assign timer_cfg.group_status_req = 1'b0;
+  assign timer_cfg.group_status_group = '0;
+  assign timer_cfg.group_status_valid = 1'b0;
+  assign timer_cfg.group_status_pending = 1'b0;
+  assign timer_cfg.group_status_gen = '0;
+  assign timer_cfg.desc_init_done = 1'b0;
+  assign timer_cfg.qstate_init_done = 1'b0;
+  assign timer_cfg.group_init_done = 1'b0;
+  assign timer_cfg.desc_in_use = '0;
+  assign timer_cfg.reject_event = 1'b0;
+  assign timer_cfg.late_event = 1'b0;
 
   logic turn;
   logic take_return;

@@ -126,9 +126,16 @@ module cbtm_group_checker
   end
 
   // CHARGES
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] owed;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      owed[c] = added[c] - retired[c];
+    end
+  end
+
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_charge
-    assert property (@(posedge clk) disable iff (!rst_n) init_done
-        |-> SUM_W'(added[c] - retired[c]) < (SUM_W'(1) << (SUM_W - 1)))
+    assert property (@(posedge clk) disable iff (!rst_n) init_done |-> !owed[c][SUM_W-1])
     else $error("class %0d charge below zero", c);
   end
 
