@@ -46,6 +46,8 @@ rtl/cbtm_group_timer.sv
 rtl/cbtm_group_commit.sv
 rtl/cbtm_group_admit.sv
 rtl/cbtm_group_return.sv
+rtl/cbtm_group_insert.sv
+rtl/cbtm_group_scrub.sv
 rtl/cbtm_sched.sv
 rtl/cbtm_sched_heap.sv
 rtl/cbtm_wire.sv

@@ -682,163 +682,57 @@ module cbtm_group
   );
 
   // SCHEDULER INSERT
-  // Returned heads and the admission side take turns, and a side whose FIFO
-  // is full goes first. A source offered and not yet taken keeps the port,
-  // so the offer stays stable.
-  typedef enum logic [1:0] {
-    FROM_FAST,
-    FROM_QUEUED,
-    FROM_RETURN
-  } source_e;
-
-  source_e source;
-  source_e held_source;
-  logic    held;
-  logic    return_turn;
-  logic    admit_side_valid;
-  logic    return_first;
-
-  assign admit_side_valid = queued_valid || fast_valid;
-  assign return_first = (head_full != queued_full) ? head_full : return_turn;
-
-  always_comb begin
-    if (held) begin
-      source = held_source;
-    end else if (head_valid && (return_first || !admit_side_valid)) begin
-      source = FROM_RETURN;
-    end else if (queued_valid) begin
-      source = FROM_QUEUED;
-    end else begin
-      source = FROM_FAST;
-    end
-  end
-
-  always_comb begin
-    case (source)
-      FROM_RETURN: begin
-        to_sched.valid = head_valid;
-        to_sched.data  = head_data;
-      end
-      FROM_QUEUED: begin
-        to_sched.valid = queued_valid;
-        to_sched.data  = queued_data;
-      end
-      default: begin
-        to_sched.valid = fast_valid;
-        to_sched.data  = fast_data;
-      end
-    endcase
-  end
-
-  assign head_ready = to_sched.ready && (source == FROM_RETURN);
-  assign queued_ready = to_sched.ready && (source == FROM_QUEUED);
-  assign fast_ready = to_sched.ready && (source == FROM_FAST);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held        <= 1'b0;
-      held_source <= FROM_FAST;
-      return_turn <= 1'b0;
-    end else begin
-      held        <= to_sched.valid && !to_sched.ready;
-      held_source <= source;
-      if (to_sched.valid && to_sched.ready && head_valid && admit_side_valid) begin
-        return_turn <= (source != FROM_RETURN);
-      end
-    end
-  end
-
-  assign add_valid = to_sched.valid && to_sched.ready
-      && ((source == FROM_QUEUED && queued_add) || (source == FROM_RETURN && head_add));
-  assign add_group = to_sched.data.entry.group;
-  assign add_class = to_sched.data.entry.cls;
-  assign add_charge = to_sched.data.charge;
+  cbtm_group_insert u_insert (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fast_valid  (fast_valid),
+      .fast_data   (fast_data),
+      .fast_ready  (fast_ready),
+      .queued_valid(queued_valid),
+      .queued_data (queued_data),
+      .queued_add  (queued_add),
+      .queued_full (queued_full),
+      .queued_ready(queued_ready),
+      .head_valid  (head_valid),
+      .head_data   (head_data),
+      .head_add    (head_add),
+      .head_full   (head_full),
+      .head_ready  (head_ready),
+      .to_sched    (to_sched),
+      .add_valid   (add_valid),
+      .add_group   (add_group),
+      .add_class   (add_class),
+      .add_charge  (add_charge)
+  );
 
   // SCRUBBER
-  typedef enum logic [1:0] {
-    SCRUB_WAIT,
-    SCRUB_READ,
-    SCRUB_CHECK,
-    SCRUB_WRITE
-  } scrub_state_e;
-
-  scrub_state_e scrub_state_q;
-  logic [$clog2(SCRUB_PERIOD)-1:0] scrub_timer;
-  group_t scrub_next;
+  // A write of the same group by another writer between the read and the
+  // write cancels the scrub write.
   logic scrub_cancel;
-  logic scrub_needed;
-  time_t scrub_tau;
-  time_t s_offset;
-  time_t e_offset;
-  time_t tdt_offset;  // ceil(S_g) + tau_g - now
-  logic becomes_full;
+  logic scrub_write_wanted;
 
-  assign scrub_read_wanted = (scrub_state_q == SCRUB_READ);
-  assign scrub_tau = side_contract_rd.tau;
-  assign s_offset = side_state_rd.s_point[SPOINT_W-1:FRAC_W] - tm.now;
-  assign e_offset = side_state_rd.eligible - tm.now;
-  assign tdt_offset = side_state_rd.s_point[SPOINT_W-1:FRAC_W]
-      + TIME_W'(side_state_rd.s_point[FRAC_W-1:0] != '0) + scrub_tau - tm.now;
-  assign becomes_full = !side_state_rd.full && (tdt_offset >= AHEAD_WINDOW);
+  assign scrub_write = scrub_write_wanted && !scrub_cancel && !commit_write && !depart_write;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      scrub_state_q <= SCRUB_WAIT;
-      scrub_timer   <= '0;
-      scrub_next    <= '0;
-      scrub_cancel  <= 1'b0;
-      scrub_needed  <= 1'b0;
-    end else if (init_done) begin
-      scrub_timer <= scrub_timer + 1'b1;
-      if (scrub_state_q != SCRUB_WAIT && state_we && state_wr_group == scrub_group
-          && !scrub_write) begin
-        scrub_cancel <= 1'b1;
-      end
-      case (scrub_state_q)
-        SCRUB_WAIT: begin
-          if (scrub_timer == '1) begin
-            scrub_state_q <= SCRUB_READ;
-            scrub_cancel  <= 1'b0;
-          end
-        end
-        SCRUB_READ: begin
-          if (side_rd_en) begin
-            scrub_state_q <= SCRUB_CHECK;
-          end
-        end
-        SCRUB_CHECK: begin
-          scrub_state_q <= SCRUB_WRITE;
-          scrub_needed <= (s_offset >= AHEAD_WINDOW && s_offset < FLOOR_LEAD)
-              || (e_offset >= AHEAD_WINDOW && e_offset < FLOOR_LEAD) || becomes_full;
-        end
-        SCRUB_WRITE: begin
-          if (scrub_write || scrub_cancel || !scrub_needed) begin
-            scrub_state_q <= SCRUB_WAIT;
-            scrub_next    <= (scrub_next == LAST_GROUP) ? '0 : scrub_next + 1'b1;
-          end
-        end
-        default: scrub_state_q <= SCRUB_WAIT;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (scrub_state_q == SCRUB_CHECK) begin
-      scrub_state <= side_state_rd;
-      if (s_offset >= AHEAD_WINDOW && s_offset < FLOOR_LEAD) begin
-        scrub_state.s_point <= {tm.now + FLOOR_LEAD, FRAC_W'(0)};
-      end
-      if (e_offset >= AHEAD_WINDOW && e_offset < FLOOR_LEAD) begin
-        scrub_state.eligible <= tm.now + FLOOR_LEAD;
-      end
-      if (becomes_full) begin
-        scrub_state.full <= 1'b1;
-      end
-    end
-  end
-
-  assign scrub_group = scrub_next;
-  assign scrub_write = (scrub_state_q == SCRUB_WRITE) && scrub_needed && !scrub_cancel
-      && !commit_write && !depart_write;
+  cbtm_group_scrub u_scrub (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .now           (tm.now),
+      .read_wanted   (scrub_read_wanted),
+      .read_granted  (side_rd_en),
+      .group         (scrub_group),
+      .read_s_point  (side_state_rd.s_point),
+      .read_eligible (side_state_rd.eligible),
+      .read_full     (side_state_rd.full),
+      .read_tau      (side_contract_rd.tau),
+      .other_write   (state_we && !scrub_write),
+      .other_group   (state_wr_group),
+      .write_wanted  (scrub_write_wanted),
+      .write         (scrub_write),
+      .write_s_point (scrub_state.s_point),
+      .write_eligible(scrub_state.eligible),
+      .write_full    (scrub_state.full),
+      .cancel        (scrub_cancel)
+  );
 
 endmodule

@@ -23,6 +23,8 @@ rtl/cbtm_group_timer.sv
 rtl/cbtm_group_commit.sv
 rtl/cbtm_group_admit.sv
 rtl/cbtm_group_return.sv
+rtl/cbtm_group_insert.sv
+rtl/cbtm_group_scrub.sv
 rtl/cbtm_wheel.sv
 rtl/cbtm_wheel_scan.sv
 rtl/cbtm_wheel_list_fifo.sv
