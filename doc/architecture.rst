@@ -59,9 +59,9 @@ Queue state table      ``cbtm_qstate``, ``_activate``, ``_route``,            pe
 Calculator             ``cbtm_calc``, ``cbtm_calc_mult``                      the queue recurrence, contract switch, scrub clamp and entry formation, two instances
 Timing wheel           ``cbtm_wheel``, ``_scan``, ``_coarse``, ``_drain``,    three levels of 4,096 slots (2,048 in the reduced build), payload RAM, released-list FIFO
                        ``_list_fifo``
-Group limiter          ``cbtm_group``, ``_mult``, ``_admit``, ``_return``,    group state and contracts, pick-time lookup, admission with the entry merge, parked lists, class charges, group timers, return pipeline, pending commits, status and scrub
+Group limiter          ``cbtm_group``, ``_mult``, ``_admit``, ``_return``,    group state and contracts, pick-time lookup, admission with the entry merge, parked lists, class charges, group timers, return pipeline, scheduler insert port, pending commits, status and scrub
                        ``_park``, ``_charge``, ``_project``, ``_timer``,
-                       ``_commit``
+                       ``_commit``, ``_insert``, ``_scrub``
 Scheduler              ``cbtm_sched``, ``cbtm_sched_heap``                    one heap per class, strict priority select, entry payload
 Wire-time unit         ``cbtm_wire``                                          ``now``, pause and stop masks, projected wire end, pick gate
 Dispatch               ``cbtm_dispatch``, ``cbtm_dispatch_stamp``             picks, pop, stamp loop with the group recurrence, command output, feedback
@@ -833,8 +833,8 @@ decides which entries sit in the heaps. None of them can make a departure
 nonconforming. The units are ``cbtm_group_admit`` (merge and admission),
 ``cbtm_group_park`` (lists), ``cbtm_group_return`` (request set and return
 pipeline), ``cbtm_group_charge`` and ``cbtm_group_project`` (class charges
-and projection), ``cbtm_group_timer`` (timers) and ``cbtm_group_commit``
-(pending commits).
+and projection), ``cbtm_group_timer`` (timers), ``cbtm_group_insert``
+(scheduler port) and ``cbtm_group_commit`` (pending commits).
 
 Storage
 ~~~~~~~
@@ -987,8 +987,10 @@ The timers run on a second ``cbtm_wheel`` with ``NUM_GROUPS`` nodes. The
 group number goes in the queue field and *E_p* (or *E_g*) in the eligible
 field, and the wheel releases the timer the release lead ahead, as for
 queues. The armed flag is set when a timer enters an arm FIFO and cleared at
-its release, which puts the group on the request set. The offset is capped
-at 2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
+its release, which puts the group on the request set. A timer waits in its
+arm FIFO as an offset from ``now`` and gets its time on the way into the
+wheel, so a wait in the FIFO can only make it later. The offset is capped at
+2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
 same group in one cycle the admission side gives way.
 
 Scheduler port

@@ -538,11 +538,11 @@ module cbtm_group
   // TIMERS
   logic   admit_arm_valid;
   group_t admit_arm_group;
-  time_t  admit_arm_time;
+  time_t  admit_arm_offset;
   logic   admit_arm_space;
   logic   return_arm_valid;
   group_t return_arm_group;
-  time_t  return_arm_time;
+  time_t  return_arm_offset;
   logic   return_arm_space;
   logic   timer_valid;
   group_t timer_group;
@@ -552,11 +552,11 @@ module cbtm_group
       .rst_n       (rst_n),
       .admit_valid (admit_arm_valid),
       .admit_group (admit_arm_group),
-      .admit_time  (admit_arm_time),
+      .admit_offset(admit_arm_offset),
       .admit_space (admit_arm_space),
       .return_valid(return_arm_valid),
       .return_group(return_arm_group),
-      .return_time (return_arm_time),
+      .return_offset(return_arm_offset),
       .return_space(return_arm_space),
       .armed       (armed),
       .fire_valid  (timer_valid),
@@ -610,7 +610,7 @@ module cbtm_group
       .list_op_item   (admit_list_op_item),
       .arm_valid      (admit_arm_valid),
       .arm_group      (admit_arm_group),
-      .arm_time       (admit_arm_time),
+      .arm_offset     (admit_arm_offset),
       .arm_space      (admit_arm_space),
       .request_valid  (admit_request_valid),
       .request_group  (admit_request_group),
@@ -672,7 +672,7 @@ module cbtm_group
       .list_item          (return_list_item),
       .arm_valid          (return_arm_valid),
       .arm_group          (return_arm_group),
-      .arm_time           (return_arm_time),
+      .arm_offset         (return_arm_offset),
       .arm_space          (return_arm_space),
       .out_valid          (head_valid),
       .out_data           (head_data),

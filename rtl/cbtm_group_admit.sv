@@ -43,7 +43,7 @@ module cbtm_group_admit
     // Timers and return requests
     output logic                                      arm_valid,
     output group_t                                    arm_group,
-    output time_t                                     arm_time,
+    output time_t                                     arm_offset,
     input  logic                                      arm_space,
     output logic                                      request_valid,
     output group_t                                    request_group,
@@ -263,7 +263,7 @@ module cbtm_group_admit
     end
   end
 
-  logic [TOTAL_W-1:0] total_5;
+  time_t              wait_5;
   logic               over_5;
 
   cbtm_group_project #(
@@ -280,8 +280,8 @@ module cbtm_group_admit
   );
 
   always_ff @(posedge clk) begin
-    total_5 <= total_4;
-    over_5  <= total_4 > TOTAL_W'(release_lead);
+    wait_5 <= TIME_W'((total_4 > ARM_CAP) ? ARM_CAP : total_4);
+    over_5 <= total_4 > TOTAL_W'(release_lead);
   end
 
   // LIST READ
@@ -302,7 +302,6 @@ module cbtm_group_admit
   logic   park_5;
   logic   send_5;
   logic   push_5;
-  time_t  arm_offset;
   time_t  bounce_offset;
 
   assign op_5 = stage_op[STAGES];
@@ -315,7 +314,6 @@ module cbtm_group_admit
   assign park_5 = stage_valid[STAGES] && op_5.kind == OP_NEW
       && (pending_5 || (enabled_5 && (filled_5 || over_5)));
   assign send_5 = stage_valid[STAGES] && !push_5 && !park_5;
-  assign arm_offset = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);
   assign bounce_offset = (op_5.group_eligible - now >= AHEAD_WINDOW) ? '0
       : op_5.group_eligible - now;
 
@@ -333,13 +331,13 @@ module cbtm_group_admit
   always_comb begin
     arm_valid     = 1'b0;
     arm_group     = group_5;
-    arm_time      = now + arm_offset;
+    arm_offset    = wait_5;
     request_valid = 1'b0;
     request_group = group_5;
     if (!pending_5 && !armed_5) begin
       if (push_5) begin
         arm_valid = arm_space;
-        arm_time  = now + bounce_offset;
+        arm_offset = bounce_offset;
         request_valid = !arm_space;
       end else if (park_5 && over_5) begin
         arm_valid = arm_space;

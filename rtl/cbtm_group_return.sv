@@ -49,7 +49,7 @@ module cbtm_group_return
     // Timers
     output logic                                      arm_valid,
     output group_t                                    arm_group,
-    output time_t                                     arm_time,
+    output time_t                                     arm_offset,
     input  logic                                      arm_space,
 
     // Heads for the scheduler
@@ -309,7 +309,7 @@ module cbtm_group_return
     again_group = pass_5.group;
     arm_valid   = 1'b0;
     arm_group   = pass_5.group;
-    arm_time    = now + TIME_W'((wait_5 > ARM_CAP) ? ARM_CAP : wait_5);
+    arm_offset  = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
     if (stop_5 || (send_5 && (pass_5.drain || after_5 <= TOTAL_W'(release_lead)))) begin
       again_valid = 1'b1;
     end else if (valid_5 && pass_5.found && !armed[pass_5.group]) begin

@@ -6,11 +6,11 @@ module cbtm_group_timer
     input  logic                  rst_n,
     input  logic                  admit_valid,
     input  group_t                admit_group,
-    input  time_t                 admit_time,
+    input  time_t                 admit_offset,  // from now
     output logic                  admit_space,
     input  logic                  return_valid,
     input  group_t                return_group,
-    input  time_t                 return_time,
+    input  time_t                 return_offset,
     output logic                  return_space,
     output logic [NUM_GROUPS-1:0] armed,
     output logic                  fire_valid,
@@ -24,6 +24,8 @@ module cbtm_group_timer
   localparam int ARM_DEPTH = 4;
 
   // ARMING
+  // Timers wait in the FIFOs as offsets and get their time on the way out,
+  // which keeps the adder off the arming path and can only make them later.
   // Both sides may arm the same group in one cycle, and the admission side
   // then gives way. Each side has a small FIFO in front of the wheel, and a
   // side without room turns its timer into a return request instead.
@@ -50,7 +52,7 @@ module cbtm_group_timer
       .rst_n    (rst_n),
       .in_valid (admit_push),
       .in_ready (admit_space),
-      .in_data  ({admit_group, admit_time}),
+      .in_data  ({admit_group, admit_offset}),
       .out_valid(admit_fifo_valid),
       .out_ready(admit_fifo_ready),
       .out_data (admit_fifo_data),
@@ -65,7 +67,7 @@ module cbtm_group_timer
       .rst_n    (rst_n),
       .in_valid (return_push),
       .in_ready (return_space),
-      .in_data  ({return_group, return_time}),
+      .in_data  ({return_group, return_offset}),
       .out_valid(return_fifo_valid),
       .out_ready(return_fifo_ready),
       .out_data (return_fifo_data),
@@ -123,8 +125,8 @@ module cbtm_group_timer
         : admit_fifo_data[ARM_W-1:TIME_W]);
     timer_in.data.group = take_return ? return_fifo_data[ARM_W-1:TIME_W]
         : admit_fifo_data[ARM_W-1:TIME_W];
-    timer_in.data.eligible = take_return ? return_fifo_data[TIME_W-1:0]
-        : admit_fifo_data[TIME_W-1:0];
+    timer_in.data.eligible = tm.now + (take_return ? return_fifo_data[TIME_W-1:0]
+        : admit_fifo_data[TIME_W-1:0]);
     timer_in.data.due = timer_in.data.eligible;
   end
 
