@@ -68,7 +68,7 @@ module cbtm_dispatch
   logic fire;
   logic carried;
 
-  assign take_ok = cfg.sys_ready && wire_link.pick_allowed && !tm.stop && !grp.hold
+  assign take_ok = cfg.sys_ready && wire_link.pick_allowed && !tm.stop
       && (in_flight < CAPACITY_COUNT) && (credit_used < CREDIT_LIMIT)
       && !tm.class_paused[picked.data.entry.cls];
   assign carried = picked.data.desc.valid;
@@ -460,7 +460,6 @@ module cbtm_dispatch
   charge_t out_charge;
   time_t   stamp;
   time_t   departure;
-  logic    stamp_pending;
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
@@ -526,8 +525,7 @@ module cbtm_dispatch
       .written_s_point     (written_s_point),
       .written_eligible    (written_eligible),
       .written_s_offset    (written_s_offset),
-      .written_e_offset    (written_e_offset),
-      .pending             (stamp_pending)
+      .written_e_offset    (written_e_offset)
   );
 
   assign disp.tvalid = out_valid;
@@ -615,5 +613,4 @@ module cbtm_dispatch
     end
   end
 
-  assign grp.idle = (in_flight == '0) && !out_valid && !stamp_pending;
 endmodule

@@ -44,8 +44,7 @@ module cbtm_dispatch_stamp
     output spoint_t written_s_point,
     output time_t   written_eligible,
     output spoint_t written_s_offset,
-    output time_t   written_e_offset,
-    output logic    pending
+    output time_t   written_e_offset
 );
 
   localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
@@ -332,7 +331,6 @@ module cbtm_dispatch_stamp
 
   assign stamp = cur.stamp_abs;
   assign departure = cur_at_stamp ? cur.stamp_abs : now;
-  assign pending = dep_1_valid || dep_2_valid;
 
   assign written_valid = dep_2_valid;
   assign written_group = dep_2_group;

@@ -339,6 +339,5 @@ module cbtm_group_model
     end
   end
 
-  assign grp.hold = 1'b0;
 
 endmodule

@@ -931,7 +931,6 @@ module cbtm_group_tb;
     grp.upd_eligible = '0;
     grp.upd_class = '0;
     grp.upd_charge = '0;
-    grp.idle = 1'b1;
     cfg.global_cfg = '{
         overhead: '0,
         release_lead: RELEASE_LEAD_RESET,
@@ -951,8 +950,6 @@ module cbtm_group_tb;
   end
 
   int reset_edges = 0;
-  bit hold_reported = 1'b0;
-  int last_commit_offer = -1000;
   bit ready_reported = 1'b0;
   int status_gap_count = 0;
   int status_rr = 0;
@@ -971,7 +968,6 @@ module cbtm_group_tb;
       returned.valid <= 1'b0;
       grp.check_valid <= 1'b0;
       grp.upd_valid <= 1'b0;
-      grp.idle <= 1'b1;
       cfg.group_commit_valid <= 1'b0;
       cfg.group_status_req <= 1'b0;
       to_sched.ready <= 1'b0;
@@ -1058,10 +1054,6 @@ module cbtm_group_tb;
       begin
         fail("group_commit_ready low after the init sweep (reported once)");
         ready_reported = 1'b1;
-      end
-      if (sys_ready && grp.hold !== 1'b0 && !hold_reported) begin
-        fail("hold raised, although a commit must not hold picks (reported once)");
-        hold_reported = 1'b1;
       end
 
       if (cfg.group_status_valid === 1'b1) begin
@@ -1242,12 +1234,7 @@ module cbtm_group_tb;
 
       // DISPATCH STAND-IN: PICK
       grp.check_valid <= 1'b0;
-      // Picks also wait while hold is raised, although hold is checked to stay
-      // low, so that the checker bound into a limiter that still holds picks
-      // does not stop the run before the other checks report.
-      if (cfg.group_commit_valid) last_commit_offer = cycle;
-      if (!freeze_picks && grp.hold !== 1'b1 && picks.size() < PICK_DEPTH &&
-          !(hold_reported && cycle - last_commit_offer <= 2) &&
+      if (!freeze_picks && picks.size() < PICK_DEPTH &&
           $urandom_range(0, 99) < pick_percent) begin
         longint projected;
         projected = ahead(time_max(wire_free, now), now);
@@ -1291,7 +1278,6 @@ module cbtm_group_tb;
           end
         end
       end
-      grp.idle <= picks.size() == 0 && !stage_valid && !return_busy && upd_line.size() == 0;
 
       // SCHEDULER STAND-IN
       to_sched.ready <= $urandom_range(0, 99) < sched_ready_percent;

@@ -28,14 +28,11 @@ interface cbtm_cfg_if;
   gen_t          queue_status_gen;
 
   // Group status read
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic          group_status_req;
   group_t        group_status_group;
   logic          group_status_valid;
   logic          group_status_pending;
   gen_t          group_status_gen;
-`pragma diagnostic pop
 
   // Unit status
   logic          desc_init_done;

@@ -1,4 +1,4 @@
-// Dispatch to group limiter: pick-time lookup, state write-back and commit hold.
+// Dispatch to group limiter: pick-time lookup and state write-back.
 interface cbtm_group_if;
   import cbtm_pkg::*;
 
@@ -16,8 +16,6 @@ interface cbtm_group_if;
   spoint_t  rsp_s_point;  // includes every write up to the cycle before rsp_valid
   time_t    rsp_eligible;
   logic     rsp_full;  // S_g + tau_g behind now, so S_g and E_g do not count
-`pragma diagnostic push
-`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic     rsp_pending;  // a commit of the group waits, so the command goes back at its load
 
   // Group state after a departure, written two cycles after the handshake
@@ -27,11 +25,6 @@ interface cbtm_group_if;
   time_t    upd_eligible;
   class_t   upd_class;  // class and charge of the departed entry, retired from the group's charges
   charge_t  upd_charge;
-`pragma diagnostic pop
-
-  // Commit hold
-  logic     hold;  // a commit waits, take no picks
-  logic     idle;  // nothing picked is in flight and no write-back is pending
 
   modport dispatch(
       output check_valid,
@@ -52,9 +45,7 @@ interface cbtm_group_if;
       output upd_s_point,
       output upd_eligible,
       output upd_class,
-      output upd_charge,
-      input hold,
-      output idle
+      output upd_charge
   );
   modport group(
       input check_valid,
@@ -75,9 +66,7 @@ interface cbtm_group_if;
       input upd_s_point,
       input upd_eligible,
       input upd_class,
-      input upd_charge,
-      output hold,
-      input idle
+      input upd_charge
   );
   modport monitor(
       input check_valid,
@@ -98,8 +87,6 @@ interface cbtm_group_if;
       input upd_s_point,
       input upd_eligible,
       input upd_class,
-      input upd_charge,
-      input hold,
-      input idle
+      input upd_charge
   );
 endinterface
