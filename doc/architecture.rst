@@ -78,21 +78,22 @@ Every unit-to-unit connection is an interface in ``rtl/if/`` with modports.
 The top level (``cbtm_top``) has flat ports and wires them to
 ``cbtm_axis_if`` and ``cbtm_axil_if`` instances.
 
-=======================  ===================================  ====================================  ===========================================================
-Interface                Instances (from → to)                Handshake                             Content
-=======================  ===================================  ====================================  ===========================================================
-``cbtm_cfg_if``          ``cfg``: regs → every unit           commits valid/ready, rest broadcast   ``global_cfg_t``, ``sys_ready``, queue, group and descriptor commits, queue status request, init-done flags, ``desc_in_use``, reject and late events
-``cbtm_time_if``         ``tm``: wire → every unit            broadcast                             ``now``, ``class_paused``, ``stop``
-``cbtm_act_if``          ``act``: desc_store → qstate         valid/ready                           ``act_t`` (queue, length, arrival time)
-``cbtm_pop_if``          ``pop``: dispatch → desc_store       request valid/ready, response fixed   request queue, then ``pop_rsp_t`` two cycles later with no backpressure
-``cbtm_calc_if``         ``calc``, ``calc_activate``          fixed latency, no stall               ``calc_op_t`` in, ``calc_res_t`` out ``CALC_LATENCY`` (6) cycles later
-``cbtm_feedback_if``     ``fb``: dispatch → qstate            valid, credit returned                ``feedback_t``, ``release_credit`` one cycle after each FIFO read
-``cbtm_entry_if``        ``to_wheel``, ``to_group``,          valid/ready                           ``entry_t``
-                         ``released``, ``to_sched``,
-                         ``picked``
-``cbtm_group_if``        ``grp``: dispatch ↔ group            fixed latency                         pick-time lookup answered three cycles later, group state write-back, commit ``hold`` and dispatch ``idle``
-``cbtm_wire_if``         ``wire_link``: dispatch ↔ wire       none                                  ``pick_allowed``, wire reserve at each pick, launch time and length at each handshake
-=======================  ===================================  ====================================  ===========================================================
+=======================  =========================================================  ===================================  ====================
+Interface                Instances (from → to)                                      Handshake                            Content
+=======================  =========================================================  ===================================  ====================
+``cbtm_cfg_if``          ``cfg``: regs → every unit                                 commits valid/ready, rest broadcast  ``global_cfg_t``, ``sys_ready``, queue, group and descriptor commits, queue status request, init-done flags, ``desc_in_use``, reject and late events
+``cbtm_time_if``         ``tm``: wire → every unit                                  broadcast                            ``now``, ``class_paused``, ``stop``
+``cbtm_act_if``          ``act``: desc_store → qstate                               valid/ready                          ``act_t`` (queue, length, arrival time)
+``cbtm_pop_if``          ``pop``: dispatch → desc_store                             request valid/ready, response fixed  request queue, then ``pop_rsp_t`` two cycles later with no backpressure
+``cbtm_calc_if``         ``calc``, ``calc_activate``                                fixed latency, no stall              ``calc_op_t`` in, ``calc_res_t`` out ``CALC_LATENCY`` (6) cycles later
+``cbtm_feedback_if``     ``fb``: dispatch → qstate                                  valid, credit returned               ``feedback_t``, ``release_credit`` one cycle after each FIFO read
+``cbtm_count_if``        ``cnt``: dispatch, qstate, desc_store → regs               events, drop valid/ready             departures with wire length, late departures, drops, for the per-queue counters
+``cbtm_entry_if``        ``to_wheel``, ``to_group``, ``released``                   valid/ready                          ``entry_t``
+``cbtm_sched_entry_if``  ``to_sched``: group → sched, ``picked``: sched → dispatch  valid/ready                          ``sched_entry_t`` (entry, tie stamp, group charge, carried descriptor)
+``cbtm_return_if``       ``returned``: dispatch → group                             valid/ready                          ``return_t``: a paused pick for its heap, or a bounce for the head of its parked list with the exact *E_g*
+``cbtm_group_if``        ``grp``: dispatch ↔ group                                  fixed latency                        pick-time lookup answered three cycles later with the pending flag, group state write-back with the class and charge of the departure
+``cbtm_wire_if``         ``wire_link``: dispatch ↔ wire                             none                                 ``pick_allowed``, wire reserve at each pick, launch time and length at each handshake
+=======================  =========================================================  ===================================  ====================
 
 The payload types are in ``rtl/cbtm_pkg.sv``:
 
@@ -635,7 +636,7 @@ Dispatch and the stamp loop
 =======  =========================================================================================
 Cycle    Work
 =======  =========================================================================================
-P        pick (when allowed by the gate, stop, group hold, in-flight limit, credit and pause), pop request unless the entry carries its descriptor, group lookup, wire reserve
+P        pick (when allowed by the gate, stop, in-flight limit, credit and pause), pop request unless the entry carries its descriptor, group lookup, wire reserve
 P+2      pop response into a slot FIFO (8)
 P+3      group response into the command RAM, and the command moves to the next stage once its pop response is there
 P+4      next stage, with times rebased to offsets from ``now``, and the stamp computed at the load
@@ -885,8 +886,10 @@ group limiter → scheduler → dispatch. It cannot deadlock for these reasons:
   every other cycle, and the wheel output drains through the merge.
 - No heap, wheel list or list FIFO can overflow, because each holds at most
   one entry per queue (or node).
-- A group commit waits only for dispatch to go idle, which needs nothing but
-  the handshake of the presented command.
+- A group commit is recorded at once and waits only until no pick of its
+  group is in flight. A pick of the group made while it waits is bounced at
+  its load, and every other pick departs or comes back, so the count drains
+  without any further handshake of the register block.
 
 Group parking
 -------------

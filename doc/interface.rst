@@ -460,9 +460,9 @@ exactly once.
 Group parking
 ~~~~~~~~~~~~~
 
-The rules in this section are specified but not built yet. Today every entry
-passes the group limiter straight to its class heap, and group conformance
-holds by the stamp floor alone (see ``doc/known_issues.rst``).
+Parking only decides which entries sit in the heaps. Group conformance
+holds by the stamp floor, so no parking rule can make a departure
+nonconforming.
 
 - An entry of an enabled group waits in the parked list of its group and class
   while its group cannot send it within *R*, or while older entries of that
