@@ -97,9 +97,10 @@ module cbtm_dispatch_tb;
   assign returned.ready = returned_group.ready && !return_stall;
 
   // COMMIT WAIT AT THE LOOKUP
-  // The group limiter on which this bench runs never reports a waiting
-  // commit, so the bench sets rsp_pending itself, for the lookups of the
-  // picks that it marked pending.
+  // The bench sets rsp_pending itself, for the lookups of the picks that it
+  // marked pending, so that a waiting commit can be placed on any pick. The
+  // limiter's own flag is overridden, and its commits are applied once the
+  // picks of the group have drained.
   logic pending_line[3];
   logic stand_in_pending;
 
@@ -224,11 +225,38 @@ module cbtm_dispatch_tb;
   int pick_gap_percent = 0;
   int pending_percent = 0;
 
+  // QUEUE NUMBERS
+  // The group limiter parks entries by queue number, so a queue must have at
+  // most one entry in flight, as in the full design. A requested queue that
+  // is busy is replaced by the next free one.
+  bit busy_queue[int];
+  int next_queue = 0;
+
+  function automatic queue_t take_queue(int preferred);
+    int q;
+    q = preferred % NUM_QUEUES;
+    while (busy_queue.exists(q)) begin
+      q = next_queue;
+      next_queue = (next_queue + 1) % NUM_QUEUES;
+    end
+    busy_queue[q] = 1'b1;
+    return queue_t'(q);
+  endfunction
+
+  // Scripted picks carry charge 0, which the limiter never added and which
+  // retires nothing. With feed_limiter set, picks enter through the direct
+  // input instead, and the stand-in scheduler offers them as they leave
+  // to_sched, with the tie stamp and charge that the limiter gave them.
+  bit       feed_limiter = 1'b0;
+  command_t feed_cmd[int];
+  entry_t   direct_offers[$];
+
   function automatic void add_pick(int queue, int cls, int group, int len, longint offset);
     entry_t   e;
     pop_rsp_t r;
+    command_t c;
     e = '0;
-    e.queue = queue_t'(queue);
+    e.queue = take_queue(queue);
     e.cls = class_t'(cls);
     e.group = group_t'(group);
     e.gen = gen_t'($urandom);
@@ -242,8 +270,13 @@ module cbtm_dispatch_tb;
     r.len = len_t'(len);
     r.last = 1'($urandom);
     r.next_len = len_t'($urandom_range(64, 9216));
-    pick_script.push_back('{e, r, time_t'({$urandom, $urandom}), charge_t'({$urandom, $urandom}),
-                           1'b0, 1'b0});
+    c = '{e, r, time_t'({$urandom, $urandom}), '0, 1'b0, 1'b0};
+    if (feed_limiter) begin
+      feed_cmd[int'(e.queue)] = c;
+      direct_offers.push_back(e);
+    end else begin
+      pick_script.push_back(c);
+    end
   endfunction
 
   function automatic sched_entry_t as_sched(command_t c);
@@ -371,20 +404,68 @@ module cbtm_dispatch_tb;
   end
 
   // ENTRY MERGE
-  // The drivers offer each scripted entry once and hold it until it is taken.
-  // A taken entry must leave on to_sched in the next cycle with the tie stamp
-  // of the cycle it was taken in and no descriptor. An entry returned by
-  // dispatch goes first and leaves unchanged, and the stand-in scheduler
-  // offers it again.
-  entry_t       direct_offers     [$];
-  entry_t       released_offers   [$];
+  // The drivers offer each entry once and hold it until it is taken. An
+  // entry is expected on to_sched exactly once and unchanged, a new one with
+  // the tie stamp of the cycle it was taken in, no descriptor and the charge
+  // of its group's contract. A new entry of a disabled group and a paused
+  // return pass the merge register and leave in the next cycle, unless the
+  // port carries an entry of the admission or return pipeline, and the merge
+  // takes nothing until they have left. Bounces and new entries of enabled
+  // groups may park, so only their content is checked. Returned entries go
+  // back to the stand-in scheduler.
+  localparam int RETURN_WAIT_LIMIT = 200;
+
+  typedef struct {
+    sched_entry_t item;
+    bit           fast;  // passes the merge register
+    bit           pick;  // offered to dispatch when it leaves
+    command_t     cmd;
+  } held_t;
+
+  held_t        held                [int];  // given to the limiter and not yet out, by queue
+  entry_t       released_offers     [$];
   int           offer_gap_percent = 0;
-  sched_entry_t merge_expect;
-  bit           merge_expect_valid = 1'b0;
+  int           fast_queue = -1;  // queue of the entry in the merge register
+  int           return_wait = 0;
   int           merged_in = 0;
   int           merged_out = 0;
+  int           parked_in = 0;  // entries that took the admission pipeline
+  int           fast_delays = 0;  // cycles a fast entry waited behind the pipelines
   int           contested = 0;  // cycles with both inputs offered
   int           last_contest_winner = -1;  // 0 direct, 1 released
+  bit           commit_waiting[NUM_GROUPS];
+  int           left_parked = 0;
+
+  // Charges that left through a pipeline and were not retired by a
+  // departure update or a bounce, per group and class
+  longint       owed[NUM_GROUPS][NUM_CLASSES];
+
+  initial begin
+    foreach (owed[g, c]) owed[g][c] = 0;
+  end
+
+  task automatic retire_charge(int g, int c, charge_t charge);
+    owed[g][c] -= longint'(charge);
+    if (owed[g][c] < 0) begin
+      fail($sformatf("charge %0h of group %0d class %0d retired and never added", charge, g, c));
+      owed[g][c] = 0;
+    end
+  endtask
+
+  // An entry of an enabled group may stay parked while its projection lies
+  // beyond the release lead.
+  function automatic bit may_stay_parked(entry_t e);
+    int g;
+    longint ahead;
+    g = int'(e.group);
+    if (!groups[g].enable) return 1'b0;
+    ahead = groups[g].full ? 0 : view(groups[g].eligible, tm.now);
+    if (ahead < 0) ahead = 0;
+    for (int k = 0; k <= int'(e.cls); k++) begin
+      if (!tm.class_paused[k]) ahead += owed[g][k];
+    end
+    return ahead > longint'(cfg.global_cfg.release_lead);
+  endfunction
 
   initial begin
     direct.valid   = 1'b0;
@@ -397,7 +478,7 @@ module cbtm_dispatch_tb;
 
   function automatic entry_t random_entry();
     entry_t e;
-    e.queue = queue_t'($urandom);
+    e.queue = take_queue($urandom_range(0, NUM_QUEUES - 1));
     e.cls = class_t'($urandom);
     e.group = group_t'($urandom);
     e.gen = gen_t'($urandom);
@@ -409,61 +490,154 @@ module cbtm_dispatch_tb;
     return e;
   endfunction
 
+  // ceil(w * I_s) of the active contract, 0 for a disabled group
+  function automatic charge_t expected_charge(entry_t e);
+    int g;
+    g = int'(e.group);
+    if (!groups[g].enable) return '0;
+    return charge_t'((longint'(e.wire_len) * groups[g].sustain + 64'hFFFF) >> 16);
+  endfunction
+
+  function automatic int held_in_pipeline();
+    int n;
+    n = 0;
+    foreach (held[q]) if (!held[q].fast) n++;
+    return n;
+  endfunction
+
+  task automatic hold_entry(entry_t e, bit fast);
+    held_t h;
+    int q;
+    q = int'(e.queue);
+    h.item = '{entry: e, tie: tm.now, charge: expected_charge(e), desc: '0};
+    h.fast = fast;
+    h.pick = feed_cmd.exists(q);
+    if (h.pick) begin
+      h.cmd = feed_cmd[q];
+      feed_cmd.delete(q);
+    end else begin
+      merged_in++;
+    end
+    if (!fast) parked_in++;
+    if (held.exists(q)) fail($sformatf("queue %0d given to the group limiter twice", q));
+    held[q] = h;
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      merge_expect_valid = 1'b0;
+      fast_queue = -1;
+      return_wait = 0;
     end else begin
       int taken;
+      bit register_full;
+      bit direct_taken;
+      bit released_taken;
 
-      if (merge_expect_valid) begin
-        if (!to_sched.valid) begin
-          fail("taken entry not offered to the scheduler in the next cycle");
-        end else if (to_sched.data != merge_expect) begin
-          fail($sformatf("to_sched queue %0d tie %0h desc %0b, expected queue %0d tie %0h desc %0b",
-                         to_sched.data.entry.queue, to_sched.data.tie, to_sched.data.desc.valid,
-                         merge_expect.entry.queue, merge_expect.tie, merge_expect.desc.valid));
-        end
-        if (to_sched.data.desc.valid) begin
-          reoffers.push_back('{to_sched.data.entry, to_sched.data.desc.rsp, to_sched.data.tie,
-                               to_sched.data.charge, 1'b1, 1'b0});
+      // Leaving
+      if (to_sched.valid) begin
+        int q;
+        q = int'(to_sched.data.entry.queue);
+        if (!held.exists(q)) begin
+          fail($sformatf("queue %0d offered to the scheduler although no input gave it", q));
         end else begin
-          merged_out++;
+          held_t h;
+          h = held[q];
+          held.delete(q);
+          if (to_sched.data != h.item) begin
+            fail($sformatf(
+                 "to_sched queue %0d tie %0h charge %0h desc %0b, expected tie %0h charge %0h desc %0b",
+                 q, to_sched.data.tie, to_sched.data.charge, to_sched.data.desc.valid, h.item.tie,
+                 h.item.charge, h.item.desc.valid));
+          end
+          if (fast_queue >= 0 && q != fast_queue) begin
+            if (h.fast) fail("two entries in the merge register");
+            fast_delays++;
+          end
+          if (q == fast_queue) fast_queue = -1;
+          if (!h.fast) owed[int'(h.item.entry.group)][int'(h.item.entry.cls)] += longint'(h.item.charge);
+          if (h.item.desc.valid) begin
+            reoffers.push_back('{h.item.entry, h.item.desc.rsp, h.item.tie, h.item.charge, 1'b1,
+                                 1'b0});
+          end else if (h.pick) begin
+            command_t c;
+            c = h.cmd;
+            c.tie = h.item.tie;
+            c.charge = h.item.charge;
+            pick_script.push_back(c);
+          end else begin
+            busy_queue.delete(q);
+            merged_out++;
+          end
         end
-      end else if (to_sched.valid) begin
-        fail("entry offered to the scheduler that no input gave");
+      end else if (fast_queue >= 0) begin
+        fail($sformatf("queue %0d taken and not offered to the scheduler in the next cycle",
+                       fast_queue));
       end
 
+      // Taking
+      register_full = fast_queue >= 0;
+      direct_taken = direct.valid && direct.ready;
+      released_taken = released.valid && released.ready;
       taken = 0;
       if (returned_group.valid) begin
-        if (!returned_group.ready) fail("returned entry not taken");
-        if (direct.valid && direct.ready || released.valid && released.ready) begin
-          fail("entry input taken ahead of a returned entry");
+        if (direct_taken || released_taken) fail("entry input taken ahead of a returned entry");
+        if (returned_group.ready) begin
+          held_t h;
+          int q;
+          q = int'(returned_group.data.item.entry.queue);
+          h.item = returned_group.data.item;
+          h.fast = !returned_group.data.bounce;
+          h.pick = 1'b0;
+          if (!h.fast) begin
+            parked_in++;
+            retire_charge(int'(h.item.entry.group), int'(h.item.entry.cls), h.item.charge);
+          end
+          if (held.exists(q)) fail($sformatf("queue %0d given to the group limiter twice", q));
+          held[q] = h;
+          if (h.fast) fast_queue = q;
+          taken++;
+          return_wait = 0;
+        end else begin
+          // A paused return waits only behind a full merge register or
+          // pipeline, a bounce also behind a pass of its group.
+          if (!returned_group.data.bounce && fast_queue < 0 && held_in_pipeline() == 0) begin
+            fail("paused return not taken by an idle group limiter");
+          end
+          return_wait++;
+          if (return_wait == RETURN_WAIT_LIMIT) begin
+            fail($sformatf("returned entry not taken in %0d cycles", RETURN_WAIT_LIMIT));
+          end
         end
-        merge_expect = returned_group.data.item;
-        taken++;
+      end else begin
+        return_wait = 0;
       end
-      if (direct.valid && direct.ready) begin
-        merge_expect = '{entry: direct.data, tie: tm.now, charge: '0, desc: '0};
-        taken++;
-      end
-      if (released.valid && released.ready) begin
-        merge_expect = '{entry: released.data, tie: tm.now, charge: '0, desc: '0};
-        taken++;
+      if (direct_taken || released_taken) begin
+        entry_t e;
+        int g;
+        bit fast;
+        e = direct_taken ? direct.data : released.data;
+        g = int'(e.group);
+        fast = !groups[g].enable && !commit_waiting[g];
+        hold_entry(e, fast);
+        if (fast) fast_queue = int'(e.queue);
+        taken += int'(direct_taken) + int'(released_taken);
       end
       if (taken > 1) fail("two entries merged in one cycle");
+      if (taken != 0 && register_full) fail("entry taken while the merge register is full");
       if (direct.valid && released.valid) begin
         int winner;
         winner = released.ready ? 1 : 0;
         contested++;
         if (!direct.ready && !released.ready) begin
-          fail("both inputs offered and neither taken");
+          if (!returned_group.valid && fast_queue < 0 && held_in_pipeline() == 0) begin
+            fail("both inputs offered and neither taken");
+          end
         end else if (winner == last_contest_winner) begin
           fail("merge did not alternate between two waiting inputs");
+        end else begin
+          last_contest_winner = winner;
         end
-        last_contest_winner = winner;
       end
-      merge_expect_valid = (taken == 1);
-      merged_in += (taken == 1 && !merge_expect.desc.valid) ? 1 : 0;
     end
   end
 
@@ -712,6 +886,7 @@ module cbtm_dispatch_tb;
           fail($sformatf("handle %0d departed twice", c.pop.handle));
         end
         departed[int'(c.pop.handle)] = 1'b1;
+        busy_queue.delete(int'(c.entry.queue));
         if (!tm.class_paused[c.entry.cls]) begin
           bit beside;
           beside = 1'b0;
@@ -762,6 +937,7 @@ module cbtm_dispatch_tb;
         end else begin
           group_write_t x;
           x = expect_write.pop_front();
+          retire_charge(int'(grp.upd_group), int'(grp.upd_class), grp.upd_charge);
           if (int'(grp.upd_group) != x.group || grp.upd_class != x.cls
               || grp.upd_charge != x.charge) begin
             fail($sformatf("departure update group %0d class %0d charge %0h, expected %0d %0d %0h",
@@ -1101,7 +1277,9 @@ module cbtm_dispatch_tb;
     cfg.group_commit_valid <= 1'b1;
     do @(posedge clk); while (!cfg.group_commit_ready);
     cfg.group_commit_valid <= 1'b0;
+    commit_waiting[g] = 1'b1;
     wait (u_group.commit_write);
+    commit_waiting[g] = 1'b0;
     @(negedge clk);
     begin
       logic signed [79:0] d;
@@ -1148,16 +1326,27 @@ module cbtm_dispatch_tb;
     int start;
     start = cycle;
     while ((pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0
-            || expect_fb.size() != 0 || expect_return.size() != 0 || merge_expect_valid)
+            || expect_fb.size() != 0 || expect_return.size() != 0 || held.size() != 0
+            || direct_offers.size() != 0 || released_offers.size() != 0)
            && cycle - start < limit) begin
       @(posedge clk);
     end
-    if (pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0) begin
-      fail($sformatf("%0d commands never departed",
-                     pick_script.size() + reoffers.size() + expect_cmd.size()));
+    foreach (held[q]) begin
+      if (!held[q].pick && !held[q].item.desc.valid && may_stay_parked(held[q].item.entry)) begin
+        left_parked++;
+        held.delete(q);
+      end
+    end
+    if (pick_script.size() != 0 || reoffers.size() != 0 || expect_cmd.size() != 0
+        || held.size() != 0 || direct_offers.size() != 0) begin
+      fail($sformatf("%0d commands never departed, %0d of them held by the group limiter",
+                     pick_script.size() + reoffers.size() + expect_cmd.size() + held.size()
+                     + direct_offers.size(), held.size()));
       pick_script.delete();
       reoffers.delete();
       expect_cmd.delete();
+      held.delete();
+      direct_offers.delete();
     end
     repeat (20) @(posedge clk);
 
@@ -1273,7 +1462,9 @@ module cbtm_dispatch_tb;
     ready_percent = 60;
     pick_gap_percent = 20;
     credit_delay_max = 12;
+    feed_limiter = 1'b1;
     random_traffic(1500);
+    feed_limiter = 1'b0;
     drain(300000);
 
     // Commit while traffic runs
@@ -1341,16 +1532,18 @@ module cbtm_dispatch_tb;
 
     // Group far ahead
     // Group 7 runs at 1 Gb/s with no burst, so after each departure its E_g
-    // lies about 560 cycles ahead, far beyond the lookahead. Its next command
-    // must bounce at every load until E_g comes within reach, while class 0
-    // of group 0 keeps departing, and the return link stalls at random.
+    // lies about 560 cycles ahead, far beyond the lookahead. Its picked
+    // commands must bounce at the load while class 0 of group 0 keeps
+    // departing, and the return link stalls at random. A bounced command
+    // parks in the group limiter until the group's timer brings it back, so
+    // each command bounces about twice and 16 of them are scripted.
     begin
       int beyond_before;
       int departures_before;
       beyond_before = bounces_beyond;
       commit_group(7, 12800 << 16, 640 << 16, 0, 1'b1);
       return_stall_percent = 30;
-      for (int i = 0; i < 6; i++) add_pick(70 + i % 2, 1, 7, 200, 0);
+      for (int i = 0; i < 16; i++) add_pick(70 + i % 2, 1, 7, 200, 0);
       repeat (40) @(posedge clk);
       departures_before = departures;
       for (int i = 0; i < 300; i++) add_pick(80 + i % 8, 0, 0, 64 + i, 0);
@@ -1373,7 +1566,7 @@ module cbtm_dispatch_tb;
       pending_percent = 20;
       return_stall_percent = 50;
       ready_percent = 70;
-      random_traffic(600);
+      random_traffic(1200);
       repeat (3000) @(posedge clk);
       pending_percent = 0;
       drain(100000);
@@ -1430,21 +1623,25 @@ module cbtm_dispatch_tb;
     // Entries pass the group limiter unchanged, first back to back, then with gaps
     for (int pass = 0; pass < 2; pass++) begin
       int merged_before;
+      int parked_before;
       merged_before = merged_out;
+      parked_before = left_parked;
       offer_gap_percent = (pass == 0) ? 0 : 50;
       for (int i = 0; i < 40; i++) begin
         direct_offers.push_back(random_entry());
         released_offers.push_back(random_entry());
       end
-      while (direct_offers.size() != 0 || released_offers.size() != 0) @(posedge clk);
-      repeat (5) @(posedge clk);
-      if (merged_out - merged_before != 80) begin
-        fail($sformatf("group limiter passed %0d of 80 entries", merged_out - merged_before));
+      drain(5000);
+      if (merged_out + left_parked - merged_before - parked_before != 80) begin
+        fail($sformatf("group limiter passed %0d of 80 entries and holds %0d parked",
+                       merged_out - merged_before, left_parked - parked_before));
       end
     end
-    if (merged_in != merged_out || contested < 40) begin
-      fail($sformatf("merge: %0d in, %0d out, %0d contested cycles", merged_in, merged_out,
-                     contested));
+    $display("group limiter: %0d entries through the admission pipeline, %0d left parked, fast path delayed in %0d cycles",
+             parked_in, left_parked, fast_delays);
+    if (merged_in != merged_out + left_parked || contested < 40 || parked_in == 0) begin
+      fail($sformatf("merge: %0d in, %0d out, %0d contested cycles, %0d through the admission pipeline",
+                     merged_in, merged_out, contested, parked_in));
     end
 
     if (expect_write.size() != 0) fail("group writes missing");
