@@ -129,6 +129,8 @@ module cbtm_dispatch_tb;
     };
     cfg.group_commit_valid = 1'b0;
     cfg.group_commit = '0;
+    cfg.group_status_req = 1'b0;
+    cfg.group_status_group = '0;
   end
 
   int errors = 0;
