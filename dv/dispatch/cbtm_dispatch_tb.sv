@@ -1569,7 +1569,7 @@ module cbtm_dispatch_tb;
       return_stall_percent = 50;
       ready_percent = 70;
       random_traffic(1200);
-      repeat (3000) @(posedge clk);
+      repeat (6000) @(posedge clk);
       pending_percent = 0;
       drain(100000);
       return_stall_percent = 0;
