@@ -21,6 +21,31 @@ Failing tests
        feedback loop between two of its packets, because same-queue runs are
        not built, so it delivers a small share of its rate. The 63, 20 and
        4 Gb/s cases meet the target.
+   * - ``top_rate_fast_short``, ``top_rate_r2``, ``top_rate_s2``
+     - A lone queue whose packet interval is shorter than the 16-cycle
+       turnaround is capped at one packet per turnaround, because same-queue
+       runs are not built: 64 and 256-byte frames at 200, 100 and 50 Gb/s
+       miss the rate by 11.68 % (50 Gb/s, 256 bytes) to 93.28 % (200 Gb/s,
+       64 bytes). A 100 Gb/s queue of 64-byte frames beside 1,000 backlogged
+       100 Mb/s queues of its class sends one packet per 16.4 cycles
+       (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
+       default build −77.92 %. Each case is printed on its own MEASURE line.
+   * - ``top_rate_slow_jumbo``
+     - A frame enqueued right after its queue's commit response is presented
+       22 cycles after its enqueue handshake, past the 20-cycle latency, and
+       leaves 15,000 ticks after its *E*. The second frame, whose entry waits
+       on the coarsest wheel level, leaves exactly at its *E*, but that check
+       is not guarded by CI while the test fails on its first frame. The test
+       runs 23.6 million cycles (about 10 minutes).
+   * - ``top_park_s3``
+     - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
+       98.96 % utilization and 294.5 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model finds entries of one group and class presented ahead of
+       an older entry of the same list with an earlier due date.
+   * - ``top_park_r2``
+     - Four 50 Gb/s groups of 64-byte frames reach 85.7 % utilization
+       (target 99.5 %), because one group returns at most one parked head
+       per six cycles. Mixed lengths reach 100 %.
    * - ``dispatch-window-edge``
      - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
        as behind by the window rule. The wire unit takes it as ``now``, but
@@ -40,13 +65,21 @@ Missed targets
      - Target
      - Best measured
      - Measured by
-   * - Rate accuracy of a lone backlogged 100 Gb/s queue of 64-byte frames
+   * - Rate accuracy of a lone backlogged queue whose packet interval is
+       under 16 cycles (64 and 256-byte frames at 50 to 200 Gb/s)
      - within 0.01 %
-     - capped by the turnaround (no same-queue run)
-     - ``make test-top_r1_rate``
+     - −11.68 % to −93.28 %, capped by the turnaround (no same-queue run)
+     - ``make test-top_r1_rate``, ``test-top_rate_fast_short``,
+       ``test-top_rate_r2``, ``test-top_rate_s2``
+   * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
+     - 99.5 %
+     - 98.96 % (S3, 294.5 Mpps), 85.7 % (R2)
+     - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Cells per unit of the reduced build, for the layout flow
      - under 60,000
-     - scheduler 423,578 (each of its four class heaps 105,347)
+     - scheduler 217,668 (each of its four class heaps about 53,900, measured
+       before group parking landed), group limiter 125,330 (part run by hand,
+       not a make target)
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Line and branch coverage
      - 90 %
@@ -61,20 +94,15 @@ Missed targets
 Not built yet
 -------------
 
-- Group parking: parked lists per group and class, group timers on a wheel
-  of their own, the return of parked heads, the load-time group check with
-  its bounce, ``GROUP_STATUS`` and group commits that never wait for TREADY.
-  The plan is in ``doc/architecture.rst`` and has been reviewed once (rows P1
-  to P4 of ``doc/design_review.rst``). Today every entry passes the group
-  limiter straight to its class heap, and group conformance holds by the
-  stamp floor alone. A pick of a group that is far from eligible is therefore
-  presented with a stamp far in the future and idles the link until then
-  (second review, case S1), and a second group commit while TREADY is held
-  low stalls the AXI4-Lite port.
 - Same-queue runs and the run registers. A queue goes around the whole
   feedback loop between two of its packets, so a lone fast queue of small
   frames is capped by the 16-cycle turnaround (design review R2, second
-  review S2).
+  review S2). The plan is in ``doc/architecture.rst`` and has been reviewed
+  once (rows U1 to U5 of ``doc/design_review.rst``). No run RTL exists.
+- A restructure of the scheduler heap or a layout partition that brings the
+  reduced build under 60,000 cells per unit. The proposal to lay out each
+  class heap as a unit of its own is in ``doc/architecture.rst`` and is not
+  reviewed.
 - A commit never shortens the wait of an entry that is already formed. The
   specification bounds that wait by 2 *L*, which is about 9.8 s at 1 Mb/s.
 - Coverage measurement (``make coverage``) with the 90 % line and branch
@@ -106,8 +134,39 @@ Design
 - While a held scheduler entry has to make way and inserts keep arriving in
   its class, the scheduler's insert port can drop every other cycle (0.75
   entries per cycle in the worst case of ``make test-sched_reduced``).
-- Heap levels 1 to 4 stay in flops (7,260 bits per class in the default
-  build) although only the root needs registers for timing.
+- Heap levels 1 to 4 stay in flops in the default build (7,260 bits per
+  class), read without a register, although only the root needs registers
+  for timing.
+- A heap replace keeps its carried item after comparing it with the child
+  winner alone, so heap order relies on keys within a class being unique
+  and ordered under the modular compare. Tie stamps are unique because the
+  group limiter stamps at most one entry per cycle.
+- The reduced heap RAMs (2 to 32 × 222 bits, 10 per heap) match no ASAP7
+  macro shape, so the layout flow would need five 32 × 46 macros for each.
+- Entries of an enabled group take five more cycles through the admission
+  pipeline of the group limiter than entries of a disabled group, so their
+  unobstructed latency exceeds the 19-cycle arrival offset. ``top_latency``
+  measures a disabled group only.
+- One group returns at most one parked head per six cycles, which caps a
+  single over-rate group of 64-byte frames (``top_park_r2``).
+- A heap entry that EDD keeps from being picked holds back its group's parked
+  entries, including ones with earlier due dates, until it departs, because
+  its charge stays in the projection.
+- The projection misses charges still in the charge adder or waiting in an
+  output FIFO of the group limiter, so a burst can put a few more entries of
+  a group into the heaps than the projection allows.
+- A parked entry keeps the charge computed at its admission across a group
+  commit, although the specification takes the charge of the contract
+  active when the entry is sent.
+- The admission and return copies of the group state are read without
+  forwarding, so they can miss one write.
+- A scrub write of the group state made between a commit's read and its
+  write is overwritten by the commit.
+- Dispatch checks a waiting command in every cycle, not only at its load, so
+  during a long output stall it can bounce a command that would have been
+  within the lookahead once the output freed. A bounce waits while the
+  presented command belongs to the same group, so during a long TREADY stall
+  the commands behind it wait too.
 - The scan point of wheel level 0 rests at the start of its 64-slot word, so
   it can trail the horizon by up to 63 fine slots plus one jump, and entries
   within that distance of level 0's span go to level 1 instead. Found by
@@ -161,10 +220,10 @@ Verification
   its captured value, because no run reaches 2^32 bytes. The counter wrap
   and high-word tests in ``dv/regs`` set counter words through a testbench
   write into the RAM model.
-- A burst after a long idle (134 s to refill at 1 Mb/s) and a 1 Mb/s
-  jumbo-frame queue at its full contract (23.6 million cycles per packet)
-  are not simulated at the top level. ``top_commit_waiting`` uses a 64-byte
-  waiting packet.
+- A burst after a long idle (134 s to refill at 1 Mb/s) is not simulated at
+  the top level, and the 1 Mb/s jumbo-frame queue at its full contract
+  (``top_rate_slow_jumbo``) runs two frames only. ``top_commit_waiting`` uses
+  a 64-byte waiting packet.
 - ``wheel`` never has a commit land in a word that a jump skips. Only
   ``wheel_coarse`` covers that case. ``wheel_groups`` runs only the default
   test phases with 512 nodes.
@@ -172,7 +231,29 @@ Verification
   stand-in calculator, and its full-bucket case only with the real one
   (``qstate_calc``).
 - The dispatch test's stand-in scheduler offers entries in script order, so
-  priority between classes and due-date order are not checked there.
+  priority between classes and due-date order are not checked there. It
+  also replaces the group limiter's ``rsp_pending`` with its own, so the
+  limiter's pending answer at the lookup is not checked there, and only its
+  random-traffic phase sends picks through the limiter with nonzero charges.
+- The ``group`` unit bench infers parking from bounds of the projected
+  eligible time and does not judge entries near the bounds. Its return bound
+  is checked only for groups with τ = 0, its order, pause and pending checks
+  allow 16 cycles of wait at the limiter output, and its commit apply bound
+  (32 cycles, or 32 + 8 · ``NUM_GROUPS`` with several commits waiting) is the
+  bench's own choice, because the specification gives none.
+- The model allows a parked entry one order window (102 cycles) to return,
+  because the specification gives no figure. EDD among entries of a group
+  that is not open (every over-rate group and every group below 6.72 Gb/s)
+  is not checked, an entry waiting behind a higher class has no wait bound,
+  and ``GROUP_STATUS`` is checked strictly only while a command of the group
+  is held.
+- The rate accuracy tests use whole-tick intervals and ``OVERHEAD`` 0, so
+  fractional intervals (only ``top_r1_rate``) and a nonzero overhead are not
+  covered there, and the slow cases measure fewer than 10,000 packets (the
+  counts are in ``doc/test_plan.rst``).
+- The simulation checker and the formal harness of the descriptor store each
+  keep their own shadow of the linked count, per-queue depth and linked map,
+  so the two views of conservation can drift.
 - Descriptor store proofs are bounded at 13 cycles and never reach the wrap
   of the free-list RAM. The wheel and queue state table have no formal proof.
 - Verilator inlines every testbench task into one coroutine, so each
