@@ -30,7 +30,7 @@ eligibility, so the stamped departure times conform to every contract.
 - `doc/interface.rst`: ports, stream layouts, registers, time base and
   recurrences, ordering rules. This is the specification.
 - `doc/architecture.rst`: the design as built, and the reviewed plan for
-  group parking.
+  same-queue runs.
 - `doc/test_plan.rst`: every test, what it covers and what stays unchecked.
 - `doc/formal.rst` and `doc/mutants.rst`: the proofs and the mutant table.
 - `doc/design_review.rst`: review findings, fixes and the tests that cover them.
@@ -57,7 +57,7 @@ it. While working, `make lint elab test` runs the faster checks.
 | `make elab` | Yosys reads the whole design and fails on latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store (`doc/formal.rst`) |
-| `make mutants` | the drawn RTL mutants (33 rows), each on a copy, against its unit test (`doc/mutants.rst`) |
+| `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against its unit test (`doc/mutants.rst`) |
 | `make synth` | Yosys synthesis on ASAP7, one process per unit and class heap, and OpenSTA timing at 320 MHz (outside CI) |
 
 File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
@@ -80,8 +80,9 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
   against timeliness.
 - Shadow configuration with commits: an idle queue's commit applies at once,
   a busy queue's at the processing of its packet in flight, with the debt
-  clamp and the contract generation in TUSER. Group commits apply between two
-  departures of the group.
+  clamp and the contract generation in TUSER. A group commit is recorded at
+  once, shows as pending in `GROUP_STATUS` and applies when no pick of the
+  group is in flight, so the AXI4-Lite port never waits for TREADY.
 - A three-level timing wheel with an in-order cascade and a release lead.
 - Earliest-due-date heaps per class with FIFO ties under strict priority, one
   insert and one extract per cycle, with paused classes skipped.
@@ -90,15 +91,25 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
   the stamp floor. A pick whose class is paused before its command is
   presented goes back to its heap with its popped descriptor, and the other
   classes keep going.
+- Group parking: an entry of a group that cannot send it within the release
+  lead waits in a parked list per group and class, with its due date and tie
+  order, and comes back through a group-timer wheel of its own or a return
+  request. A projection of the group's eligible time counts the charges of
+  the group's entries in the heaps, paused and lower classes left out. A
+  command whose group is far from eligible, or has a commit pending, is not
+  presented but bounced back to the head of its parked list with its popped
+  descriptor.
 - Per-queue counters of conforming wire bytes (64-bit), drops and late
   departures in RAM, read as consistent 64-bit values and cleared by a write.
 - AXI4-Lite registers with SLVERR checks and a level interrupt.
 - No negative slack at 320 MHz on ASAP7 at the slow corner in `make synth`,
   full size and reduced build.
 
-Not built yet: group parking (planned and reviewed in
-`doc/architecture.rst`) and same-queue runs. The full list of open items is
-in `doc/known_issues.rst`.
+Not built yet: same-queue runs (planned and reviewed in
+`doc/architecture.rst`), so a lone queue whose packet interval is shorter
+than the 16-cycle turnaround misses its rate. The full list of open items,
+including the parking throughput cases that miss their targets, is in
+`doc/known_issues.rst`.
 
 ## Measured results
 
@@ -113,7 +124,16 @@ are the requirements' figures.
 | Link utilization, rates summing past the link rate, mixed lengths | 99.5 % | 100.0 % | `make test-top_utilization` |
 | Link utilization, 1,024 queues through wheel level 1 | 99.5 % | 100.0 % | `make test-top_r7_wheel_level1` |
 | Rate error, lone queue at 63, 20 and 4 Gb/s | 0.01 % | 0.0003 % or less | `make test-top_r1_rate` |
-| Rate error, lone 100 Gb/s queue of 64-byte frames | 0.01 % | 86.6 % (missed) | `make test-top_r1_rate` |
+| Rate error, lone queue, 1,500 and 9,216-byte frames at 200, 100 and 50 Gb/s | 0.01 % | 0.000000 % (312 to 10,000 packets per case) | `make test-top_rate_fast_long` |
+| Rate error, lone queue at 10 and 1 Gb/s, 64 to 9,216-byte frames | 0.01 % | 0.000000 % (2 to 10,000 packets per case) | `make test-top_rate_10g`, `make test-top_rate_1g` |
+| Rate error, lone queue, 64 and 256-byte frames at 200, 100 and 50 Gb/s | 0.01 % | 11.68 % to 93.28 % (missed) | `make test-top_rate_fast_short` |
+| Rate error, 100 Gb/s queue of 64-byte frames beside 1,000 queues at 100 Mb/s | 0.01 % | 86.89 % (missed) | `make test-top_rate_s2` |
+| Rate error, lone 200 Gb/s queue of 256-byte frames | 0.01 % | 77.92 % (missed) | `make test-top_rate_r2` |
+| Utilization with a parked 1 Mb/s group beside full load (S1) | 99.5 % | 100 % | `make test-top_park_s1` |
+| Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
+| Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
+| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.96 %, 294.5 Mpps (missed) | `make test-top_park_s3` |
+| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 85.7 % (missed), mixed 100 % | `make test-top_park_r2` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles | `make test-top_turnaround` |
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
 | 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
