@@ -36,7 +36,7 @@ First review
      - No group token. Group conformance is held by the stamp floor, the
        group recurrence is updated between presentations, and a same-queue
        run serves a lone fast queue.
-     - ``dispatch`` measures one group at the link rate with 64-byte frames (298.8 Mpps). The turnaround is now 16 cycles (``top_turnaround``), but the lone 200 Gb/s queue still needs the same-queue run, which is not built, so the 100 Gb/s case of ``top_r1_rate`` fails. Four 50 Gb/s groups at full load: not yet covered
+     - ``dispatch`` measures one group at the link rate with 64-byte frames (298.8 Mpps). The turnaround is now 16 cycles (``top_turnaround``), but the lone 200 Gb/s queue still needs the same-queue run, which is not built, so the 100 Gb/s case of ``top_r1_rate`` and ``top_rate_r2`` (−77.92 %) fail. Four 50 Gb/s groups at full load: ``top_park_r2``, which fails with 64-byte frames (85.7 %, a group returns one parked head per six cycles) and passes with mixed lengths
    * - R3
      - A group token held by a low-priority entry, or by an entry of a paused
        class, blocks the group's other queues without bound.
@@ -117,7 +117,7 @@ Second review
      - high
      - Charge the group provisionally at the pick and park a later pick that
        fails against that charge.
-     - not yet covered. Group parking and the pick-time check are not built, and the rule is in ``doc/interface.rst`` under group parking
+     - ``top_park_s1`` (100 % utilization, the second packet held until its group allows it), the dispatch checker on every run (no command presented with *E_g* beyond the lookahead)
    * - S2
      - A 100 Gb/s queue of 64-byte frames that shares its class with 1,000
        slow queues leaves the same-queue run after every packet and is
@@ -125,14 +125,14 @@ Second review
      - high
      - Keep next packets that come due within the turnaround in a small set
        of registers that compete with the heap roots.
-     - not yet covered. The run registers are not built, so the 100 Gb/s case of ``top_r1_rate`` still shows the cap of the 16-cycle turnaround
+     - ``top_rate_s2``, which fails (−86.89 %) because the run registers are not built
    * - S3
      - 512 groups at 400 Mb/s, each with 16 backlogged queues, need a queue
        entry and a group timer from the wheel per packet, 1.86 drains per
        cycle against one.
      - high
      - A separate small wheel for the 512 group timers, drained in parallel.
-     - not yet covered. Group timers are not built
+     - ``top_park_s3``, which fails: 98.96 % and 294.5 Mpps against 99.5 % and 297.6 Mpps, with group list order errors
    * - S4
      - After a group rate cut, entries formed earlier still carry group
        products of the old rate, so the group sends 100 times too fast for
@@ -150,7 +150,7 @@ Second review
      - medium
      - Limit returned heads per group and class, and return one for each
        unpaused class.
-     - not yet covered. Parked-head return is not built
+     - ``top_park_s5`` (the lower class keeps the group's rate with the higher one paused), ``group`` (paused-class phase)
    * - S6
      - The departure stamp in TDATA, defined at the handshake, changes while
        TVALID waits for TREADY, which breaks the AXI4-Stream rule.
@@ -166,8 +166,8 @@ Review of the group parking plan
 The plan for group parking (``doc/architecture.rst``, "Group parking
 (planned)") was reviewed once before its RTL, by a reviewer who got only the
 requirements, the specification and that section. The plan above already
-includes the fixes. Group parking is not built yet, so no row is covered by a
-test today, and each row names the test that must cover it.
+includes the fixes, and group parking is now built on it. The departures of
+the built design from the plan are listed in its section.
 
 .. list-table::
    :header-rows: 1
@@ -187,8 +187,9 @@ test today, and each row names the test that must cover it.
      - A group in the return pipeline is not taken again, the pipeline stays
        on one group and forwards its head and charge, and a bounce push
        waits until the group leaves the pipeline.
-     - not yet covered (planned: a group unit test with requests on every
-       trigger in the same cycles, and the location checker at the top)
+     - the location checker on every top-level run and the list shadow of
+       the group checker (no queue parked twice or sent twice). No unit test
+       drives every trigger in the same cycle
    * - P2
      - A 1 Mb/s group: the first entry is picked and its charge removed, so a
        second entry of another queue is admitted before the departure update.
@@ -197,8 +198,7 @@ test today, and each row names the test that must cover it.
      - high
      - Charges stay until the departure update. A bounce carries the exact
        *E_g* and arms the group's timer at *E_g* − *R*.
-     - not yet covered (planned: the S1 test, two queues of a 1 Mb/s group
-       receiving a packet in the same cycle)
+     - ``top_park_s1`` and the bounce phases of ``dispatch`` and ``group``
    * - P3
      - A group commit that cuts 50 Gb/s to 1 Mb/s is applied at the first of
        three picked commands. The second is presented under the new
@@ -208,8 +208,9 @@ test today, and each row names the test that must cover it.
      - A commit is applied only when no command of its group is picked or
        presented, and commands of a group with a pending commit bounce at the
        load. ``GROUP_STATUS`` is added to the specification.
-     - not yet covered (planned: group commits in mid-traffic with TREADY
-       held low, policer on every departure)
+     - ``top_park_events`` (a commit while TREADY holds a command of the
+       group, ``GROUP_STATUS`` read while pending), the commit check of the
+       group checker
    * - P4
      - 512 groups at 400 Mb/s with 16 queues each: every packet needs a
        sending and a failing return pass and up to four requests, so the
@@ -220,8 +221,8 @@ test today, and each row names the test that must cover it.
        fails, requests are raised only when a list is non-empty and no timer
        is armed, requests are served round-robin, and charges are kept as two
        monotonic sums in per-class banks with one writer and one reader each.
-     - not yet covered (planned: the S3 test at 297.6 Mpps and R2 with four
-       50 Gb/s groups)
+     - ``top_park_s3`` and ``top_park_r2``, which both fail their utilization
+       targets (98.96 % and 85.7 %)
 
 Review of the same-queue runs plan
 ----------------------------------
