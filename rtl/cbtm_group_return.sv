@@ -157,21 +157,23 @@ module cbtm_group_return
     for (int g = 0; g < NUM_GROUPS; g++) begin
       upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
     end
-    upper_found = 1'b0;
-    upper_group = '0;
-    any_found   = 1'b0;
-    any_group   = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (upper_set[g]) begin
-        upper_found = 1'b1;
-        upper_group = group_t'(g);
-      end
-      if (ready_set[g]) begin
-        any_found = 1'b1;
-        any_group = group_t'(g);
-      end
-    end
   end
+
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_upper_first (
+      .bits (upper_set),
+      .found(upper_found),
+      .index(upper_group)
+  );
+
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_any_first (
+      .bits (ready_set),
+      .found(any_found),
+      .index(any_group)
+  );
 
   always_comb begin
     in_flight = '0;
