@@ -36,12 +36,10 @@ module cbtm_group_park
   logic [NUM_LISTS-1:0] filled;
   logic [NUM_LISTS-1:0] head_returned;
 
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        nonempty[g][c] = filled[g*NUM_CLASSES+c];
-      end
-    end
+  // One row per group in a generate loop, because a procedural loop over
+  // every list passes the unroll limit of the synthesis front end.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_row
+    assign nonempty[g] = filled[g*NUM_CLASSES+:NUM_CLASSES];
   end
 
   // WRITE PORTS
