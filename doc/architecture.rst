@@ -1080,6 +1080,12 @@ A pending group with a zero count that is not in the return pipeline is
 switched, and then put on the request set. A commit recorded during its own
 group's switch keeps the group pending for another switch.
 
+The switch reads the old state and contract and writes the converted state
+four cycles later. A pick of the group in that time, including one in the
+write cycle, or a departure of the group drops the write. The group then
+stays pending and is selected again once its count is back to zero. This
+keeps every lookup of the group either before the switch or after it.
+
 A lookup takes the pending flag in its pick cycle, which is still set in the
 cycle of the write, so a pick answered with the old contract always reads
 ``rsp_pending`` = 1. While a commit is pending new entries of the group park
@@ -1113,8 +1119,10 @@ Checkers
 and asserts that no queue is parked twice or returned without being parked,
 that a list's non-empty bit matches its length after every change, that no
 class owes a negative charge at the admission reader, and that a group never
-has two timers. ``cbtm_location_checker`` follows every queue through the
-wheel, the group limiter, the parked lists, the heaps and dispatch.
+has two timers. It also asserts that a commit is switched only with no pick
+of its group in flight and none in the switch cycle. ``cbtm_location_checker``
+follows every queue through the wheel, the group limiter, the parked lists,
+the heaps and dispatch.
 
 Departures from the reviewed plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -95,6 +95,8 @@ module cbtm_group_commit
   apply_state_e  state_q;
   group_t        apply_group;
   logic          apply_stale;
+  logic          apply_cut;
+  logic          apply_go;
   record_t       recorded;
 
   always_ff @(posedge clk) begin
@@ -102,7 +104,7 @@ module cbtm_group_commit
       pending     <= '0;
       apply_stale <= 1'b0;
     end else begin
-      if (state_q == APPLY_WRITE && write_ready && !apply_stale) begin
+      if (apply_go && !apply_stale) begin
         pending[apply_group] <= 1'b0;
       end
       if (record_valid) begin
@@ -128,6 +130,28 @@ module cbtm_group_commit
       .rd_addr(side_group),
       .rd_data(recorded)
   );
+
+  // SWITCH CUT
+  // A pick or a departure of the group after its selection cuts the switch,
+  // which is then dropped at the write and tried again later. A pick in the
+  // write cycle itself also counts, because its lookup would be outstanding
+  // when the new contract takes effect.
+  logic pick_hit;
+
+  assign pick_hit = pick_valid && pick_group == apply_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_cut <= 1'b0;
+    end else if (side_read) begin
+      apply_cut <= pick_valid && pick_group == found_group;
+    end else if (state_q != APPLY_IDLE
+        && (pick_hit || (depart_valid && depart_group == apply_group))) begin
+      apply_cut <= 1'b1;
+    end
+  end
+
+  assign apply_go = write_valid && write_ready;
 
   // SELECT
   // A group is switched when it has no pick in flight and no return pass.
@@ -207,7 +231,7 @@ module cbtm_group_commit
         APPLY_CONVERT: state_q <= APPLY_CLAMP;
         APPLY_CLAMP: state_q <= APPLY_WRITE;
         APPLY_WRITE: begin
-          if (write_ready) begin
+          if (write_ready || !write_valid) begin
             state_q <= APPLY_IDLE;
           end
         end
@@ -243,7 +267,7 @@ module cbtm_group_commit
     endcase
   end
 
-  assign write_valid = (state_q == APPLY_WRITE);
+  assign write_valid = state_q == APPLY_WRITE && !apply_cut && !pick_hit && idle[apply_group];
   assign write_group = apply_group;
   assign write_s_point = new_s_point;
   assign write_full = keep_full;
@@ -254,7 +278,7 @@ module cbtm_group_commit
   assign write_peak = keep_record.peak;
   assign write_tau = TIME_W'(keep_record.derived.tau);
 
-  assign applied_valid = write_valid && write_ready;
+  assign applied_valid = apply_go;
   assign applied_group = apply_group;
 
 endmodule

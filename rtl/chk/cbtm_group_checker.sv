@@ -8,10 +8,12 @@ module cbtm_group_checker
     input logic                                      clk,
     input logic                                      rst_n,
     input logic                                      check_valid,
+    input group_t                                    check_group,
     input logic                                      rsp_valid,
     input logic                                      commit_write,
     input logic                                      depart_write,
     input logic                                      applied_valid,
+    input group_t                                    applied_group,
     input logic                                      applied_idle,
     input logic                                      init_done,
     input logic                                      direct_fire,
@@ -50,6 +52,10 @@ module cbtm_group_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) applied_valid |-> applied_idle)
   else $error("group commit applied with a pick of the group in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      applied_valid && check_valid |-> check_group != applied_group)
+  else $error("group commit applied in the cycle of a pick of the group");
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
