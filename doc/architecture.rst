@@ -1093,7 +1093,10 @@ and no pass of the group sends a head. A disabled group's passes drain its
 lists in list order without the *E_p* test, with charge 0, in all classes.
 
 ``GROUP_STATUS`` is answered on ``group_status_*`` two cycles after the
-request, with the pending flag and the generation from the side copy.
+request. The pending flag and the generation from the side copy are both
+taken in the read cycle, so a read in the cycle of the switch write answers
+pending with the old generation, and a later read answers not pending with
+the new one.
 
 Budget
 ~~~~~~

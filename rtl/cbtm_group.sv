@@ -382,6 +382,17 @@ module cbtm_group
       : status_read ? status_group : scrub_group;
 
   // GROUP STATUS
+  // The pending flag is taken in the read cycle, with the generation. A commit
+  // written in that cycle is still pending then, and the read returns the old
+  // generation, so the answer never pairs not pending with the old generation.
+  logic status_pending;
+
+  always_ff @(posedge clk) begin
+    if (status_read) begin
+      status_pending <= pending[status_group];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       status_wait   <= 1'b0;
@@ -403,7 +414,7 @@ module cbtm_group
   end
 
   assign cfg.group_status_valid = status_answer;
-  assign cfg.group_status_pending = pending[status_group];
+  assign cfg.group_status_pending = status_pending;
   assign cfg.group_status_gen = side_contract_rd.gen;
 
   // COMMITS
