@@ -965,7 +965,10 @@ The charge banks have one adder each, fed by the scheduler insert port
 in a register for a cycle without a departure update. The adder reads in
 stage 0, forwards in stage 1 and writes in stage 2. A reader sees every write
 up to its answer cycle but misses an add still in the adder, and an entry
-waiting in an output FIFO is not counted yet.
+waiting in an output FIFO is not counted yet. Neither is an entry sent by
+either pipeline after the read. An entry that follows other entries of its
+group closely can therefore be sent with its true *E_p* beyond ``now`` + *R*,
+which ``make test-group`` reports. No forwarding covers this yet.
 
 Admission
 ~~~~~~~~~
