@@ -968,7 +968,10 @@ The charge banks have one adder each, fed by the scheduler insert port
 in a register for a cycle without a departure update. The adder reads in
 stage 0, forwards in stage 1 and writes in stage 2. A reader sees every write
 up to its answer cycle but misses an add still in the adder, and an entry
-waiting in an output FIFO is not counted yet.
+waiting in an output FIFO is not counted yet. Neither is an entry sent by
+either pipeline after the read. An entry that follows other entries of its
+group closely can therefore be sent with its true *E_p* beyond ``now`` + *R*,
+which ``make test-group`` reports. No forwarding covers this yet.
 
 Admission
 ~~~~~~~~~
@@ -1083,6 +1086,12 @@ A pending group with a zero count that is not in the return pipeline is
 switched, and then put on the request set. A commit recorded during its own
 group's switch keeps the group pending for another switch.
 
+The switch reads the old state and contract and writes the converted state
+four cycles later. A pick of the group in that time, including one in the
+write cycle, or a departure of the group drops the write. The group then
+stays pending and is selected again once its count is back to zero. This
+keeps every lookup of the group either before the switch or after it.
+
 A lookup takes the pending flag in its pick cycle, which is still set in the
 cycle of the write, so a pick answered with the old contract always reads
 ``rsp_pending`` = 1. While a commit is pending new entries of the group park
@@ -1090,7 +1099,10 @@ and no pass of the group sends a head. A disabled group's passes drain its
 lists in list order without the *E_p* test, with charge 0, in all classes.
 
 ``GROUP_STATUS`` is answered on ``group_status_*`` two cycles after the
-request, with the pending flag and the generation from the side copy.
+request. The pending flag and the generation from the side copy are both
+taken in the read cycle, so a read in the cycle of the switch write answers
+pending with the old generation, and a later read answers not pending with
+the new one.
 
 Budget
 ~~~~~~
@@ -1116,8 +1128,10 @@ Checkers
 and asserts that no queue is parked twice or returned without being parked,
 that a list's non-empty bit matches its length after every change, that no
 class owes a negative charge at the admission reader, and that a group never
-has two timers. ``cbtm_location_checker`` follows every queue through the
-wheel, the group limiter, the parked lists, the heaps and dispatch.
+has two timers. It also asserts that a commit is switched only with no pick
+of its group in flight and none in the switch cycle. ``cbtm_location_checker``
+follows every queue through the wheel, the group limiter, the parked lists,
+the heaps and dispatch.
 
 Departures from the reviewed plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
