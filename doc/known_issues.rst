@@ -46,6 +46,20 @@ Failing tests
      - Four 50 Gb/s groups of 64-byte frames reach 85.7 % utilization
        (target 99.5 %), because one group returns at most one parked head
        per six cycles. Mixed lengths reach 100 %.
+   * - ``group``
+     - The group limiter unit bench finds, with its default seed: entries
+       sent while the projection lies beyond ``now`` + *R*, because the
+       projection misses the charges of entries of the same group sent after
+       its read or still in an output FIFO or the charge adder; parked
+       entries that keep the charge of their admission across a commit;
+       parked heads of a paused class returned, and a resumed class that got
+       no head back within 48 cycles; a parked entry that reaches the
+       scheduler ahead of an older entry of its list. With seed 3 the
+       insert handshake of the group timer wheel changes its data before
+       ready (cycle 8,749). Part of the projection errors come from a rule
+       that the bench and the design read differently: the bench sums the
+       charges of every unpaused class, the design only those of the entry's
+       class and above (``doc/architecture.rst``, departures from the plan).
    * - ``dispatch-window-edge``
      - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
        as behind by the window rule. The wire unit takes it as ``now``, but
@@ -158,6 +172,9 @@ Design
 - A parked entry keeps the charge computed at its admission across a group
   commit, although the specification takes the charge of the contract
   active when the entry is sent.
+- A commit switch is cancelled and retried when a pick of its group arrives
+  during its four-cycle window, so a group that keeps being picked delays
+  its commit until its picks stop. No test bounds this.
 - The admission and return copies of the group state are read without
   forwarding, so they can miss one write.
 - A scrub write of the group state made between a commit's read and its
