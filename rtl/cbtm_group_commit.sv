@@ -159,16 +159,13 @@ module cbtm_group_commit
 
   assign ready_set = pending & idle & ~in_return;
 
-  always_comb begin
-    found       = 1'b0;
-    found_group = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (ready_set[g]) begin
-        found       = 1'b1;
-        found_group = group_t'(g);
-      end
-    end
-  end
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_ready_first (
+      .bits (ready_set),
+      .found(found),
+      .index(found_group)
+  );
 
   assign side_read  = init_done && (state_q == APPLY_IDLE) && found;
   assign side_group = found_group;
