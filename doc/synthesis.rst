@@ -158,8 +158,12 @@ Limits of the estimate
 Results
 -------
 
+The two tables below predate group parking and have no failing endpoint.
+Group parking fails timing at full size, as described under "Full size with
+group parking" after the tables.
+
 Both builds were measured with the per-part flow on a shared machine, at the
-slow corner with a 3,125 ps clock. Neither has a failing endpoint. The
+slow corner with a 3,125 ps clock. The
 full-size run measured commit ``d979f11`` and took 42 minutes with four
 parts at a time. An earlier full-size run of commit
 ``8de2f52``, before the last changes to the queue state table, the group full
@@ -463,6 +467,32 @@ Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
      - 1,238,056
      - 110492.5
      - 502.9
+
+Full size with group parking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make synth`` (full size, three parts at a time, about 50 minutes on
+a loaded machine) on a scratch merge of the main line with the parking RTL
+before its last fixes. This is not a commit of the main line. The group
+limiter had 285,863 cells and 40,095 flops and failed with -5,805.7 ps at
+6,183 endpoints. The worst path ran from the admission's group register
+through the round-robin search of the return request set, a priority chain
+over all 512 groups, into the return stage.
+
+The search was rebuilt as a tree of two-input selects
+(``rtl/cbtm_first_set.sv``). We then resynthesized only the group, dispatch
+and register parts by hand, with the read and part scripts of ``syn/`` and
+the other parts of the run above, and timed the stitched netlist with
+``syn/sta.tcl``. This is not a make target. The group limiter had 284,583
+cells and failed with -5,182.5 ps at 709 endpoints, and the worst path ran
+from the in-flight pick counts through the search for the next commit to
+apply, another priority chain over 512 groups, into the address of a
+contract RAM. Every other unit passed: ``calc`` +563.5 ps, ``dispatch``
++505.4 ps, ``qstate`` +535.8 ps, ``sched`` +44.5 ps (from the admission
+register of the group limiter into a heap root), ``wheel`` +1,297.5 ps,
+``wire`` +171.4 ps. The commit search was rebuilt the same way afterwards
+(commit ``38ddf35``), and that RTL has not been synthesized, so the
+remaining 709 endpoints and any path behind them are still open.
 
 The worst path of each unit at full size:
 

@@ -102,8 +102,6 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
 - Per-queue counters of conforming wire bytes (64-bit), drops and late
   departures in RAM, read as consistent 64-bit values and cleared by a write.
 - AXI4-Lite registers with SLVERR checks and a level interrupt.
-- No negative slack at 320 MHz on ASAP7 at the slow corner in `make synth`,
-  full size and reduced build.
 
 Not built yet: same-queue runs (planned and reviewed in
 `doc/architecture.rst`), so a lone queue whose packet interval is shorter
@@ -138,8 +136,9 @@ are the requirements' figures.
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
 | 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
 | 16 MiB burst of a 1 Mb/s queue at line rate after reset | whole burst | 1,818 jumbo frames, 16,777,300 wire bytes, then the sustained rate | `make test-top_burst_full` |
-| Worst slack at 320 MHz, slow corner, full size | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, reduced build | 0 ps or more | +346.6 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -5,182.5 ps in the group limiter (missed; part rerun by hand, see `doc/synthesis.rst`) | `make synth` |
+| Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames | line rate | 0.934 commands per cycle, wire 100 % busy | `make test-dispatch` |
 
