@@ -780,7 +780,6 @@ Not checked
   large rate rise on a queue whose last frame was long and slow, because
   the stored eligible time keeps the old peak product, so
   ``top_commit_waiting`` gives the waiting packet a 64-byte frame.
-- Departure reports one cycle after the handshake. The RTL of this branch
-  reports in the handshake cycle, so the bench has matched reports only at
-  a delay of 0.
+- Departure reports in the handshake cycle. The RTL reports one cycle after
+  the handshake, so the bench has matched reports only at a delay of 1.
 - Line and branch coverage, which is not measured yet.
