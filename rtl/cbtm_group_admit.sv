@@ -252,16 +252,7 @@ module cbtm_group_admit
   end
 
   // PROJECTION
-  // Only the classes that are served before this one count, so a paused or
-  // starved lower class never holds the entry back.
-  logic [NUM_CLASSES-1:0] counted_1;
   logic [TOTAL_W-1:0] total_4;
-
-  always_comb begin
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      counted_1[k] = !class_paused[k] && class_t'(k) <= stage_op[1].item.entry.cls;
-    end
-  end
 
   time_t              wait_5;
   logic               over_5;
@@ -272,7 +263,8 @@ module cbtm_group_admit
       .clk     (clk),
       .added   (read_added),
       .retired (read_retired),
-      .counted (counted_1),
+      .cls     (stage_op[1].item.entry.cls),
+      .paused  (class_paused),
       .eligible(read_eligible),
       .full    (read_full),
       .now     (now),

@@ -8,7 +8,8 @@ module cbtm_group_project
     input  logic                                  clk,
     input  logic    [NUM_CLASSES-1:0][SUM_W-1:0]   added,
     input  logic    [NUM_CLASSES-1:0][SUM_W-1:0]   retired,
-    input  logic    [NUM_CLASSES-1:0]              counted,
+    input  class_t                                cls,
+    input  logic    [NUM_CLASSES-1:0]              paused,
     input  time_t                                 eligible,
     input  logic                                  full,
     input  time_t                                 now,
@@ -21,11 +22,20 @@ module cbtm_group_project
   typedef logic [TOTAL_W-1:0] total_t;
 
   // DIFFERENCES
+  // Only the unpaused classes at or above the entry's class count, so a
+  // paused or starved lower class never holds the entry back.
   sum_t  [NUM_CLASSES-1:0] owed;
+  logic  [NUM_CLASSES-1:0] counted;
   time_t                   base;
   time_t                   offset;
 
   assign offset = eligible - now;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      counted[c] = !paused[c] && class_t'(c) <= cls;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin

@@ -246,14 +246,7 @@ module cbtm_group_return
 
   // PROJECTION
   // The chosen class and the classes above it count, as at admission.
-  logic [NUM_CLASSES-1:0] counted_1;
   logic [TOTAL_W-1:0] total_4;
-
-  always_comb begin
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      counted_1[k] = !class_paused[k] && class_t'(k) <= class_1;
-    end
-  end
 
   logic [TOTAL_W-1:0] total_5;
   logic               over_5;
@@ -264,7 +257,8 @@ module cbtm_group_return
       .clk     (clk),
       .added   (read_added),
       .retired (read_retired),
-      .counted (counted_1),
+      .cls     (class_1),
+      .paused  (class_paused),
       .eligible(read_eligible),
       .full    (read_full),
       .now     (now),
