@@ -131,6 +131,43 @@ $(SYNTH_DIR)/parts/%.v: $(SYNTH_DIR)/parts/%.il
 	@echo "synth: $* (log in $(SYNTH_DIR)/parts/$*.log)"
 	@CBTM_LIBS="$(SYNTH_LIBS)" $(YOSYS) -q -l $(SYNTH_DIR)/parts/$*.log -c syn/synth.tcl -- $(SYNTH_DIR) $*
 
+# ONE UNIT
+# A unit synthesized and timed alone, with the same libraries, abc settings
+# and SDC as make synth, for example make synth-unit UNIT=cbtm_run_chain.
+UNIT ?=
+UNIT_FILELIST ?= rtl/cbtm_units.f
+UNIT_DIR := $(BUILD)/synth_unit/$(UNIT)
+UNIT_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'WORST PATH reg_to_reg' 'WORST PATH in_to_reg' \
+	'WORST PATH to_out' 'SUMMARY' 'END'
+
+.PHONY: synth-unit
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: UNIT is not set"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(UNIT_DIR)
+	mkdir -p $(UNIT_DIR)/lib
+	set -e; for file in $(SYNTH_LIB_FILES); do \
+	  source=$(FLOW_HOME)/platforms/asap7/lib/NLDM/$$file; \
+	  case $$file in \
+	    *.gz) gzip -dc $$source > $(UNIT_DIR)/lib/$${file%.gz} ;; \
+	    *) cp $$source $(UNIT_DIR)/lib/ ;; \
+	  esac; \
+	done
+	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
+	  $(YOSYS) -q -l $(UNIT_DIR)/read.log -c syn/synth_unit_read.tcl -- $(UNIT_DIR) $(UNIT) $(UNIT_FILELIST)
+	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
+	  $(YOSYS) -q -l $(UNIT_DIR)/synth.log -c syn/synth.tcl -- $(UNIT_DIR) $(UNIT:cbtm_%=%)
+	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
+	  CBTM_SYNTH_DIR=$(UNIT_DIR) CBTM_UNIT=$(UNIT) \
+	  $(STA) -no_splash -exit syn/sta_unit.tcl > $(UNIT_DIR)/timing.rpt 2>&1 \
+	  || { tail -n 20 $(UNIT_DIR)/timing.rpt; exit 1; }
+	@for section in $(UNIT_SECTIONS); do \
+	  grep -q "^==== $$section" $(UNIT_DIR)/timing.rpt || { echo "synth-unit: section $$section missing from timing.rpt"; exit 1; }; \
+	done
+	@sed -n '/^==== SUMMARY/,/^==== END/p' $(UNIT_DIR)/timing.rpt
+	python3 syn/unit_figures.py $(UNIT_DIR)/parts/$(UNIT:cbtm_%=%)/stat.json $(UNIT)
+
 # MUTANTS
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.
 .PHONY: mutants

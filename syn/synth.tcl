@@ -77,6 +77,11 @@ yosys select -assert-none t:\$*
 yosys check -assert
 
 # RESULTS
-yosys tee -q -o $dir/stat.txt stat -top $module {*}$lib_args -liberty $out/cbtm_macros.lib
-yosys tee -q -o $dir/stat.json stat -json -top $module {*}$lib_args -liberty $out/cbtm_macros.lib
+# A unit synthesized alone has no RAM macros, so it has no macro models either
+set macro_args {}
+if {[file exists $out/cbtm_macros.lib]} {
+  set macro_args [list -liberty $out/cbtm_macros.lib]
+}
+yosys tee -q -o $dir/stat.txt stat -top $module {*}$lib_args {*}$macro_args
+yosys tee -q -o $dir/stat.json stat -json -top $module {*}$lib_args {*}$macro_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/parts/${part}.v

@@ -1,0 +1,3 @@
+rtl/cbtm_pkg.sv
+rtl/cbtm_run_chain.sv
+rtl/cbtm_run_rank.sv
