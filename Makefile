@@ -34,7 +34,12 @@ ci:
 	$(MAKE) mutants
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+# Units that no build instantiates yet are linted and elaborated through
+# their own tops, with the same rules.
+UNITS := cbtm_run_chain cbtm_run_rank
+
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	$(addprefix lint-unit-,$(UNITS))
 
 lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(FILELIST_$*) --top-module $(TOP)
@@ -44,6 +49,17 @@ lint-slang-%:
 	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(FILELIST_$*) --top $(TOP)
 	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(FILELIST_$*) -f rtl/cbtm_chk.f --top $(TOP)
 
+# slang reads the units beside the default build, so that the package
+# items that only the build uses are used.
+lint-unit-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/cbtm_units.f --top-module $*
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/cbtm_units.f -f rtl/cbtm_units_chk.f \
+	  --top-module $*
+	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f -f rtl/cbtm_units.f \
+	  --top $(TOP) --top $*
+	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f -f rtl/cbtm_chk.f \
+	  -f rtl/cbtm_units.f -f rtl/cbtm_units_chk.f --top $(TOP) --top $*
+
 # Waivers, each with its reason:
 #   unused-def: the checkers are bound, never instantiated, so slang sees them as unused definitions
 #   unused-package-parameter: package constants are shared by all units and not every build uses each one
@@ -51,7 +67,11 @@ lint-slang-%:
 SLANG_WAIVERS := -Wno-unused-def -Wno-unused-package-parameter -Wno-case-enum-explicit
 
 # ELABORATION
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-unit-,$(UNITS))
+
+elab-unit-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/cbtm_units.f $* $(BUILD)/elab/$*.log
 
 elab-%:
 	@mkdir -p $(BUILD)/elab

@@ -1168,7 +1168,11 @@ This section is the plan for same-queue runs. It has been reviewed once (see
 (release and read requests, ``more`` in the response) and the queue state
 table side (exact feedbacks, the resume op, run seed writes and the scrub
 skip) are built as described under "Reading ahead" and "Feedback of a run
-packet". The run slots in dispatch are not built, so no run starts. A backlogged
+packet". The chain step and the slot ranking are built as units of their
+own (``cbtm_run_chain`` and ``cbtm_run_rank``, see "Chain step and ranking as
+built"), with unit tests and synthesis figures. The run slots in dispatch are
+not built, and neither unit is connected to dispatch or the top level, so no
+run starts. A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,
 the route FIFOs and the scheduler. The slot reads the queue's next linked
@@ -1200,7 +1204,7 @@ Structure                  Depth × width           Kind   What it holds
 run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* of each queue, as in the state copies
 slot control               16 × about 130          flops  queue, class, group, generation, state, idle count, ring pointers, stop, final and hold marks
 descriptor ring            16 × 16 × 190           flops  descriptor records read ahead (handle, length, link with next length, link valid) with *P_s* and *P_p*, from the read to the departure
-chain registers            16 × about 520          flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *D̃* of the next two unpicked packets
+chain registers            16 × 1,700 to 1,900     flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *Ẽ* − *S̃*, the departure bound, the precomputed step operands and the second stage (``cbtm_run_chain``, one per slot)
 exact registers            16 × 112                flops  *S* and *E* after the last departure of the slot's queue, from the stamp unit
 group registers            16 × 96                 flops  *E_g* of the slot's group, and the group peak products and charges of its picked run packets
 =========================  ======================  =====  ===========================================================
@@ -1216,6 +1220,37 @@ between picked and popped were popped by an earlier pick and sent back by a
 pause or a bounce. One shared pair of ``cbtm_calc_mult`` multipliers forms
 *w* · *I_s* and *w* · *I_p* for each read response (one per cycle at most)
 and writes them into the ring two cycles later.
+
+Ring depth
+~~~~~~~~~~
+
+The ring keeps 16 entries (``RING_DEPTH``). It must hold every descriptor
+that its slot has read and not yet seen depart:
+
+- Popped and not departed. Dispatch holds at most eight picked commands and
+  the presented one, so one slot can have nine. Packets sent back by a pause
+  or a bounce are among these nine. They were popped at their picks and stay
+  in their ring places, and later picks take them again before any fresh
+  entry, so a send-back never raises the count.
+- Read and not picked. With the chain as built, a descriptor read in cycle
+  *r* has its record in the ring at *r* + 2 and its products at *r* + 4. Its
+  step runs at *r* + 6, the next packet's *D̃* and gates are ready at *r* + 8,
+  and that packet can be picked at *r* + 9. A slot that is picked in every
+  cycle therefore reads eight descriptors ahead of its picks.
+- An entry is freed at the departure, because the command carries its
+  products to the exact lane, so a departed packet needs no ring entry.
+
+In unobstructed flow a command takes five cycles from its pick to TVALID,
+and the handshake comes with it, so a lone queue at the line rate has about
+six entries popped and eight read ahead, 14 in all. The ring needs at least
+ten for correctness (nine popped and one to read into). With 16 the line-rate
+case keeps its full read-ahead. During a TREADY stall nine popped entries
+leave seven for reading ahead, which only delays the first picks after the
+stall, because no pick can be made before a popped command departs. We keep
+16 because a smaller ring caps that case: with 12 entries a lone queue would
+read six ahead and make six picks in eight cycles, below the 0.93 picks per
+cycle of 64-byte frames at 200 Gb/s. The flop count of the slots is given in
+``doc/synthesis.rst``.
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -1373,6 +1408,61 @@ packets stepped before it was known carry a *D̃* earlier than *D* by at most
 that delay. We keep *D̃* as the run packet's due date for both the order and
 TUSER, because an exact *D* would need the departure before the pick. The
 specification bounds it from both sides so that the model can check it.
+
+Chain step and ranking as built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chain step as written above has several 48-bit operations in series: the
+departure bound, then *â* − τ, the bucket compare, the add of *P_s*, the
+ceiling and the compare against the peak end. ``cbtm_run_chain`` keeps one
+step per cycle by carrying more registers and by forming every operand that
+does not depend on the chain state one cycle ahead.
+
+- Times are signed 52-bit offsets from ``now`` (``RUN_OFFSET_W``), and bucket
+  points have 16 more fraction bits. Every held register loses one cycle of
+  time per clock, and every new value is formed one cycle ahead, as in the
+  stamp unit.
+- The registers are *S̃*, *Ẽ*, *Ẽ* − τ, the gap *Ẽ* − *S̃* with its
+  fraction, and the departure bound of the last step.
+- The group bound is floored at ``now`` in the operand stage, and a disabled
+  group gives ``now``. The departure bound is then the later of *Ẽ* and that
+  floored bound, one compare.
+- The keep test is *S̃* ≥ *Ẽ* − τ or *S̃* ≥ bound − τ, each one compare of a
+  register with a register or an operand. The peak test after a keep is
+  gap ≥ *P_s* − ⌈\ *P_p*\ ⌉ or bound + ⌈\ *P_p*\ ⌉ − *P_s* ≥ *S̃*, and after a
+  restart it does not depend on the bound at all, so it is an operand flag.
+- Every outcome of *S̃*, *Ẽ*, *Ẽ* − τ and the gap is one add of a register
+  and an operand, or an operand alone, and the compares select one.
+- The second stage takes *D̃* from ⌈\ *S̃*\ ⌉ + τ, *Ẽ* + ⌈\ *P_s* − *P_p*\ ⌉,
+  *Ẽ* + τ or *Ẽ* + *H*, chosen by compares of the gap's whole part with
+  τ − ⌈\ *P_s* − *P_p*\ ⌉ and τ − *H*. It also registers the gates: *Ẽ*
+  within *R*, the group bound within *R*, and *Ẽ* − *â* < 80,000 (the start
+  and end test of a run).
+
+A bucket whose TDT is at or before ``now`` is loaded as TDT = ``now``, and
+an eligible time behind ``now`` as ``now``. Both give the same next step as
+the full flag and the real value, because the departure bound is never
+before ``now``, so the chain needs no full flag.
+
+The unit's inputs are registered before any logic, so a load takes two
+cycles to reach the chain registers, and the operands of a step (*P_s*,
+*P_p* and the group bound) are presented two cycles before it. A step in
+cycle *t* gives the next packet's state at *t* + 1 and its *D̃* and gates at
+*t* + 2. The load register adds one cycle to a restart, so the restart bound
+of "The short recurrence" grows by one packet. The lower bound of the
+specification (state no older than packet *k* − 32) has not been rechecked
+against it.
+
+``cbtm_run_rank`` ranks 16 offers by class, then by *D̃* as a signed
+difference, then by slot number, in a four-level tree. It takes its inputs
+from flops and registers the best slot, class and *D̃*. The substitution of
+the following packet's key for a slot picked in the same cycle is not part
+of the unit and must come from flops as well, because the tree leaves little
+room in front of it.
+
+Both units were synthesized alone with ``make synth-unit``, and both close
+at 3,125 ps (``doc/synthesis.rst``, "Run units alone"). Their tests are
+``run_chain`` and ``run_rank``.
 
 Feedback of a run packet
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1724,13 +1814,20 @@ the ports either.
 Tests
 ~~~~~
 
-Only ``qstate_run_back_to_back`` exists, for the queue state table side.
+``qstate_run_back_to_back`` covers the queue state table side, and
+``run_chain`` and ``run_rank`` cover the chain step and the ranking as units.
+The top-level tests are planned.
 
 ==============================  ==================================================================  ======================================================
 Test                            Stimulus                                                            Checks
 ==============================  ==================================================================  ======================================================
 ``qstate_run_back_to_back``     run feedbacks of one queue in every cycle and every second cycle,   written state against ``dv/calc/calc_ref.c``, and no
                                 with commits, status reads and scrubs of the same queue between     commit or status read waits more than seven cycles
+``run_chain``                   loads and steps of one chain with random contracts, products,       every output against ``dv/run/run_ref.c`` in every
+                                group bounds and hold gaps over the 48-bit wrap, full buckets,     cycle, the checker's carried-register invariants
+                                τ = 0 and the largest τ, TDT at ``now`` and 2^40 behind, window
+                                edges of *S* and *E*
+``run_rank``                    random offers, classes and due dates with frequent ties            best slot, class and *D̃* against ``dv/run/run_ref.c``
 ``top_run_burst``               the burst case above, then a second backlog                         policer on every departure, *E* against the model
 ``top_run_commit``              commits and ``QUEUE_STATUS`` reads of a 200 Gb/s run queue with     write response time, at most nine old-generation
                                 TREADY low for 200 cycles, and a commit as the queue drains         packets, ``PENDING`` against the model

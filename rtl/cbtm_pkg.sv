@@ -97,9 +97,6 @@ package cbtm_pkg;
   localparam int RING_DEPTH = 16;  // descriptors held by one run slot
   localparam int MORE_W = 5;  // queue depth after a pop or release, saturated
   localparam int MORE_MAX = (1 << MORE_W) - 1;
-  localparam int RUN_OFFSET_W = 52;  // signed offset from now, past the largest tau twice over
-  localparam int RUN_POINT_W = RUN_OFFSET_W + FRAC_W;
-  localparam int RUN_STEP_LIMIT = 80_000;  // 16 cycles, the longest chain step a run keeps
 
   // GLOBAL REGISTER RESET VALUES
   localparam logic [LEAD_W-1:0] RELEASE_LEAD_RESET = 160_000;  // 32 cycles
@@ -123,8 +120,6 @@ package cbtm_pkg;
   typedef logic [CHARGE_W-1:0] charge_t;
   typedef logic [MORE_W-1:0] more_t;
   typedef logic [RUN_SLOT_W-1:0] run_slot_t;
-  typedef logic signed [RUN_OFFSET_W-1:0] run_offset_t;
-  typedef logic signed [RUN_POINT_W-1:0] run_point_t;  // with FRAC_W fraction bits
 
   typedef enum logic [7:0] {
     REJ_NONE           = 8'd0,

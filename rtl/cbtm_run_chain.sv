@@ -1,6 +1,7 @@
 // Provisional queue recurrence of one run slot, one packet per cycle.
 module cbtm_run_chain
   import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
 (
     input logic              clk,
     input logic              rst_n,
@@ -39,7 +40,7 @@ module cbtm_run_chain
   localparam run_offset_t STEP = RUN_OFFSET_W'(TICKS_PER_CYCLE);
   localparam run_point_t FRAC_UP = RUN_POINT_W'((1 << FRAC_W) - 1);
   localparam run_offset_t HORIZON = RUN_OFFSET_W'(DUE_HORIZON);
-  localparam run_offset_t STEP_LIMIT = RUN_OFFSET_W'(RUN_STEP_LIMIT);
+  localparam run_offset_t STEP_LIMIT = 80_000;  // 16 cycles, the longest chain step a run keeps
 
   typedef logic [FRAC_W-1:0] frac_t;
 
@@ -181,8 +182,6 @@ module cbtm_run_chain
   run_point_t  op_sustain_up_step;  // P_s + round-up - one cycle
   run_point_t  op_sustain_up_tau_step;  // the same, less tau
   run_offset_t op_peak_step;  // ceil(P_p) - one cycle
-  run_offset_t op_sustain_ceil_step;  // ceil(P_s) - one cycle
-  run_offset_t op_sustain_ceil_tau_step;  // ceil(P_s) - tau - one cycle
   run_point_t  op_point_group;  // restart at the bound
   run_offset_t op_eligible_peak_group;
   run_offset_t op_eligible_ceil_group;
@@ -206,8 +205,6 @@ module cbtm_run_chain
     op_sustain_up_step <= sustain_p + FRAC_UP - to_point(STEP);
     op_sustain_up_tau_step <= sustain_p + FRAC_UP - to_point(tau_q + STEP);
     op_peak_step <= whole(peak_p + FRAC_UP - to_point(STEP));
-    op_sustain_ceil_step <= whole(sustain_p + FRAC_UP - to_point(STEP));
-    op_sustain_ceil_tau_step <= whole(sustain_p + FRAC_UP - to_point(tau_q + STEP));
     op_point_group <= to_point(group_base - tau_q - 3 * STEP) + sustain_p;
     op_eligible_peak_group <= whole(to_point(group_base - 3 * STEP) + peak_p + FRAC_UP);
     op_eligible_ceil_group <= whole(to_point(group_base - tau_q - 3 * STEP) + sustain_p + FRAC_UP);
@@ -258,6 +255,13 @@ module cbtm_run_chain
   assign peak = keep ? (from_eligible ? peak_eligible : peak_group) : op_restart_peak;
 
   // STEP CANDIDATES
+  // The ceilings of P_s are the whole parts of the rounded-up operands.
+  run_offset_t op_sustain_ceil_step;
+  run_offset_t op_sustain_ceil_tau_step;
+
+  assign op_sustain_ceil_step = whole(op_sustain_up_step);
+  assign op_sustain_ceil_tau_step = whole(op_sustain_up_tau_step);
+
   run_point_t  point_keep;
   run_point_t  point_restart;
   run_offset_t eligible_peak;

@@ -1,6 +1,7 @@
 // Best offered run slot by class, then due date, then slot number.
 module cbtm_run_rank
   import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
 (
     input logic clk,
     input logic rst_n,

@@ -1,6 +1,7 @@
 // Unit testbench of the run chain, checked against dv/run/run_ref.c.
 module cbtm_run_chain_tb;
   import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
 
   import "DPI-C" function void run_chain_ref(
     input longint unsigned now,

@@ -1,6 +1,7 @@
 // Unit testbench of the run slot ranking, checked against dv/run/run_ref.c.
 module cbtm_run_rank_tb;
   import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
 
   import "DPI-C" function void run_rank_set(
     input int slot,

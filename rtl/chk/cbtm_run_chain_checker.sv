@@ -1,6 +1,7 @@
 // Command rules and carried-register invariants of a run chain.
 module cbtm_run_chain_checker
   import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
 (
     input logic        clk,
     input logic        rst_n,

@@ -1,6 +1,7 @@
 // Output rules of the run slot ranking.
 module cbtm_run_rank_checker
   import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
 (
     input logic                          clk,
     input logic                          rst_n,

@@ -1,0 +1,10 @@
+// Widths and types of the run slot units.
+package cbtm_run_pkg;
+  import cbtm_pkg::*;
+
+  localparam int RUN_OFFSET_W = 52;  // signed offset from now, past the largest tau twice over
+  localparam int RUN_POINT_W = RUN_OFFSET_W + FRAC_W;
+
+  typedef logic signed [RUN_OFFSET_W-1:0] run_offset_t;
+  typedef logic signed [RUN_POINT_W-1:0] run_point_t;  // with FRAC_W fraction bits
+endpackage
