@@ -1824,10 +1824,10 @@ Test                            Stimulus                                        
 ``qstate_run_back_to_back``     run feedbacks of one queue in every cycle and every second cycle,   written state against ``dv/calc/calc_ref.c``, and no
                                 with commits, status reads and scrubs of the same queue between     commit or status read waits more than seven cycles
 ``run_chain``                   loads and steps of one chain with random contracts, products,       every output against ``dv/run/run_ref.c`` in every
-                                group bounds and hold gaps over the 48-bit wrap, full buckets,     cycle, the checker's carried-register invariants
+                                group bounds and hold gaps across the 48-bit wrap, full buckets,    cycle, and the checker's carried-register invariants
                                 τ = 0 and the largest τ, TDT at ``now`` and 2^40 behind, window
                                 edges of *S* and *E*
-``run_rank``                    random offers, classes and due dates with frequent ties            best slot, class and *D̃* against ``dv/run/run_ref.c``
+``run_rank``                    random offers, classes and due dates with frequent ties             best slot, class and *D̃* against ``dv/run/run_ref.c``
 ``top_run_burst``               the burst case above, then a second backlog                         policer on every departure, *E* against the model
 ``top_run_commit``              commits and ``QUEUE_STATUS`` reads of a 200 Gb/s run queue with     write response time, at most nine old-generation
                                 TREADY low for 200 cycles, and a commit as the queue drains         packets, ``PENDING`` against the model

@@ -131,9 +131,11 @@ Not built yet
   review S2). The plan is in ``doc/architecture.rst`` and has been reviewed
   once (rows U1 to U5 of ``doc/design_review.rst``). The descriptor store's
   release and read requests and the queue state table's run feedbacks,
-  resume op, run seed writes and scrub skip are built and unit-tested, but
-  the run slots in dispatch are not, so no run starts and those paths carry
-  no traffic at the top level.
+  resume op, run seed writes and scrub skip are built and unit-tested, and
+  so are the chain step (``cbtm_run_chain``) and the slot ranking
+  (``cbtm_run_rank``). The run slots in dispatch are not built, and nothing
+  of the runs is connected at the top level, so no run starts and those paths
+  carry no traffic there.
 - A restructure of the scheduler heap or a layout partition that brings the
   reduced build under 60,000 cells per unit. The proposal to lay out each
   class heap as a unit of its own is in ``doc/architecture.rst`` and is not
@@ -250,6 +252,14 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
+- The run chain registers its inputs, so a restart from the exact
+  registers takes one cycle more than "The short recurrence" of
+  ``doc/architecture.rst`` counts. The bound of the specification on the run
+  due date (state no older than packet *k* − 32) has not been rechecked
+  with it.
+- The run chain holds 1,851 flops, against about 520 in the plan, so the 16
+  run slots come to about 82,400 flops where the review counted 62,000
+  (``doc/synthesis.rst``, "Run slot flops").
 - A packet that is already linked behind the previous packet of its queue at
   that packet's pop takes no arrival terms, so the specification leaves open
   which rule applies to a packet enqueued between the pick and the
@@ -342,6 +352,14 @@ Verification
   (the release forward removed, every drained list ended at its head) are
   not caught within 20 cycles, and the payload check and progress bound have
   no concurrent form in the simulation checker.
+- ``run_chain`` checks the chain alone. The slot around it (which packet
+  is stepped, restarts from the exact registers, two chains for the next two
+  packets) is not built, and the bench keeps *S* and *E* within
+  2\ :sup:`43` − 2\ :sup:`38` of ``now`` and the group bound within
+  2\ :sup:`42`, inside the window of the specification. Two one-line faults
+  applied by hand to copies of the chain (``<`` for ``<=`` in the horizon
+  test, ``>`` for ``>=`` in the restart peak test) were not caught, because
+  both change only ties whose outcomes are equal.
 - Verilator inlines every testbench task into one coroutine, so each
   top-level build takes 5 to 8 minutes.
 
@@ -355,6 +373,12 @@ Timing
   chain. Every other unit meets timing. The group limiter is 285,570 cells
   at full size and 125,330 in the reduced build.
 
+- ``make synth-unit`` times a unit with its inputs driven by flops
+  (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
+  from flops. The run ranking fails by 977.5 ps with the top-level input
+  delay, and the substitution of a picked slot's next key in front of it is
+  not in the measured path. The chain's loop slack (+611.5 ps) was taken by
+  hand on the netlist of the target.
 - The timing figures of ``doc/synthesis.rst`` come from ``make synth``
   without placement, wire load or clock tree. Paths that start at a RAM
   read port are optimistic, because the macro stand-in has one

@@ -753,3 +753,92 @@ because due dates and tie stamps are compared as 48-bit modular differences
 and the queue number is the payload key. The proposal is in ``doc/architecture.rst``, section "Scheduler heap for the
 reduced build (planned)".
 
+
+Run units alone
+---------------
+
+``make synth-unit UNIT=<module>`` synthesizes one unit of
+``rtl/cbtm_units.f`` alone and times it. It uses the Liberty files, the
+``synth`` and ``abc -D 3125`` settings of ``syn/synth.tcl`` and the SDC of
+``make synth``, and writes into ``build/synth_unit/<module>/``.
+``syn/synth_unit_read.tcl`` reads the unit, ``syn/synth.tcl`` maps it as a
+part, and ``syn/sta_unit.tcl`` reports the worst path between registers, from
+the inputs to registers and to the outputs. The target fails when a report
+section is missing or no path is timed at all. A unit below the top level
+takes its inputs from flops of its parent, so ``syn/cbtm_unit.sdc`` is read
+after ``syn/cbtm.sdc`` and replaces the 1,250 ps input delay by a
+``DFFHQNx1`` flop driving each input from the clock edge.
+
+We ran it for the chain step and the slot ranking at commit ``ea86453``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (µm²)
+     - Between registers (ps)
+     - Inputs to registers (ps)
+   * - ``cbtm_run_chain``
+     - 16,615
+     - 1,851
+     - 2,311.5
+     - +458.2
+     - +1,671.9
+   * - ``cbtm_run_rank``
+     - 4,784
+     - 60
+     - 476.6
+     - no path
+     - +383.0
+
+In the chain, the worst path between registers is in the operand stage (the
+group bound into the restart ceiling less 2τ). The loop itself, from the
+chain registers back to them, has +611.5 ps, from the gap register through
+the peak compare into *Ẽ* − τ. We took that figure with OpenSTA by hand on
+the same netlist, libraries and SDC, restricted to the chain registers. The
+ranking has flops only at its outputs, so its whole tree is an input path of
+63 cells. With the 1,250 ps input delay of ``syn/cbtm.sdc`` left in place, a
+first version of the tree failed by 977.5 ps, so its inputs must come
+straight from flops, as they do from the chain's second stage.
+
+Run slot flops
+~~~~~~~~~~~~~~
+
+The run slots are not built, so their flop count is the measured chain and
+ranking plus the other structures at the widths of ``doc/architecture.rst``,
+"Same-queue runs (planned)":
+
+.. list-table::
+   :header-rows: 1
+
+   * - Structure
+     - Flops per slot
+     - Source
+   * - descriptor ring, 16 × 185 (handle, length, link, next length, link
+       valid, *P_s*, *P_p*)
+     - 2,960
+     - entry fields
+   * - chain (``cbtm_run_chain``)
+     - 1,851
+     - ``make synth-unit UNIT=cbtm_run_chain``
+   * - slot control
+     - about 130
+     - plan
+   * - exact registers
+     - 112
+     - plan
+   * - group registers
+     - 96
+     - plan
+
+This gives about 5,150 flops per slot and 82,400 for the 16 slots, with the
+60 of the ranking. The review's estimate was about 62,000. The difference is
+the chain, which holds 1,851 flops where the plan counted about 520 for two
+packets: the precomputed operands take about 1,300 of them, and the input
+registers of the load and the operands another 280. Inside a slot the
+operands can come straight from the ring's flops, and the operand stage has
+458 ps to take the ring's read mux, so the input registers could go. We have
+not tried it. The rings stay at 16 entries (``doc/architecture.rst``, "Ring
+depth") and are 57 % of the total.

@@ -219,6 +219,18 @@ Unit tests
        exact lane modelled with ``dv/calc/calc_ref.c``: written state, entries
        and late events against the reference, commit and status waits of
        seven cycles at most, the scrub skip
+   * - ``run_chain``
+     - run chain step alone, 2,000,000 cycles across the 48-bit wrap: loads
+       of full buckets, TDT at ``now`` and one fraction either side, TDT
+       2\ :sup:`40` behind, *S* and *E* at the window edges, τ = 0 and the
+       largest τ, then random contracts, products, group bounds and holds:
+       *S̃*, *Ẽ*, *Ẽ* − τ, the departure bound, *D̃* and the three gates
+       against ``dv/run/run_ref.c`` in every cycle, and the checker's
+       carried-register invariants
+   * - ``run_rank``
+     - run slot ranking alone, 200,000 cycles of random offers, classes and
+       due dates with frequent ties: best slot, class and *D̃* against
+       ``dv/run/run_ref.c``, lower slot first on a tie
    * - ``wheel``, ``wheel_reduced``
      - timing wheel: entries due on arrival and at the edge of the lead,
        several entries per slot, reset with an entry on offer
