@@ -1847,8 +1847,8 @@ Timing paths
 Path                                          Treatment
 ============================================  ===============================================================
 slot against root at the pick                 slot gates and ranking registered ahead, one class compare and one 48-bit signed compare against flops, then the existing pick muxes
-16-way slot ranking                           a four-level tree of class and 48-bit *D̃* compares in one cycle, fed from flops
-chain step                                    one-cycle loop, candidates in parallel, the group bound a registered input, *Ẽ* − τ carried as a register, *D̃* one stage later
+16-way slot ranking                           a four-level tree of class and *D̃* compares in one cycle, fed from flops, +383.0 ps alone (``make synth-unit UNIT=cbtm_run_rank``)
+chain step                                    one-cycle loop, operands formed a cycle ahead, *Ẽ* − τ and *Ẽ* − *S̃* carried as registers, *D̃* one stage later, +458.2 ps alone (``make synth-unit UNIT=cbtm_run_chain``)
 stamp maximum with the queue lane             two more terms, the wire end dropped when the queue's own peak end is present, pairs of terms that do not depend on TREADY reduced one cycle early
 TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp
 ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, for held slots only
