@@ -1252,6 +1252,23 @@ read six ahead and make six picks in eight cycles, below the 0.93 picks per
 cycle of 64-byte frames at 200 Gb/s. The flop count of the slots is given in
 ``doc/synthesis.rst``.
 
+The depth does not make the line rate reachable by itself. A slot follows
+its queue's list one link at a time, and the descriptor store answers a read
+two cycles after its handshake (``rtl/cbtm_desc_store.sv``, read stages 0 to
+2), so the next read of the same slot can be handshaken two cycles after the
+last one at the earliest, when the response's link drives the request in
+the cycle it arrives, and three cycles after it when the request is
+registered. One slot then reads at most one descriptor every two cycles,
+which caps a run at about 107.5 Gb/s with 64-byte frames (84 wire bytes),
+or 71.7 Gb/s with a registered request. A read also waits in every cycle
+whose pick pops a heap head. ``top_r1_rate`` (100 Gb/s, 64 bytes) needs a
+read every 2.15 cycles and fits only with the combinational request. The
+lone queue at the line rate needs a read every 1.075 cycles and cannot be
+served this way. Two ways out are a link RAM that returns the link after
+the next as well, written at each enqueue to the descriptor two places
+ahead of the new tail, or a second read of the link RAM in the cycle after
+the first. Neither is planned or reviewed.
+
 Reading ahead
 ~~~~~~~~~~~~~
 

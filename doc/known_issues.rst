@@ -252,6 +252,12 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
+- A run slot reads its queue's list one link at a time, and a read of the
+  descriptor store answers two cycles after its handshake, so one slot reads
+  at most one descriptor every two cycles. That caps a run at about
+  107.5 Gb/s with 64-byte frames, below the lone queue at the line rate
+  that the latency and throughput figures of ``doc/architecture.rst``
+  promise through the run (``doc/architecture.rst``, "Ring depth").
 - The run chain registers its inputs, so a restart from the exact
   registers takes one cycle more than "The short recurrence" of
   ``doc/architecture.rst`` counts. The bound of the specification on the run
