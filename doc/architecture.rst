@@ -1777,7 +1777,10 @@ leaves the data and link RAMs to one read per cycle, and the chain makes one
 step per cycle. The output takes a run packet in the cycle its predecessor
 departs. Picks are then limited by the lookahead gate alone, which gives the
 line rate. With a chain step of two cycles the same queue would reach
-107 Gb/s, so closing the chain in one cycle is required for this case.
+107 Gb/s, so closing the chain in one cycle is required for this case. The
+built chain closes in one cycle, but the slot's reads follow the list one
+link per read, which gives the same 107 Gb/s cap (see "Ring depth"), so this
+case is not reached as planned.
 
 A queue needs a run when it must send more than one packet per 16-cycle
 turnaround, which at 64 bytes is above 13.44 Gb/s, and up to 14 such queues

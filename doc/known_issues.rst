@@ -256,8 +256,8 @@ Design
   descriptor store answers two cycles after its handshake, so one slot reads
   at most one descriptor every two cycles. That caps a run at about
   107.5 Gb/s with 64-byte frames, below the lone queue at the line rate
-  that the latency and throughput figures of ``doc/architecture.rst``
-  promise through the run (``doc/architecture.rst``, "Ring depth").
+  that "Throughput" of the run plan counts on (``doc/architecture.rst``,
+  "Ring depth").
 - The run chain registers its inputs, so a restart from the exact
   registers takes one cycle more than "The short recurrence" of
   ``doc/architecture.rst`` counts. The bound of the specification on the run
