@@ -36,7 +36,7 @@ ci:
 # LINT
 # Units that no build instantiates yet are linted and elaborated through
 # their own tops, with the same rules.
-UNITS := cbtm_run_chain cbtm_run_rank
+UNITS := cbtm_run_chain cbtm_run_rank cbtm_run_ring
 
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
 	$(addprefix lint-unit-,$(UNITS))

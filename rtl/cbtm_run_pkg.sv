@@ -7,4 +7,8 @@ package cbtm_run_pkg;
 
   typedef logic signed [RUN_OFFSET_W-1:0] run_offset_t;
   typedef logic signed [RUN_POINT_W-1:0] run_point_t;  // with FRAC_W fraction bits
+
+  localparam int RING_INDEX_W = $clog2(RING_DEPTH);
+
+  typedef logic [RING_INDEX_W-1:0] ring_index_t;
 endpackage

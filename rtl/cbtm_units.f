@@ -2,3 +2,4 @@ rtl/cbtm_pkg.sv
 rtl/cbtm_run_pkg.sv
 rtl/cbtm_run_chain.sv
 rtl/cbtm_run_rank.sv
+rtl/cbtm_run_ring.sv

@@ -1,0 +1,386 @@
+// Unit testbench of the run slot ring against a model of one queue's list.
+module cbtm_run_ring_tb;
+  import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
+
+  localparam run_slot_t SLOT = 5;
+  localparam int IN_FLIGHT_MAX = 9;
+  localparam longint unsigned SUSTAIN = 64'd12_345_678;
+  localparam longint unsigned PEAK = 64'd4_567_890;
+  localparam int IDLE_LIMIT = 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic start;
+  desc_t start_link;
+  more_t start_more;
+  logic finish;
+  logic read_valid;
+  desc_t read_desc;
+  logic read_ready;
+  logic read_rsp_valid;
+  read_rsp_t read_rsp;
+  logic written_valid;
+  ring_index_t written_index;
+  len_t written_len;
+  logic product_valid;
+  ring_index_t product_index;
+  product_t product_sustain;
+  product_t product_peak;
+  logic head_valid;
+  logic head_popped;
+  ring_index_t head_index;
+  handle_t head_handle;
+  len_t head_len;
+  logic head_link_valid;
+  desc_t head_link;
+  len_t head_next_len;
+  product_t head_sustain;
+  product_t head_peak;
+  logic pick;
+  logic more_valid;
+  more_t more;
+  logic more_from_pop;
+  desc_t more_link;
+  logic depart;
+  logic rewind;
+  ring_index_t rewind_index;
+  logic idle;
+
+  cbtm_run_ring u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot           (SLOT),
+      .start          (start),
+      .start_link     (start_link),
+      .start_more     (start_more),
+      .finish         (finish),
+      .read_valid     (read_valid),
+      .read_desc      (read_desc),
+      .read_ready     (read_ready),
+      .read_rsp_valid (read_rsp_valid),
+      .read_rsp       (read_rsp),
+      .written_valid  (written_valid),
+      .written_index  (written_index),
+      .written_len    (written_len),
+      .product_valid  (product_valid),
+      .product_index  (product_index),
+      .product_sustain(product_sustain),
+      .product_peak   (product_peak),
+      .head_valid     (head_valid),
+      .head_popped    (head_popped),
+      .head_index     (head_index),
+      .head_handle    (head_handle),
+      .head_len       (head_len),
+      .head_link_valid(head_link_valid),
+      .head_link      (head_link),
+      .head_next_len  (head_next_len),
+      .head_sustain   (head_sustain),
+      .head_peak      (head_peak),
+      .pick           (pick),
+      .more_valid     (more_valid),
+      .more           (more),
+      .more_from_pop  (more_from_pop),
+      .more_link      (more_link),
+      .depart         (depart),
+      .rewind         (rewind),
+      .rewind_index   (rewind_index),
+      .idle           (idle)
+  );
+
+  always #5 clk = ~clk;
+
+  // QUEUE MODEL
+  // Descriptor numbers are handed out in turn and never reused while in the
+  // queue. A link is valid only once the next descriptor is enqueued.
+  desc_t queue_list[$];
+  handle_t desc_handle[desc_t];
+  len_t desc_len[desc_t];
+  desc_t desc_link[desc_t];  // written when the next descriptor is enqueued, kept after a pop
+  desc_t next_number;
+  handle_t next_handle;
+
+  typedef struct {
+    desc_t desc;
+    ring_index_t index;
+  } picked_t;
+
+  picked_t in_flight[$];
+  picked_t sent_back[$];
+
+  // Store pipelines
+  typedef struct {
+    bit valid;
+    desc_t desc;
+    bit from_pop;
+    more_t more;
+    desc_t link;
+  } pending_t;
+
+  pending_t read_stage[2];
+  pending_t pop_stage[2];
+  pending_t pop_new;
+  bit product_stage_valid[2];
+  ring_index_t product_stage_index[2];
+  len_t product_stage_len[2];
+
+  int errors;
+  longint cycle;
+  longint cycles;
+  int seed;
+  longint picks_fresh;
+  longint picks_back;
+  longint releases;
+  longint head_pops;
+  longint rewinds;
+  longint runs;
+  longint reads;
+  bit run_active;
+  int idle_wait;
+  int enqueue_percent;
+  int pick_percent;
+  longint ring_full_cycles;
+
+  task automatic fail_at(string what);
+    errors++;
+    if (errors <= 20) $display("cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic int position(desc_t d);
+    foreach (queue_list[i]) begin
+      if (queue_list[i] == d) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic enqueue();
+    desc_t d;
+    d = next_number;
+    next_number++;
+    desc_link.delete(d);
+    if (queue_list.size() > 0) desc_link[queue_list[$]] = d;
+    desc_handle[d] = next_handle;
+    desc_len[d] = len_t'($urandom_range(LEN_MIN + WIRE_EXTRA, LEN_MAX + WIRE_EXTRA));
+    next_handle++;
+    queue_list.push_back(d);
+  endtask
+
+  function automatic more_t depth();
+    return (queue_list.size() > MORE_MAX) ? more_t'(MORE_MAX) : more_t'(queue_list.size());
+  endfunction
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200_000;
+    void'($urandom(seed));
+    errors = 0;
+    picks_fresh = 0;
+    picks_back = 0;
+    releases = 0;
+    head_pops = 0;
+    rewinds = 0;
+    runs = 0;
+    reads = 0;
+    run_active = 1'b0;
+    idle_wait = 0;
+    enqueue_percent = 50;
+    pick_percent = 75;
+    ring_full_cycles = 0;
+    next_number = '0;
+    next_handle = 32'h1000_0000;
+    start = 1'b0;
+    start_link = '0;
+    start_more = '0;
+    finish = 1'b0;
+    read_ready = 1'b0;
+    read_rsp_valid = 1'b0;
+    read_rsp = '0;
+    product_valid = 1'b0;
+    product_index = '0;
+    product_sustain = '0;
+    product_peak = '0;
+    pick = 1'b0;
+    more_valid = 1'b0;
+    more = '0;
+    more_from_pop = 1'b0;
+    more_link = '0;
+    depart = 1'b0;
+    rewind = 1'b0;
+    rewind_index = '0;
+    for (int i = 0; i < 2; i++) begin
+      read_stage[i] = '{default: 0};
+      pop_stage[i] = '{default: 0};
+      product_stage_valid[i] = 1'b0;
+    end
+
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    for (cycle = 0; cycle < cycles; cycle++) begin
+      // Outputs of the store and the multiplier for this cycle
+      read_rsp_valid = read_stage[1].valid;
+      if (read_stage[1].valid) begin
+        read_rsp.slot = SLOT;
+        read_rsp.handle = desc_handle[read_stage[1].desc];
+        read_rsp.len = desc_len[read_stage[1].desc];
+        read_rsp.link = read_stage[1].link;
+        read_rsp.next_len = desc_len.exists(read_stage[1].link) ? desc_len[read_stage[1].link] : '0;
+      end
+      more_valid = pop_stage[1].valid;
+      more = pop_stage[1].more;
+      more_from_pop = pop_stage[1].from_pop;
+      more_link = pop_stage[1].link;
+      product_valid = product_stage_valid[1];
+      product_index = product_stage_index[1];
+      product_sustain = product_t'(64'(product_stage_len[1]) * SUSTAIN);
+      product_peak = product_t'(64'(product_stage_len[1]) * PEAK);
+
+      // Enqueues, with phases of a fast and a slow producer
+      if (cycle % 5000 == 0) begin
+        enqueue_percent = $urandom_range(5, 90);
+        pick_percent = $urandom_range(0, 2) == 0 ? 5 : 75;
+      end
+      if (u_dut.held == (RING_INDEX_W + 1)'(RING_DEPTH)) ring_full_cycles++;
+      if ($urandom_range(0, 99) < enqueue_percent && queue_list.size() < 200) enqueue();
+
+      // Read requests: the store takes most, and every target must be a
+      // descriptor still in the queue
+      read_ready = $urandom_range(0, 3) != 0;
+      if (read_valid && read_ready) begin
+        reads++;
+        if (position(read_desc) < 0) fail_at($sformatf("read of descriptor %0d, not in the queue", read_desc));
+      end
+
+      // Picks, departures and send-backs
+      pop_new = '{default: 0};
+      pick = 1'b0;
+      depart = 1'b0;
+      rewind = 1'b0;
+      finish = 1'b0;
+      start = 1'b0;
+      if (head_valid && in_flight.size() < IN_FLIGHT_MAX && $urandom_range(0, 99) < pick_percent) begin
+        picked_t p;
+        desc_t expected;
+        pick = 1'b1;
+        if (sent_back.size() > 0) begin
+          expected = sent_back[0].desc;
+          if (!head_popped) fail_at("a sent-back entry is offered as unpopped");
+          if (head_index != sent_back[0].index) fail_at("sent-back entry at another index");
+          void'(sent_back.pop_front());
+          picks_back++;
+        end else begin
+          if (queue_list.size() == 0) begin
+            fail_at("fresh pick with the queue empty");
+            expected = '0;
+          end else begin
+            expected = queue_list[0];
+          end
+          if (head_popped) fail_at("a fresh entry is offered as popped");
+          picks_fresh++;
+        end
+        if (head_handle != desc_handle[expected] || head_len != desc_len[expected]) begin
+          fail_at($sformatf("head handle %h, expected %h", head_handle, desc_handle[expected]));
+        end
+        if (head_sustain != product_t'(64'(desc_len[expected]) * SUSTAIN)
+            || head_peak != product_t'(64'(desc_len[expected]) * PEAK)) begin
+          fail_at($sformatf("head products %h, expected %h, index %0d", head_sustain,
+                            product_t'(64'(desc_len[expected]) * SUSTAIN), head_index));
+        end
+        if (!head_popped && queue_list.size() > 0) begin
+          void'(queue_list.pop_front());
+          pop_new = '{
+              valid: 1'b1,
+              desc: expected,
+              from_pop: !head_link_valid,
+              more: depth(),
+              link: (queue_list.size() > 0) ? queue_list[0] : desc_t'($urandom())
+          };
+          if (head_link_valid) begin
+            releases++;
+            if (queue_list.size() == 0 || head_link != queue_list[0]) begin
+              fail_at("release names a link that is not the next descriptor");
+            end else if (head_next_len != desc_len[queue_list[0]]) begin
+              fail_at("next length of a release");
+            end
+          end else begin
+            head_pops++;
+          end
+        end
+        p.desc = expected;
+        p.index = head_index;
+        in_flight.push_back(p);
+      end else if (in_flight.size() > 0 && $urandom_range(0, 99) < 3) begin
+        rewind = 1'b1;
+        rewind_index = in_flight[0].index;
+        sent_back = {in_flight, sent_back};
+        in_flight.delete();
+        rewinds++;
+      end
+      if (!rewind && in_flight.size() > (pick ? 1 : 0) && $urandom_range(0, 1) == 0) begin
+        depart = 1'b1;
+        void'(in_flight.pop_front());
+      end
+
+      // Runs end at an empty queue or now and then, and start from a pick of
+      // the queue head outside the ring
+      if (run_active && !pick && !rewind && (pop_stage[1].valid && pop_stage[1].more == 0
+          || $urandom_range(0, 999) == 0)) begin
+        finish = 1'b1;
+        run_active = 1'b0;
+      end
+      if (!run_active && !finish && in_flight.size() == 0 && sent_back.size() == 0
+          && !read_stage[0].valid && !read_stage[1].valid && !pop_stage[0].valid && !pop_stage[1].valid) begin
+        if (idle !== 1'b1) begin
+          idle_wait++;
+          if (idle_wait > IDLE_LIMIT) begin
+            if (errors < 3) $display("  st=%0d w=%0d p=%0d pk=%0d dep=%0d", u_dut.next_state, u_dut.written, u_dut.popped, u_dut.picked, u_dut.departed);
+            fail_at("ring not idle with nothing held");
+            idle_wait = 0;
+          end
+        end else if (queue_list.size() >= 2 && $urandom_range(0, 3) == 0 && !pick) begin
+          void'(queue_list.pop_front());
+          start = 1'b1;
+          start_link = queue_list[0];
+          start_more = depth();
+          run_active = 1'b1;
+          idle_wait = 0;
+          runs++;
+        end
+      end else if (idle === 1'b1 && (in_flight.size() > 0 || sent_back.size() > 0)) begin
+        fail_at("ring idle while it holds picked packets");
+      end
+
+      // Store and multiplier pipelines
+      // The link RAM is read in the cycle after the handshake, and a link
+      // not yet written reads as an old word
+      if (read_stage[0].valid) begin
+        read_stage[0].link = desc_link.exists(read_stage[0].desc) ?
+            desc_link[read_stage[0].desc] : desc_t'($urandom());
+      end
+      read_stage[1] = read_stage[0];
+      read_stage[0] = '{valid: read_valid && read_ready, desc: read_desc, from_pop: 0, more: '0, link: '0};
+      pop_stage[1] = pop_stage[0];
+      pop_stage[0] = pop_new;
+      product_stage_valid[1] = product_stage_valid[0];
+      product_stage_index[1] = product_stage_index[0];
+      product_stage_len[1] = product_stage_len[0];
+      product_stage_valid[0] = written_valid;
+      product_stage_index[0] = written_index;
+      product_stage_len[0] = written_len;
+
+      @(posedge clk);
+      #1;
+    end
+
+    $display("run_ring: %0d cycles, %0d runs, %0d reads, %0d fresh picks (%0d releases, %0d pops), %0d picks of sent-back packets, %0d rewinds, %0d cycles full, %0d errors",
+             cycles, runs, reads, picks_fresh, releases, head_pops, picks_back, rewinds, ring_full_cycles, errors);
+    if (errors != 0 || picks_fresh < cycles / 20 || releases == 0 || head_pops == 0 || picks_back == 0
+        || ring_full_cycles == 0) begin
+      $fatal(1, "run_ring: FAIL");
+    end
+    $display("run_ring: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,70 @@
+// Pointer order and command rules of a run slot ring.
+module cbtm_run_ring_checker
+  import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
+#(
+    parameter int POINTER_W = RING_INDEX_W + 1
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 start,
+    input logic                 finish,
+    input logic                 idle,
+    input logic                 pick,
+    input logic                 head_valid,
+    input logic                 depart,
+    input logic                 rewind,
+    input ring_index_t          rewind_index,
+    input logic                 read_valid,
+    input logic                 read_wait,
+    input logic                 own_response,
+    input logic                 more_valid,
+    input logic [1:0]           pops_open,
+    input logic [POINTER_W-1:0] departed,
+    input logic [POINTER_W-1:0] picked,
+    input logic [POINTER_W-1:0] popped,
+    input logic [POINTER_W-1:0] written
+);
+
+  typedef logic [POINTER_W-1:0] pointer_t;
+
+  pointer_t picked_from_departed;
+  pointer_t popped_from_departed;
+  pointer_t written_from_departed;
+  pointer_t rewind_from_departed;
+
+  assign picked_from_departed  = picked - departed;
+  assign popped_from_departed  = popped - departed;
+  assign written_from_departed = written - departed;
+  assign rewind_from_departed  = pointer_t'(rewind_index - ring_index_t'(departed));
+
+  // POINTER ORDER
+  assert property (@(posedge clk) disable iff (!rst_n)
+      picked_from_departed <= popped_from_departed && popped_from_departed <= written_from_departed)
+  else $error("run ring: pointers out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) written_from_departed <= pointer_t'(RING_DEPTH))
+  else $error("run ring: more entries than the ring holds");
+
+  // COMMANDS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start, finish, pick, depart, rewind}))
+  else $error("run ring: unknown command");
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> idle && !pick && !depart && !rewind)
+  else $error("run ring: start while the ring holds entries");
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> head_valid && !rewind)
+  else $error("run ring: pick without a head");
+  assert property (@(posedge clk) disable iff (!rst_n) depart |-> picked != departed && !rewind)
+  else $error("run ring: departure of an entry that was not picked");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind |-> rewind_from_departed < picked_from_departed)
+  else $error("run ring: rewind outside the picked entries");
+
+  // READS AND RESPONSES
+  // One read at a time, because the next one needs its link
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> !read_wait)
+  else $error("run ring: read request with a read in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) own_response |-> read_wait)
+  else $error("run ring: read response with no read in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) more_valid |-> pops_open != '0)
+  else $error("run ring: pop response with no pick waiting for it");
+
+endmodule
