@@ -1168,11 +1168,12 @@ This section is the plan for same-queue runs. It has been reviewed once (see
 (release and read requests, ``more`` in the response) and the queue state
 table side (exact feedbacks, the resume op, run seed writes and the scrub
 skip) are built as described under "Reading ahead" and "Feedback of a run
-packet". The chain step and the slot ranking are built as units of their
-own (``cbtm_run_chain`` and ``cbtm_run_rank``, see "Chain step and ranking as
-built"), with unit tests and synthesis figures. The run slots in dispatch are
-not built, and neither unit is connected to dispatch or the top level, so no
-run starts. A backlogged
+packet". The chain step, the slot ranking and the slot's descriptor ring
+are built as units of their own (``cbtm_run_chain``, ``cbtm_run_rank`` and
+``cbtm_run_ring``, see "Chain step and ranking as built" and "Ring as
+built"), with unit tests and synthesis figures. The rest of the run slots in
+dispatch is not built, and no unit is connected to dispatch or the top
+level, so no run starts. A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,
 the route FIFOs and the scheduler. The slot reads the queue's next linked
@@ -1268,6 +1269,34 @@ served this way. Two ways out are a link RAM that returns the link after
 the next as well, written at each enqueue to the descriptor two places
 ahead of the new tail, or a second read of the link RAM in the cycle after
 the first. Neither is planned or reviewed.
+
+Ring as built
+~~~~~~~~~~~~~
+
+``cbtm_run_ring`` holds one slot's ring in flops with the four pointers
+(departed, picked, popped, written) and makes the slot's read requests.
+
+- A start takes the new head and ``more`` of the starting pick's pop
+  response. The ring then reads the descriptor it knows to be next, one
+  read at a time, while it has room and the queue holds more than the ring
+  has read and not popped. That count is the last ``more`` less the fresh
+  picks whose responses have not come back.
+- A read gets a new entry at its handshake. Its link is marked valid when
+  the count above showed a descriptor behind it at the handshake. Otherwise
+  the ring reads the same descriptor again once a later ``more`` shows one,
+  and the second response replaces the link.
+- The head output is the entry at the picked pointer once its record and
+  products are in. It tells whether the entry was already popped (sent back)
+  and whether its link may be released. A pick of an entry with no valid
+  link must pop the head, and when the ring then holds nothing unpopped it
+  follows the new head named by that pop's response.
+- Departures move the departed pointer, and a rewind moves the picked
+  pointer back to a given entry. A finish drops the entries that were only
+  read, and the response of a read in flight is then ignored.
+- The record's length is passed out one cycle after the response for the
+  shared multipliers. Products are taken only for an entry whose record is
+  in, because the products of an entry dropped by a finish can arrive after
+  its index was handed out again.
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -1835,7 +1864,8 @@ Tests
 ~~~~~
 
 ``qstate_run_back_to_back`` covers the queue state table side, and
-``run_chain`` and ``run_rank`` cover the chain step and the ranking as units.
+``run_chain``, ``run_rank`` and ``run_ring`` cover the chain step, the
+ranking and the ring as units.
 The top-level tests are planned.
 
 ==============================  ==================================================================  ======================================================
@@ -1848,6 +1878,9 @@ Test                            Stimulus                                        
                                 τ = 0 and the largest τ, TDT at ``now`` and 2^40 behind, window
                                 edges of *S* and *E*
 ``run_rank``                    random offers, classes and due dates with frequent ties             best slot, class and *D̃* against ``dv/run/run_ref.c``
+``run_ring``                    one queue's list with enqueues at varied rates, picks, departures,  read targets still in the queue, picks in queue order,
+                                rewinds, runs that end at an empty queue or at random, stale        release links, next lengths and products against the
+                                links for descriptors with nothing behind them                      model, and the checker's pointer order
 ``top_run_burst``               the burst case above, then a second backlog                         policer on every departure, *E* against the model
 ``top_run_commit``              commits and ``QUEUE_STATUS`` reads of a 200 Gb/s run queue with     write response time, at most nine old-generation
                                 TREADY low for 200 cycles, and a commit as the queue drains         packets, ``PENDING`` against the model

@@ -132,10 +132,12 @@ Not built yet
   once (rows U1 to U5 of ``doc/design_review.rst``). The descriptor store's
   release and read requests and the queue state table's run feedbacks,
   resume op, run seed writes and scrub skip are built and unit-tested, and
-  so are the chain step (``cbtm_run_chain``) and the slot ranking
-  (``cbtm_run_rank``). The run slots in dispatch are not built, and nothing
-  of the runs is connected at the top level, so no run starts and those paths
-  carry no traffic there.
+  so are the chain step (``cbtm_run_chain``), the slot ranking
+  (``cbtm_run_rank``) and the slot's descriptor ring (``cbtm_run_ring``).
+  The rest of the run slots in dispatch (slot control, the second chain, the
+  exact and group registers, the shared multipliers, the pick path) is not
+  built, and nothing of the runs is connected at the top level, so no run
+  starts and those paths carry no traffic there.
 - A restructure of the scheduler heap or a layout partition that brings the
   reduced build under 60,000 cells per unit. The proposal to lay out each
   class heap as a unit of its own is in ``doc/architecture.rst`` and is not
@@ -264,7 +266,7 @@ Design
   due date (state no older than packet *k* − 32) has not been rechecked
   with it.
 - The run chain holds 1,851 flops, against about 520 in the plan, so the 16
-  run slots come to about 82,400 flops where the review counted 62,000
+  run slots come to about 84,400 flops where the review counted 62,000
   (``doc/synthesis.rst``, "Run slot flops").
 - A packet that is already linked behind the previous packet of its queue at
   that packet's pop takes no arrival terms, so the specification leaves open
@@ -366,6 +368,12 @@ Verification
   applied by hand to copies of the chain (``<`` for ``<=`` in the horizon
   test, ``>`` for ``>=`` in the restart peak test) were not caught, because
   both change only ties whose outcomes are equal.
+- ``run_ring`` drives one ring with a model of one queue and a store that
+  answers every read in exactly two cycles. The pick side follows dispatch's
+  limit of nine popped commands, but no real dispatch or descriptor store is
+  attached. The ring withdraws a second read of its last entry that was not
+  taken when that entry is picked, which a store that holds requests until
+  they are taken must allow.
 - Verilator inlines every testbench task into one coroutine, so each
   top-level build takes 5 to 8 minutes.
 

@@ -769,7 +769,8 @@ takes its inputs from flops of its parent, so ``syn/cbtm_unit.sdc`` is read
 after ``syn/cbtm.sdc`` and replaces the 1,250 ps input delay by a
 ``DFFHQNx1`` flop driving each input from the clock edge.
 
-We ran it for the chain step and the slot ranking at commit ``ea86453``:
+We ran it for the chain step and the slot ranking at commit ``ea86453``, and
+for the ring at commit ``5bc78fb``:
 
 .. list-table::
    :header-rows: 1
@@ -792,6 +793,12 @@ We ran it for the chain step and the slot ranking at commit ``ea86453``:
      - 476.6
      - no path
      - +383.0
+   * - ``cbtm_run_ring``
+     - 15,638
+     - 3,082
+     - 2,233.7
+     - +2,313.0
+     - +2,528.7
 
 In the chain, the worst path between registers is in the operand stage (the
 group bound into the restart ceiling less 2τ). The loop itself, from the
@@ -806,9 +813,9 @@ straight from flops, as they do from the chain's second stage.
 Run slot flops
 ~~~~~~~~~~~~~~
 
-The run slots are not built, so their flop count is the measured chain and
-ranking plus the other structures at the widths of ``doc/architecture.rst``,
-"Same-queue runs (planned)":
+The run slots are not built as a whole, so their flop count is the measured
+ring, chain and ranking plus the other structures at the widths of
+``doc/architecture.rst``, "Same-queue runs (planned)":
 
 .. list-table::
    :header-rows: 1
@@ -816,10 +823,10 @@ ranking plus the other structures at the widths of ``doc/architecture.rst``,
    * - Structure
      - Flops per slot
      - Source
-   * - descriptor ring, 16 × 185 (handle, length, link, next length, link
-       valid, *P_s*, *P_p*)
-     - 2,960
-     - entry fields
+   * - descriptor ring (``cbtm_run_ring``), 16 entries of 185 bits with
+       pointers and flags
+     - 3,082
+     - ``make synth-unit UNIT=cbtm_run_ring``
    * - chain (``cbtm_run_chain``)
      - 1,851
      - ``make synth-unit UNIT=cbtm_run_chain``
@@ -833,7 +840,7 @@ ranking plus the other structures at the widths of ``doc/architecture.rst``,
      - 96
      - plan
 
-This gives about 5,150 flops per slot and 82,400 for the 16 slots, with the
+This gives about 5,270 flops per slot and 84,400 for the 16 slots, with the
 60 of the ranking. The review's estimate was about 62,000. The difference is
 the chain, which holds 1,851 flops where the plan counted about 520 for two
 packets: the precomputed operands take about 1,300 of them, and the input
@@ -841,4 +848,6 @@ registers of the load and the operands another 280. Inside a slot the
 operands can come straight from the ring's flops, and the operand stage has
 458 ps to take the ring's read mux, so the input registers could go. We have
 not tried it. The rings stay at 16 entries (``doc/architecture.rst``, "Ring
-depth") and are 57 % of the total.
+depth") and are 58 % of the total. The ring's outputs to the read port and
+the pick are combinational from its registers and leave +1,161.4 ps against
+the 1,250 ps output delay of ``syn/cbtm.sdc``.

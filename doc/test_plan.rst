@@ -231,6 +231,14 @@ Unit tests
      - run slot ranking alone, 200,000 cycles of random offers, classes and
        due dates with frequent ties: best slot, class and *D̃* against
        ``dv/run/run_ref.c``, lower slot first on a tie
+   * - ``run_ring``
+     - run slot ring alone, 400,000 cycles against a model of one queue's
+       list, with enqueue and pick rates that change every 5,000 cycles,
+       departures, rewinds, runs that end at an empty queue or at random, and
+       stale links for descriptors with nothing behind them: every read
+       target still in the queue, picks in queue order with sent-back ones
+       first, release links, next lengths and products against the model,
+       the ring full for part of the run, and the checker's pointer order
    * - ``wheel``, ``wheel_reduced``
      - timing wheel: entries due on arrival and at the edge of the lead,
        several entries per slot, reset with an entry on offer
