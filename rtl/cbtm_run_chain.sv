@@ -120,24 +120,20 @@ module cbtm_run_chain
   run_point_t  loaded_gap;
   run_point_t  loaded_tdt;
 
-  assign loaded_tdt = load_point_q + to_point(tau_q);
-  assign loaded_full = load_full_q || loaded_tdt <= 0;
+  assign loaded_tdt   = load_point_q + to_point(tau_q);
+  assign loaded_full  = load_full_q || loaded_tdt <= 0;
   assign loaded_ahead = load_eligible_q > 0;
 
   always_comb begin
-    loaded_point = loaded_full ? to_point(
-        -tau_q - 2 * STEP
-    ) : load_point_q - to_point(
-        2 * STEP
-    );
+    loaded_point = loaded_full ? to_point(-tau_q - 2 * STEP) : load_point_q - to_point(2 * STEP);
     loaded_eligible = loaded_ahead ? load_eligible_q - 2 * STEP : -2 * STEP;
     loaded_eligible_tau = loaded_ahead ? load_eligible_q - tau_q - 2 * STEP : -tau_q - 2 * STEP;
     case ({
       loaded_ahead, loaded_full
     })
-      2'b11: loaded_gap = to_point(load_eligible_q + tau_q);
-      2'b10: loaded_gap = to_point(load_eligible_q) - load_point_q;
-      2'b01: loaded_gap = to_point(tau_q);
+      2'b11:   loaded_gap = to_point(load_eligible_q + tau_q);
+      2'b10:   loaded_gap = to_point(load_eligible_q) - load_point_q;
+      2'b01:   loaded_gap = to_point(tau_q);
       default: loaded_gap = -load_point_q;
     endcase
   end
@@ -238,13 +234,13 @@ module cbtm_run_chain
   // The departure bound is the later of E~ and the floored group bound. The
   // bucket keeps S~ when S~ + tau is not before that bound, and E~ of the
   // next packet is the peak term when it is not before the new S~.
-  logic from_eligible;
-  logic keep_eligible;
-  logic keep_group;
-  logic keep;
-  logic peak_eligible;
-  logic peak_group;
-  logic peak;
+  logic        from_eligible;
+  logic        keep_eligible;
+  logic        keep_group;
+  logic        keep;
+  logic        peak_eligible;
+  logic        peak_group;
+  logic        peak;
 
   assign from_eligible = eligible_q > op_group;
   assign keep_eligible = point_q >= to_point(eligible_tau_q);
@@ -274,7 +270,9 @@ module cbtm_run_chain
   run_point_t  gap_ceil_keep;
 
   assign point_keep = point_q + op_sustain_step;
-  assign point_restart = from_eligible ? to_point(eligible_tau_q) + op_sustain_step : op_point_group;
+  assign point_restart = from_eligible ? to_point(
+      eligible_tau_q
+  ) + op_sustain_step : op_point_group;
   assign eligible_peak = from_eligible ? eligible_q + op_peak_step : op_eligible_peak_group;
   assign eligible_ceil_keep = whole(point_q + op_sustain_up_step);
   assign eligible_ceil_restart = from_eligible ?

@@ -27,9 +27,9 @@ module cbtm_run_rank
 
   // Due dates are compared as signed differences, and on an equal key the
   // first of the two, which holds the lower slots, wins.
-  function automatic logic first_wins(logic first_valid, class_t first_class, run_offset_t first_due,
-                                      logic second_valid, class_t second_class,
-                                      run_offset_t second_due);
+  function automatic logic first_wins(logic first_valid, class_t first_class,
+                                      run_offset_t first_due, logic second_valid,
+                                      class_t second_class, run_offset_t second_due);
     run_offset_t difference;
     difference = second_due - first_due;
     if (!second_valid) begin
@@ -57,12 +57,12 @@ module cbtm_run_rank
       end
       for (int i = 0; i < (RUN_SLOTS >> level); i++) begin
         node[level][i] = first_wins(
-            node[level-1][2*i].valid,
-            node[level-1][2*i].cls,
-            node[level-1][2*i].due,
-            node[level-1][2*i+1].valid,
-            node[level-1][2*i+1].cls,
-            node[level-1][2*i+1].due
+          node[level-1][2*i].valid,
+          node[level-1][2*i].cls,
+          node[level-1][2*i].due,
+          node[level-1][2*i+1].valid,
+          node[level-1][2*i+1].cls,
+          node[level-1][2*i+1].due
         ) ? node[level-1][2*i] : node[level-1][2*i+1];
       end
     end

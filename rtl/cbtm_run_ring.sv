@@ -8,10 +8,10 @@ module cbtm_run_ring
     input run_slot_t slot,
 
     // Run start, from the pop response of the starting pick
-    input logic  start,
+    input logic start,
     input desc_t start_link,
     input more_t start_more,
-    input logic  finish,  // drop entries that were only read
+    input logic finish,  // drop entries that were only read
 
     // Read-ahead
     output logic      read_valid,
@@ -31,7 +31,7 @@ module cbtm_run_ring
 
     // Next unpicked entry
     output logic        head_valid,
-    output logic        head_popped,  // popped by an earlier pick and sent back
+    output logic        head_popped,      // popped by an earlier pick and sent back
     output ring_index_t head_index,
     output handle_t     head_handle,
     output len_t        head_len,
@@ -68,40 +68,40 @@ module cbtm_run_ring
   } next_e;
 
   // ENTRIES
-  handle_t  entry_handle [RING_DEPTH];
-  len_t     entry_len    [RING_DEPTH];
-  desc_t    entry_link   [RING_DEPTH];
-  len_t     entry_next   [RING_DEPTH];
-  product_t entry_sustain[RING_DEPTH];
-  product_t entry_peak   [RING_DEPTH];
-  logic [RING_DEPTH-1:0] entry_link_ok;
-  logic [RING_DEPTH-1:0] entry_record;
-  logic [RING_DEPTH-1:0] entry_products;
+  handle_t                   entry_handle                              [RING_DEPTH];
+  len_t                      entry_len                                 [RING_DEPTH];
+  desc_t                     entry_link                                [RING_DEPTH];
+  len_t                      entry_next                                [RING_DEPTH];
+  product_t                  entry_sustain                             [RING_DEPTH];
+  product_t                  entry_peak                                [RING_DEPTH];
+  logic     [RING_DEPTH-1:0] entry_link_ok;
+  logic     [RING_DEPTH-1:0] entry_record;
+  logic     [RING_DEPTH-1:0] entry_products;
 
   // POINTERS
   // departed <= picked <= popped <= written, each modulo twice the depth.
   // Entries from picked to popped were popped and sent back.
-  pointer_t departed;
-  pointer_t picked;
-  pointer_t popped;
-  pointer_t written;
-  pointer_t held;  // entries from departed to written
-  pointer_t unpopped;  // entries read and not popped
+  pointer_t                  departed;
+  pointer_t                  picked;
+  pointer_t                  popped;
+  pointer_t                  written;
+  pointer_t                  held;  // entries from departed to written
+  pointer_t                  unpopped;  // entries read and not popped
 
   assign held = written - departed;
   assign unpopped = written - popped;
 
   // LIST FOLLOWING
-  next_e     next_state;
-  desc_t     next_desc;
-  desc_t     last_desc;  // descriptor of the last entry
-  more_t     more_seen;  // queue depth after the last response
-  logic [1:0] pops_open;  // fresh picks whose responses have not come back
-  logic      read_append;  // the read in flight adds an entry
-  logic      read_link_ok;  // a descriptor was behind it when it was issued
-  logic      read_drop;  // the run finished while the read was in flight
-  logic      behind_known;  // the queue holds more than the ring has read
-  logic      active;  // from start to finish
+  next_e       next_state;
+  desc_t       next_desc;
+  desc_t       last_desc;  // descriptor of the last entry
+  more_t       more_seen;  // queue depth after the last response
+  logic  [1:0] pops_open;  // fresh picks whose responses have not come back
+  logic        read_append;  // the read in flight adds an entry
+  logic        read_link_ok;  // a descriptor was behind it when it was issued
+  logic        read_drop;  // the run finished while the read was in flight
+  logic        behind_known;  // the queue holds more than the ring has read
+  logic        active;  // from start to finish
 
   // The depth of the last response less the picks since, against the
   // entries read and not popped
@@ -143,22 +143,22 @@ module cbtm_run_ring
   // STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      departed     <= '0;
-      picked       <= '0;
-      popped       <= '0;
-      written      <= '0;
-      next_state   <= NEXT_NONE;
-      active       <= 1'b0;
-      pops_open    <= '0;
-      more_seen    <= '0;
-      read_drop    <= 1'b0;
-      entry_record <= '0;
+      departed       <= '0;
+      picked         <= '0;
+      popped         <= '0;
+      written        <= '0;
+      next_state     <= NEXT_NONE;
+      active         <= 1'b0;
+      pops_open      <= '0;
+      more_seen      <= '0;
+      read_drop      <= 1'b0;
+      entry_record   <= '0;
       entry_products <= '0;
     end else begin
       // Read issue and response
       if (read_fire) begin
         next_state <= NEXT_WAIT;
-        read_drop <= 1'b0;
+        read_drop  <= 1'b0;
         if (next_state == NEXT_FOLLOW) begin
           written <= written + 1'b1;
           entry_record[written[RING_INDEX_W-1:0]] <= 1'b0;
@@ -190,8 +190,8 @@ module cbtm_run_ring
       case ({
         fresh_pick, more_valid
       })
-        2'b10: pops_open <= pops_open + 1'b1;
-        2'b01: pops_open <= pops_open - 1'b1;
+        2'b10:   pops_open <= pops_open + 1'b1;
+        2'b01:   pops_open <= pops_open - 1'b1;
         default: pops_open <= pops_open;
       endcase
       if (more_valid) begin
@@ -288,17 +288,17 @@ module cbtm_run_ring
   // HEAD
   ring_index_t pick_index;
 
-  assign pick_index      = ring_index_t'(picked);
-  assign head_valid      = picked != written && entry_record[pick_index] && entry_products[pick_index];
-  assign head_popped     = picked != popped;
-  assign head_index      = pick_index;
-  assign head_handle     = entry_handle[pick_index];
-  assign head_len        = entry_len[pick_index];
+  assign pick_index = ring_index_t'(picked);
+  assign head_valid = picked != written && entry_record[pick_index] && entry_products[pick_index];
+  assign head_popped = picked != popped;
+  assign head_index = pick_index;
+  assign head_handle = entry_handle[pick_index];
+  assign head_len = entry_len[pick_index];
   assign head_link_valid = entry_link_ok[pick_index];
-  assign head_link       = entry_link[pick_index];
-  assign head_next_len   = entry_next[pick_index];
-  assign head_sustain    = entry_sustain[pick_index];
-  assign head_peak       = entry_peak[pick_index];
+  assign head_link = entry_link[pick_index];
+  assign head_next_len = entry_next[pick_index];
+  assign head_sustain = entry_sustain[pick_index];
+  assign head_peak = entry_peak[pick_index];
 
   assign idle = departed == written && next_state != NEXT_WAIT;
 

@@ -156,7 +156,9 @@ module cbtm_run_chain_tb;
   endtask
 
   function automatic longint unsigned draw_interval();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return INTERVAL_LOW;
       1: return INTERVAL_LOW + rand_below(64'd1 << 24);
       2: return INTERVAL_LOW + rand_below(64'd1 << 32);
@@ -165,7 +167,9 @@ module cbtm_run_chain_tb;
   endfunction
 
   function automatic longint unsigned draw_tau(longint unsigned sustain);
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1, 2: return 0;
       3: return TAU_MAX;
       4: return rand_below(64'd200_000);
@@ -175,7 +179,9 @@ module cbtm_run_chain_tb;
 
   // A bound near now half of the time, so that it competes with E
   function automatic run_offset_t draw_near_offset();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return run_offset_t'(longint'(rand_below(64'd200_000)) - 64'sd100_000);
       1: return run_offset_t'(longint'(rand_below(64'd1 << 30)) - (64'sd1 << 29));
       2: return run_offset_t'(longint'(rand_below(64'd1 << 42)));
@@ -224,7 +230,8 @@ module cbtm_run_chain_tb;
       4: load_point = -run_point_t'(tau_point) - (run_point_t'(1) << 56);
       5: load_point = -run_point_t'(tau_point) - (run_point_t'(1) << 56) + 1;
       6: load_point = run_point_t'({AHEAD_LIMIT, FRAC_W'(0)}) - 1;
-      7: load_point = -((run_point_t'(1) << (TIME_W + FRAC_W)) - (run_point_t'(1) << (45 + FRAC_W)));
+      7:
+      load_point = -((run_point_t'(1) << (TIME_W + FRAC_W)) - (run_point_t'(1) << (45 + FRAC_W)));
       8: begin
         load_point = '0;
         load_eligible = run_offset_t'(AHEAD_LIMIT) - 1;
@@ -244,8 +251,8 @@ module cbtm_run_chain_tb;
         load_eligible = '0;
       end
       12: begin
-        tau_value = 0;
-        load_full = 1'b1;
+        tau_value  = 0;
+        load_full  = 1'b1;
         load_point = '0;
       end
       13: load_point = -(run_point_t'(1) << (40 + FRAC_W));
@@ -253,10 +260,13 @@ module cbtm_run_chain_tb;
       15: load_eligible = -run_offset_t'(1);
       default: begin
         load_full = $urandom_range(0, 5) == 0;
-        case ($urandom_range(0, 3))
+        case ($urandom_range(
+            0, 3
+        ))
           0: load_point = run_point_t'(longint'(rand_below(64'd1 << 40)) - (64'sd1 << 39));
-          1: load_point = -run_point_t'(tau_point) + run_point_t'(longint'(rand_below(64'd1 << 36)))
-              - (run_point_t'(1) << 35);
+          1:
+          load_point = -run_point_t'(tau_point) + run_point_t'(longint'(rand_below(64'd1 << 36))) -
+              (run_point_t'(1) << 35);
           2: load_point = run_point_t'(longint'(rand_below(64'd1 << 58)));
           default: load_point = -run_point_t'(rand_below(64'hE000_0000_0000_0000));
         endcase
@@ -298,7 +308,8 @@ module cbtm_run_chain_tb;
         mismatch("E", 64'(from_offset(eligible, now)), 64'(cur.eligible));
       end
       if (from_offset(eligible_tau, now) != cur.eligible - time_t'(cur.tau)) begin
-        mismatch("E - tau", 64'(from_offset(eligible_tau, now)), 64'(cur.eligible - time_t'(cur.tau)));
+        mismatch("E - tau", 64'(from_offset(eligible_tau, now)),
+                 64'(cur.eligible - time_t'(cur.tau)));
       end
       if (from_offset(departure_bound, now) != cur.bound) begin
         mismatch("departure bound", 64'(from_offset(departure_bound, now)), 64'(cur.bound));
@@ -315,11 +326,20 @@ module cbtm_run_chain_tb;
       checks++;
       if (from_offset(due, now) != prev.due) begin
         mismatch("D", 64'(from_offset(due, now)), 64'(prev.due));
-        if (errors <= 5) $display("  S %h E %h bound %h tau %h now %h", prev.s_point, prev.eligible, prev.bound, prev.tau, now);
+        if (errors <= 5)
+          $display(
+              "  S %h E %h bound %h tau %h now %h",
+              prev.s_point,
+              prev.eligible,
+              prev.bound,
+              prev.tau,
+              now
+          );
       end
       if (close !== prev.close) mismatch("close", 64'(close), 64'(prev.close));
       if (eligible_ready !== (window(prev.eligible, now) <= longint'(history[1].lead))) begin
-        mismatch("eligible ready", 64'(eligible_ready), 64'(window(prev.eligible, now) <= longint'(history[1].lead)));
+        mismatch("eligible ready", 64'(eligible_ready), 64'(window(prev.eligible, now
+                 ) <= longint'(history[1].lead)));
       end
     end
 
@@ -330,7 +350,8 @@ module cbtm_run_chain_tb;
       group_expected = (older.group_valid && group_offset > 0) ?
           (group_offset - longint'(STEP) <= longint'(history[1].lead)) : 1'b1;
       checks++;
-      if (group_ready !== group_expected) mismatch("group ready", 64'(group_ready), 64'(group_expected));
+      if (group_ready !== group_expected)
+        mismatch("group ready", 64'(group_ready), 64'(group_expected));
     end
   endtask
 
@@ -455,8 +476,10 @@ module cbtm_run_chain_tb;
       #1;
     end
 
-    $display("run_chain: %0d cycles, %0d loads, %0d steps, %0d restarts, %0d peak terms, %0d group bounds, %0d checks, %0d errors",
-             cycles, loads_made, steps_made, restarts_seen, peaks_seen, group_bounds_seen, checks, errors);
+    $display(
+        "run_chain: %0d cycles, %0d loads, %0d steps, %0d restarts, %0d peak terms, %0d group bounds, %0d checks, %0d errors",
+        cycles, loads_made, steps_made, restarts_seen, peaks_seen, group_bounds_seen, checks,
+        errors);
     if (errors != 0 || steps_made < cycles / 4 || restarts_seen == 0 || peaks_seen == 0
         || group_bounds_seen == 0) begin
       $fatal(1, "run_chain: FAIL");

@@ -56,7 +56,7 @@ module cbtm_run_rank_tb;
     density = $urandom_range(0, 16);
     for (int i = 0; i < RUN_SLOTS; i++) begin
       offer[i] = $urandom_range(0, 15) < density;
-      cls[i] = class_t'($urandom_range(0, NUM_CLASSES - 1));
+      cls[i]   = class_t'($urandom_range(0, NUM_CLASSES - 1));
       if ($urandom_range(0, 1) == 0) begin
         cls[i] = class_t'($urandom_range(0, 1));
         due[i] = base + run_offset_t'($urandom_range(0, 3));
@@ -91,15 +91,17 @@ module cbtm_run_rank_tb;
       if (cycle > 0) begin
         if (best_valid !== (expected >= 0)) begin
           errors++;
-          if (errors <= 20) $display("cycle %0d: best valid %0d, expected %0d", cycle, best_valid, expected >= 0);
+          if (errors <= 20)
+            $display("cycle %0d: best valid %0d, expected %0d", cycle, best_valid, expected >= 0);
         end else if (expected >= 0) begin
           picks++;
           if (best_slot !== run_slot_t'(expected) || best_class !== expected_class
               || best_due !== expected_due) begin
             errors++;
             if (errors <= 20) begin
-              $display("cycle %0d: best slot %0d class %0d due %h, expected slot %0d class %0d due %h",
-                       cycle, best_slot, best_class, best_due, expected, expected_class, expected_due);
+              $display(
+                  "cycle %0d: best slot %0d class %0d due %h, expected slot %0d class %0d due %h",
+                  cycle, best_slot, best_class, best_due, expected, expected_class, expected_due);
             end
           end
         end
@@ -112,7 +114,7 @@ module cbtm_run_rank_tb;
       expected_next = run_rank_best();
       if (expected_next >= 0) begin
         class_next = cls[expected_next];
-        due_next = due[expected_next];
+        due_next   = due[expected_next];
         for (int i = 0; i < RUN_SLOTS; i++) begin
           if (i != expected_next && offer[i] && cls[i] == class_next && due[i] == due_next) ties++;
         end
@@ -125,7 +127,8 @@ module cbtm_run_rank_tb;
       #1;
     end
 
-    $display("run_rank: %0d cycles, %0d picks checked, %0d tied keys, %0d errors", cycles, picks, ties, errors);
+    $display("run_rank: %0d cycles, %0d picks checked, %0d tied keys, %0d errors", cycles, picks,
+             ties, errors);
     if (errors != 0 || picks < cycles / 2 || ties == 0) begin
       $fatal(1, "run_rank: FAIL");
     end

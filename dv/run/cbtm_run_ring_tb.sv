@@ -249,7 +249,8 @@ module cbtm_run_ring_tb;
       read_ready = $urandom_range(0, 3) != 0;
       if (read_valid && read_ready) begin
         reads++;
-        if (position(read_desc) < 0) fail_at($sformatf("read of descriptor %0d, not in the queue", read_desc));
+        if (position(read_desc) < 0)
+          fail_at($sformatf("read of descriptor %0d, not in the queue", read_desc));
       end
 
       // Picks, departures and send-backs
@@ -259,9 +260,11 @@ module cbtm_run_ring_tb;
       rewind = 1'b0;
       finish = 1'b0;
       start = 1'b0;
-      if (head_valid && in_flight.size() < IN_FLIGHT_MAX && $urandom_range(0, 99) < pick_percent) begin
+      if (head_valid && in_flight.size() < IN_FLIGHT_MAX && $urandom_range(
+              0, 99
+          ) < pick_percent) begin
         picked_t p;
-        desc_t expected;
+        desc_t   expected;
         pick = 1'b1;
         if (sent_back.size() > 0) begin
           expected = sent_back[0].desc;
@@ -284,8 +287,12 @@ module cbtm_run_ring_tb;
         end
         if (head_sustain != product_t'(64'(desc_len[expected]) * SUSTAIN)
             || head_peak != product_t'(64'(desc_len[expected]) * PEAK)) begin
-          fail_at($sformatf("head products %h, expected %h, index %0d", head_sustain,
-                            product_t'(64'(desc_len[expected]) * SUSTAIN), head_index));
+          fail_at($sformatf(
+                  "head products %h, expected %h, index %0d",
+                  head_sustain,
+                  product_t'(64'(desc_len[expected]) * SUSTAIN),
+                  head_index
+                  ));
         end
         if (!head_popped && queue_list.size() > 0) begin
           void'(queue_list.pop_front());
@@ -307,7 +314,7 @@ module cbtm_run_ring_tb;
             head_pops++;
           end
         end
-        p.desc = expected;
+        p.desc  = expected;
         p.index = head_index;
         in_flight.push_back(p);
       end else if (in_flight.size() > 0 && $urandom_range(0, 99) < 3) begin
@@ -325,7 +332,9 @@ module cbtm_run_ring_tb;
       // Runs end at an empty queue or now and then, and start from a pick of
       // the queue head outside the ring
       if (run_active && !pick && !rewind && (pop_stage[1].valid && pop_stage[1].more == 0
-          || $urandom_range(0, 999) == 0)) begin
+          || $urandom_range(
+              0, 999
+          ) == 0)) begin
         finish = 1'b1;
         run_active = 1'b0;
       end
@@ -334,7 +343,15 @@ module cbtm_run_ring_tb;
         if (idle !== 1'b1) begin
           idle_wait++;
           if (idle_wait > IDLE_LIMIT) begin
-            if (errors < 3) $display("  st=%0d w=%0d p=%0d pk=%0d dep=%0d", u_dut.next_state, u_dut.written, u_dut.popped, u_dut.picked, u_dut.departed);
+            if (errors < 3)
+              $display(
+                  "  st=%0d w=%0d p=%0d pk=%0d dep=%0d",
+                  u_dut.next_state,
+                  u_dut.written,
+                  u_dut.popped,
+                  u_dut.picked,
+                  u_dut.departed
+              );
             fail_at("ring not idle with nothing held");
             idle_wait = 0;
           end
@@ -355,11 +372,17 @@ module cbtm_run_ring_tb;
       // The link RAM is read in the cycle after the handshake, and a link
       // not yet written reads as an old word
       if (read_stage[0].valid) begin
-        read_stage[0].link = desc_link.exists(read_stage[0].desc) ?
-            desc_link[read_stage[0].desc] : desc_t'($urandom());
+        read_stage[0].link = desc_link.exists(read_stage[0].desc) ? desc_link[read_stage[0].desc] :
+            desc_t'($urandom());
       end
       read_stage[1] = read_stage[0];
-      read_stage[0] = '{valid: read_valid && read_ready, desc: read_desc, from_pop: 0, more: '0, link: '0};
+      read_stage[0] = '{
+          valid: read_valid && read_ready,
+          desc: read_desc,
+          from_pop: 0,
+          more: '0,
+          link: '0
+      };
       pop_stage[1] = pop_stage[0];
       pop_stage[0] = pop_new;
       product_stage_valid[1] = product_stage_valid[0];
@@ -373,8 +396,10 @@ module cbtm_run_ring_tb;
       #1;
     end
 
-    $display("run_ring: %0d cycles, %0d runs, %0d reads, %0d fresh picks (%0d releases, %0d pops), %0d picks of sent-back packets, %0d rewinds, %0d cycles full, %0d errors",
-             cycles, runs, reads, picks_fresh, releases, head_pops, picks_back, rewinds, ring_full_cycles, errors);
+    $display(
+        "run_ring: %0d cycles, %0d runs, %0d reads, %0d fresh picks (%0d releases, %0d pops), %0d picks of sent-back packets, %0d rewinds, %0d cycles full, %0d errors",
+        cycles, runs, reads, picks_fresh, releases, head_pops, picks_back, rewinds,
+        ring_full_cycles, errors);
     if (errors != 0 || picks_fresh < cycles / 20 || releases == 0 || head_pops == 0 || picks_back == 0
         || ring_full_cycles == 0) begin
       $fatal(1, "run_ring: FAIL");

@@ -38,8 +38,9 @@ module cbtm_run_chain_checker
   // The tau register takes a new contract in the cycle of the load register
   assert property (@(posedge clk) disable iff (!rst_n) valid && !load_q |-> eligible_tau == eligible - tau_q)
   else $error("run chain: E - tau register out of step with E");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid |-> gap == $signed({eligible, FRAC_W'(0)}) - point)
+  assert property (@(posedge clk) disable iff (!rst_n) valid |-> gap == $signed(
+      {eligible, FRAC_W'(0)}
+  ) - point)
   else $error("run chain: gap register out of step with E and S");
 
   // A stepped packet comes due after its departure bound, and not before its

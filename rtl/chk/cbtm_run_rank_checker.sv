@@ -3,15 +3,15 @@ module cbtm_run_rank_checker
   import cbtm_pkg::*;
   import cbtm_run_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic        [RUN_SLOTS-1:0]   offer,
-    input class_t      [RUN_SLOTS-1:0]   cls,
-    input run_offset_t [RUN_SLOTS-1:0]   due,
-    input logic                          best_valid,
-    input run_slot_t                     best_slot,
-    input class_t                        best_class,
-    input run_offset_t                   best_due
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic        [RUN_SLOTS-1:0] offer,
+    input class_t      [RUN_SLOTS-1:0] cls,
+    input run_offset_t [RUN_SLOTS-1:0] due,
+    input logic                        best_valid,
+    input run_slot_t                   best_slot,
+    input class_t                      best_class,
+    input run_offset_t                 best_due
 );
 
   // OFFERS OF THE LAST CYCLE

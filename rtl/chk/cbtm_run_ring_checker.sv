@@ -5,25 +5,25 @@ module cbtm_run_ring_checker
 #(
     parameter int POINTER_W = RING_INDEX_W + 1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 start,
-    input logic                 finish,
-    input logic                 idle,
-    input logic                 pick,
-    input logic                 head_valid,
-    input logic                 depart,
-    input logic                 rewind,
-    input ring_index_t          rewind_index,
-    input logic                 read_valid,
-    input logic                 read_wait,
-    input logic                 own_response,
-    input logic                 more_valid,
-    input logic [1:0]           pops_open,
-    input logic [POINTER_W-1:0] departed,
-    input logic [POINTER_W-1:0] picked,
-    input logic [POINTER_W-1:0] popped,
-    input logic [POINTER_W-1:0] written
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        start,
+    input logic                        finish,
+    input logic                        idle,
+    input logic                        pick,
+    input logic                        head_valid,
+    input logic                        depart,
+    input logic                        rewind,
+    input ring_index_t                 rewind_index,
+    input logic                        read_valid,
+    input logic                        read_wait,
+    input logic                        own_response,
+    input logic                        more_valid,
+    input logic        [          1:0] pops_open,
+    input logic        [POINTER_W-1:0] departed,
+    input logic        [POINTER_W-1:0] picked,
+    input logic        [POINTER_W-1:0] popped,
+    input logic        [POINTER_W-1:0] written
 );
 
   typedef logic [POINTER_W-1:0] pointer_t;
@@ -46,7 +46,9 @@ module cbtm_run_ring_checker
   else $error("run ring: more entries than the ring holds");
 
   // COMMANDS
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({start, finish, pick, depart, rewind}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {start, finish, pick, depart, rewind}
+  ))
   else $error("run ring: unknown command");
   assert property (@(posedge clk) disable iff (!rst_n) start |-> idle && !pick && !depart && !rewind)
   else $error("run ring: start while the ring holds entries");
