@@ -34,7 +34,12 @@ ci:
 	$(MAKE) mutants
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+# Units that no build instantiates yet are linted and elaborated through
+# their own tops, with the same rules.
+UNITS := cbtm_run_chain cbtm_run_rank cbtm_run_ring
+
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	$(addprefix lint-unit-,$(UNITS))
 
 lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f $(FILELIST_$*) --top-module $(TOP)
@@ -44,6 +49,17 @@ lint-slang-%:
 	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(FILELIST_$*) --top $(TOP)
 	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f $(FILELIST_$*) -f rtl/cbtm_chk.f --top $(TOP)
 
+# slang reads the units beside the default build, so that the package
+# items that only the build uses are used.
+lint-unit-%:
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/cbtm_units.f --top-module $*
+	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/cbtm_units.f -f rtl/cbtm_units_chk.f \
+	  --top-module $*
+	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f -f rtl/cbtm_units.f \
+	  --top $(TOP) --top $*
+	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f -f rtl/cbtm_chk.f \
+	  -f rtl/cbtm_units.f -f rtl/cbtm_units_chk.f --top $(TOP) --top $*
+
 # Waivers, each with its reason:
 #   unused-def: the checkers are bound, never instantiated, so slang sees them as unused definitions
 #   unused-package-parameter: package constants are shared by all units and not every build uses each one
@@ -51,7 +67,11 @@ lint-slang-%:
 SLANG_WAIVERS := -Wno-unused-def -Wno-unused-package-parameter -Wno-case-enum-explicit
 
 # ELABORATION
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-unit-,$(UNITS))
+
+elab-unit-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- rtl/cbtm_units.f $* $(BUILD)/elab/$*.log
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
@@ -130,6 +150,43 @@ synth-parts: $(addprefix $(SYNTH_DIR)/parts/,$(addsuffix .v,$(SYNTH_PARTS)))
 $(SYNTH_DIR)/parts/%.v: $(SYNTH_DIR)/parts/%.il
 	@echo "synth: $* (log in $(SYNTH_DIR)/parts/$*.log)"
 	@CBTM_LIBS="$(SYNTH_LIBS)" $(YOSYS) -q -l $(SYNTH_DIR)/parts/$*.log -c syn/synth.tcl -- $(SYNTH_DIR) $*
+
+# ONE UNIT
+# A unit synthesized and timed alone, with the same libraries, abc settings
+# and SDC as make synth, for example make synth-unit UNIT=cbtm_run_chain.
+UNIT ?=
+UNIT_FILELIST ?= rtl/cbtm_units.f
+UNIT_DIR := $(BUILD)/synth_unit/$(UNIT)
+UNIT_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'WORST PATH reg_to_reg' 'WORST PATH in_to_reg' \
+	'WORST PATH to_out' 'SUMMARY' 'END'
+
+.PHONY: synth-unit
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: UNIT is not set"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(UNIT_DIR)
+	mkdir -p $(UNIT_DIR)/lib
+	set -e; for file in $(SYNTH_LIB_FILES); do \
+	  source=$(FLOW_HOME)/platforms/asap7/lib/NLDM/$$file; \
+	  case $$file in \
+	    *.gz) gzip -dc $$source > $(UNIT_DIR)/lib/$${file%.gz} ;; \
+	    *) cp $$source $(UNIT_DIR)/lib/ ;; \
+	  esac; \
+	done
+	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
+	  $(YOSYS) -q -l $(UNIT_DIR)/read.log -c syn/synth_unit_read.tcl -- $(UNIT_DIR) $(UNIT) $(UNIT_FILELIST)
+	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
+	  $(YOSYS) -q -l $(UNIT_DIR)/synth.log -c syn/synth.tcl -- $(UNIT_DIR) $(UNIT:cbtm_%=%)
+	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
+	  CBTM_SYNTH_DIR=$(UNIT_DIR) CBTM_UNIT=$(UNIT) \
+	  $(STA) -no_splash -exit syn/sta_unit.tcl > $(UNIT_DIR)/timing.rpt 2>&1 \
+	  || { tail -n 20 $(UNIT_DIR)/timing.rpt; exit 1; }
+	@for section in $(UNIT_SECTIONS); do \
+	  grep -q "^==== $$section" $(UNIT_DIR)/timing.rpt || { echo "synth-unit: section $$section missing from timing.rpt"; exit 1; }; \
+	done
+	@sed -n '/^==== SUMMARY/,/^==== END/p' $(UNIT_DIR)/timing.rpt
+	python3 syn/unit_figures.py $(UNIT_DIR)/parts/$(UNIT:cbtm_%=%)/stat.json $(UNIT)
 
 # MUTANTS
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.

@@ -219,6 +219,26 @@ Unit tests
        exact lane modelled with ``dv/calc/calc_ref.c``: written state, entries
        and late events against the reference, commit and status waits of
        seven cycles at most, the scrub skip
+   * - ``run_chain``
+     - run chain step alone, 2,000,000 cycles across the 48-bit wrap: loads
+       of full buckets, TDT at ``now`` and one fraction either side, TDT
+       2\ :sup:`40` behind, *S* and *E* at the window edges, τ = 0 and the
+       largest τ, then random contracts, products, group bounds and holds:
+       *S̃*, *Ẽ*, *Ẽ* − τ, the departure bound, *D̃* and the three gates
+       against ``dv/run/run_ref.c`` in every cycle, and the checker's
+       carried-register invariants
+   * - ``run_rank``
+     - run slot ranking alone, 200,000 cycles of random offers, classes and
+       due dates with frequent ties: best slot, class and *D̃* against
+       ``dv/run/run_ref.c``, lower slot first on a tie
+   * - ``run_ring``
+     - run slot ring alone, 400,000 cycles against a model of one queue's
+       list, with enqueue and pick rates that change every 5,000 cycles,
+       departures, rewinds, runs that end at an empty queue or at random, and
+       stale links for descriptors with nothing behind them: every read
+       target still in the queue, picks in queue order with sent-back ones
+       first, release links, next lengths and products against the model,
+       the ring full for part of the run, and the checker's pointer order
    * - ``wheel``, ``wheel_reduced``
      - timing wheel: entries due on arrival and at the edge of the lead,
        several entries per slot, reset with an entry on offer
