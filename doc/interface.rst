@@ -148,6 +148,14 @@ failing check gives the reason.
    * - 5
      - descriptors in use have reached ``SHARED_LIMIT``, or no descriptor is free
 
+A descriptor is held by its queue and in use from its enqueue handshake to
+its dispatch handshake. It keeps counting toward the depth limit,
+``SHARED_LIMIT`` and ``DESC_IN_USE`` after it has been popped at its pick,
+while its command waits for presentation, and while it waits again after a
+pause or a group check has sent its pick back. An enqueue handshaken in the
+cycle of the dispatch handshake, or earlier, still counts it, and an enqueue
+handshaken in any later cycle does not.
+
 Rejects leave in enqueue order. When the reject stream is stalled, the
 enqueue stream is backpressured, and no descriptor is lost or reordered.
 
@@ -479,8 +487,8 @@ nonconforming.
   the group and ``now`` and Λ of that cycle. Dispatch checks each command
   while it waits to be presented, and one that fails goes back to the head of
   its parked list with its due date and its tie order. It keeps the
-  descriptor popped at its pick, which no longer counts toward the depth
-  limits. Commands behind it are not held. So no command is presented with a
+  descriptor popped at its pick, which still counts toward the limits until
+  its departure. Commands behind it are not held. So no command is presented with a
   stamp beyond the lookahead because of its group.
 - A group commit is recorded at once and applied when no command of the
   group is picked or presented. While it is pending, a command of the group
@@ -513,8 +521,9 @@ queue and its group, the late rule and the counters are unchanged.
   ends when its queue has no linked packet left, and the next packet is then
   activated or marked as usual.
 - A run reads descriptors ahead without popping them. Each run packet is
-  popped at its pick, as every other packet is, so a descriptor counts toward
-  the depth limit, ``SHARED_LIMIT`` and ``DESC_IN_USE`` until its pick.
+  popped at its pick, as every other packet is, and its descriptor counts
+  toward the depth limit, ``SHARED_LIMIT`` and ``DESC_IN_USE`` until its
+  departure.
 - Packets of a run depart in enqueue order, and packets of a run can be
   presented in consecutive cycles.
 - A run packet competes with the heap roots by class first and due date
@@ -542,8 +551,8 @@ queue and its group, the late rule and the counters are unchanged.
 - A pause of the run's class follows the pause rule below, with one
   difference. A run packet picked before the pause and not presented by the
   cutoff does not go back to the class heap. It stays with its run, ahead of
-  the queue's later packets, keeps its popped descriptor outside the limits,
-  and competes again with its due date when the pause ends.
+  the queue's later packets, keeps its popped descriptor (which still counts
+  toward the limits), and competes again with its due date when the pause ends.
 - A run that makes no pick for 16 cycles ends, unless it holds packets sent
   back by a pause, and the queue's next entry then waits in its heap or in the
   wheel like any other.
@@ -552,8 +561,8 @@ queue and its group, the late rule and the counters are unchanged.
   when a run packet fails the group check at the output stage. The next entry
   is then admitted to the group limiter at the tail of its parked list. A run
   packet sent back by the group check, and the packets of its queue picked
-  after it, keep their popped descriptors outside the limits until they are
-  picked again. A group commit also ends the runs of the group.
+  after it, keep their popped descriptors, which count toward the limits
+  until they depart. A group commit also ends the runs of the group.
 - Reset discards runs with every other entry.
 
 Pause and stop
@@ -570,8 +579,9 @@ A packet of a paused class that was picked before the pause, and has not been
 presented by that cutoff, goes back to its class heap with its due date and
 its place in the insertion order. Commands of other classes behind it are
 presented as usual during the pause. The packet's descriptor was popped at the
-pick and stays with the packet, so it is not popped again and does not count
-toward the depth and shared limits while the packet waits. Picks held by a
+pick and stays with the packet, so it is not popped again. It counts toward
+the depth limit, ``SHARED_LIMIT`` and ``DESC_IN_USE`` while the packet waits,
+as every descriptor does until its departure. Picks held by a
 global stop wait in the block instead, because no class can be presented.
 
 A packet that waited through a pause keeps its due date. Its next eligibility
@@ -613,10 +623,12 @@ Where requests meet
      - serialized with the pop first: on a one-descriptor queue the pop
        empties it and the enqueue finds it empty, so the new packet is
        activated as the first packet after idle
-   * - enqueue against a descriptor that has been picked but not presented
-     - a descriptor stops counting toward the depth and shared limits when
-       it is popped, which happens at the pick, a few cycles before its
-       command is presented
+   * - enqueue against a descriptor of the same queue that has been picked
+       and not yet departed (waiting for presentation, or sent back by a
+       pause or a group check)
+     - the descriptor counts toward the depth and shared limits until its
+       dispatch handshake. An enqueue handshaken in that cycle or earlier
+       counts it, and one handshaken later does not
    * - arrival on a queue whose previous packet has been picked but not yet
        departed or processed
      - the arrival is marked, and the departure's processing forms the new
@@ -720,7 +732,7 @@ Global registers
    * - 0x0038
      - ``DESC_IN_USE``
      - RO
-     - descriptors held in queues
+     - descriptors enqueued and not yet departed
    * - 0x0040
      - ``IRQ_STATUS``
      - RW1C
@@ -906,10 +918,14 @@ The cut of a clear can fall at a different point for each of the three
 counters, because drops and late departures reach the counters over paths of
 different length.
 
-A read or clear of the counters is answered once the counters have a cycle
-free of events, so its response can wait while departures or late events are
-counted in every cycle. Drops can be held back instead. While drops wait to be
-counted, a counter access can hold the enqueue stream for a cycle.
+A read or clear of the counter window is answered within 16 cycles, whatever
+the traffic and however often the counters are accessed. The 16 cycles run
+from the later of two cycles: the address handshake of the read (for a clear,
+the later of its address and data handshakes), and the first cycle of the
+response (RVALID or BVALID) of the transaction served before it. Transactions
+are served one at a time, so the second cycle only matters for one that
+waited behind another. A counter access never holds the enqueue stream or
+any other port.
 
 Interrupt
 ---------
