@@ -71,16 +71,17 @@ module cbtm_regs_counters
     late_queue <= cnt.late_queue;
   end
 
-  // ACCESS TRACKING
-  // A read waits for one bank, a clear for all three. Each bank takes the
-  // access in its first cycle without an event.
-  logic [NUM_BANKS-1:0] access_waiting;
-  logic [NUM_BANKS-1:0] access_ready;
-  logic [NUM_BANKS-1:0] access_taken;
-  logic [NUM_BANKS-1:0] result_valid;
+  // ACCESS
+  // Every bank has an access lane beside its event lane, so an access is
+  // never held by events. A read goes to one bank, a clear to all three.
+  logic                 access_valid;
   logic                 access_clear;
-  logic                 read_open;
+  queue_t               access_target;
+  logic [NUM_BANKS-1:0] access_banks;
   logic [NUM_BANKS-1:0] start_banks;
+  logic                 read_open;
+  logic [NUM_BANKS-1:0] result_valid;
+  logic [NUM_BANKS-1:0] clear_written;
 
   always_comb begin
     start_banks = '0;
@@ -93,105 +94,103 @@ module cbtm_regs_counters
     endcase
   end
 
-  assign access_taken = access_waiting & access_ready;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access_waiting <= '0;
-      access_clear   <= 1'b0;
-      read_open      <= 1'b0;
-    end else if (access_start) begin
-      access_waiting <= start_banks;
-      access_clear   <= (access_offset == OFFSET_CLEAR);
-      read_open      <= (access_offset != OFFSET_CLEAR);
+      access_valid <= 1'b0;
+      access_banks <= '0;
+      read_open    <= 1'b0;
     end else begin
-      access_waiting <= access_waiting & ~access_taken;
-      if (|result_valid) begin
+      access_valid <= access_start;
+      access_banks <= access_start ? start_banks : '0;
+      if (access_start) begin
+        read_open <= (access_offset != OFFSET_CLEAR);
+      end else if (|result_valid) begin
         read_open <= 1'b0;
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (access_start) begin
+      access_clear  <= (access_offset == OFFSET_CLEAR);
+      access_target <= access_queue;
+    end
+  end
+
   // BANKS
-  logic                drop_taken;
   logic [ BYTES_W-1:0] bytes_result;
   logic [EVENTS_W-1:0] drops_result;
   logic [EVENTS_W-1:0] late_result;
 
-  // An access to the drops bank holds the drop stream for a cycle
-  assign cnt.drop_ready = !sweeping && !access_waiting[BANK_DROPS];
-  assign drop_taken = cnt.drop_valid && cnt.drop_ready;
+  // No access takes a bank cycle from an event, so drops are only held by the sweep
+  assign cnt.drop_ready = !sweeping;
 
   cbtm_regs_counter_bank #(
       .WIDTH   (BYTES_W),
       .AMOUNT_W(LEN_W)
   ) u_bytes (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sweeping    (sweeping),
-      .sweep_queue (sweep_queue),
-      .event_valid (dep_valid),
-      .event_queue (dep_queue),
-      .event_amount(dep_wire),
-      .access_valid(access_waiting[BANK_BYTES]),
-      .access_clear(access_clear),
-      .access_queue(access_queue),
-      .access_ready(access_ready[BANK_BYTES]),
-      .result_valid(result_valid[BANK_BYTES]),
-      .result      (bytes_result)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweeping     (sweeping),
+      .sweep_queue  (sweep_queue),
+      .event_valid  (dep_valid),
+      .event_queue  (dep_queue),
+      .event_amount (dep_wire),
+      .access_valid (access_banks[BANK_BYTES]),
+      .access_clear (access_clear),
+      .access_queue (access_target),
+      .result_valid (result_valid[BANK_BYTES]),
+      .result       (bytes_result),
+      .clear_written(clear_written[BANK_BYTES])
   );
 
   cbtm_regs_counter_bank #(
       .WIDTH   (EVENTS_W),
       .AMOUNT_W(1)
   ) u_drops (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sweeping    (sweeping),
-      .sweep_queue (sweep_queue),
-      .event_valid (drop_taken),
-      .event_queue (cnt.drop_queue),
-      .event_amount(1'b1),
-      .access_valid(access_waiting[BANK_DROPS]),
-      .access_clear(access_clear),
-      .access_queue(access_queue),
-      .access_ready(access_ready[BANK_DROPS]),
-      .result_valid(result_valid[BANK_DROPS]),
-      .result      (drops_result)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweeping     (sweeping),
+      .sweep_queue  (sweep_queue),
+      .event_valid  (cnt.drop_valid && cnt.drop_ready),
+      .event_queue  (cnt.drop_queue),
+      .event_amount (1'b1),
+      .access_valid (access_banks[BANK_DROPS]),
+      .access_clear (access_clear),
+      .access_queue (access_target),
+      .result_valid (result_valid[BANK_DROPS]),
+      .result       (drops_result),
+      .clear_written(clear_written[BANK_DROPS])
   );
 
   cbtm_regs_counter_bank #(
       .WIDTH   (EVENTS_W),
       .AMOUNT_W(1)
   ) u_late (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sweeping    (sweeping),
-      .sweep_queue (sweep_queue),
-      .event_valid (late_valid),
-      .event_queue (late_queue),
-      .event_amount(1'b1),
-      .access_valid(access_waiting[BANK_LATE]),
-      .access_clear(access_clear),
-      .access_queue(access_queue),
-      .access_ready(access_ready[BANK_LATE]),
-      .result_valid(result_valid[BANK_LATE]),
-      .result      (late_result)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweeping     (sweeping),
+      .sweep_queue  (sweep_queue),
+      .event_valid  (late_valid),
+      .event_queue  (late_queue),
+      .event_amount (1'b1),
+      .access_valid (access_banks[BANK_LATE]),
+      .access_clear (access_clear),
+      .access_queue (access_target),
+      .result_valid (result_valid[BANK_LATE]),
+      .result       (late_result),
+      .clear_written(clear_written[BANK_LATE])
   );
 
   // RESPONSE
-  // A clear is done once every bank has taken it. Its zero is written two
-  // cycles later, and any later access or event of the queue forwards it.
-  logic clear_done;
-
-  assign clear_done = access_clear && (access_waiting != '0) && (access_taken == access_waiting);
-
+  // The three banks take a clear in the same cycle, so one of them stands
+  // for all.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       access_done <= 1'b0;
       bytes_high  <= '0;
     end else begin
-      access_done <= clear_done || (read_open && (|result_valid));
+      access_done <= clear_written[BANK_BYTES] || (read_open && (|result_valid));
       if (result_valid[BANK_BYTES]) begin
         bytes_high <= bytes_result[BYTES_W-1:32];
       end

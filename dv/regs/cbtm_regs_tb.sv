@@ -41,13 +41,35 @@ module cbtm_regs_tb;
 
   // COUNTER PRELOAD
   // Sets a counter word behind the pipeline, so that wrap and the high word
-  // can be reached without 2^32 events.
+  // can be reached without 2^32 events. Both count RAMs take the word, live
+  // under the queue's clear epoch.
   always @(posedge tb.clk) begin
     if (tb.preload_valid) begin
       case (tb.preload_kind)
-        0: u_dut.u_counters.u_bytes.u_ram.mem[tb.preload_queue] = tb.preload_value;
-        1: u_dut.u_counters.u_drops.u_ram.mem[tb.preload_queue] = tb.preload_value[31:0];
-        default: u_dut.u_counters.u_late.u_ram.mem[tb.preload_queue] = tb.preload_value[31:0];
+        0: begin
+          u_dut.u_counters.u_bytes.u_ram.mem[tb.preload_queue] = {
+            u_dut.u_counters.u_bytes.u_epoch_ram.mem[tb.preload_queue], tb.preload_value
+          };
+          u_dut.u_counters.u_bytes.u_copy_ram.mem[tb.preload_queue] = {
+            u_dut.u_counters.u_bytes.u_epoch_ram.mem[tb.preload_queue], tb.preload_value
+          };
+        end
+        1: begin
+          u_dut.u_counters.u_drops.u_ram.mem[tb.preload_queue] = {
+            u_dut.u_counters.u_drops.u_epoch_ram.mem[tb.preload_queue], tb.preload_value[31:0]
+          };
+          u_dut.u_counters.u_drops.u_copy_ram.mem[tb.preload_queue] = {
+            u_dut.u_counters.u_drops.u_epoch_ram.mem[tb.preload_queue], tb.preload_value[31:0]
+          };
+        end
+        default: begin
+          u_dut.u_counters.u_late.u_ram.mem[tb.preload_queue] = {
+            u_dut.u_counters.u_late.u_epoch_ram.mem[tb.preload_queue], tb.preload_value[31:0]
+          };
+          u_dut.u_counters.u_late.u_copy_ram.mem[tb.preload_queue] = {
+            u_dut.u_counters.u_late.u_epoch_ram.mem[tb.preload_queue], tb.preload_value[31:0]
+          };
+        end
       endcase
     end
   end

@@ -244,6 +244,8 @@ package cbtm_regs_test_pkg;
     longint b_cycle;
     longint ar_cycle;
     longint r_cycle;
+    longint b_valid_cycle;  // first cycle of the response
+    longint r_valid_cycle;
 
     task drive_aw(logic [15:0] addr);
       axil.awvalid = 1'b1;
@@ -280,7 +282,11 @@ package cbtm_regs_test_pkg;
     endtask
 
     task take_b(output logic [1:0] resp);
+      b_valid_cycle = -1;
       forever begin
+        if (axil.bvalid && b_valid_cycle < 0) begin
+          b_valid_cycle = tb.cycle;
+        end
         axil.bready = $urandom_range(0, 99) >= response_stall_percent;
         if (axil.bvalid && axil.bready) begin
           b_cycle = tb.cycle;
@@ -294,7 +300,11 @@ package cbtm_regs_test_pkg;
     endtask
 
     task take_r(output logic [1:0] resp, output logic [31:0] data);
+      r_valid_cycle = -1;
       forever begin
+        if (axil.rvalid && r_valid_cycle < 0) begin
+          r_valid_cycle = tb.cycle;
+        end
         axil.rready = $urandom_range(0, 99) >= response_stall_percent;
         if (axil.rvalid && axil.rready) begin
           r_cycle = tb.cycle;
@@ -679,6 +689,7 @@ package cbtm_regs_test_pkg;
       end
       if (strb == 4'hF && addr == A_COUNTER_CLEAR) begin
         record_clear(int'(m_counter_select));
+        check_access_latency(addr, b_valid_cycle - max_cycle(aw_cycle, w_cycle));
       end
       if (desc_log.size() != 0 || queue_log.size() != 0 || group_log.size() != 0) begin
         fail($sformatf("write 0x%04h = 0x%08h handed out a commit", addr, data));
@@ -1457,6 +1468,7 @@ package cbtm_regs_test_pkg;
     // 100 means every cycle but one in 14, the limit that the wire time sets
     // on departures and so on late events
     int dep_percent = 0;
+    bit every_cycle = 1'b0;  // a departure and a late event in every cycle
     int late_percent = 0;
     int drop_percent = 0;
     int hot_queues[$];
@@ -1566,14 +1578,14 @@ package cbtm_regs_test_pkg;
               drop_backlog.push_back(step.drop_queue);
             end
           end else begin
-            if (dep_percent >= 100 ? (tb.cycle % 14 != 0) : ($urandom_range(0, 99) < dep_percent))
-            begin
+            if (every_cycle || (dep_percent >= 100 ? (tb.cycle % 14 != 0) :
+                ($urandom_range(0, 99) < dep_percent))) begin
               cnt.dep_valid = 1'b1;
               cnt.dep_queue = queue_t'(random_event_queue());
               cnt.dep_wire  = len_t'(random_wire());
             end
-            if (late_percent >= 100 ? (tb.cycle % 14 != 7) : ($urandom_range(0, 99) < late_percent))
-            begin
+            if (every_cycle || (late_percent >= 100 ? (tb.cycle % 14 != 7) :
+                ($urandom_range(0, 99) < late_percent))) begin
               cnt.late_valid = 1'b1;
               cnt.late_queue = queue_t'(random_event_queue());
             end
@@ -1671,6 +1683,9 @@ package cbtm_regs_test_pkg;
       int q = int'(m_counter_select);
       int kind;
       axil_read(addr, resp, data);
+      if (addr != A_COUNTER_BYTES_HI) begin
+        check_access_latency(addr, r_valid_cycle - ar_cycle);
+      end
       if (resp !== OKAY) begin
         fail($sformatf("counter read 0x%04h answered %b", addr, resp));
         return;
@@ -1710,6 +1725,29 @@ package cbtm_regs_test_pkg;
         m_bytes_high = 32'((lower + ((64'(data) - lower) & 64'hFFFF_FFFF)) >> 32);
       end
     endtask
+
+    // ACCESS LATENCY
+    // Counted from the address handshake (the later handshake of a write) to
+    // the first response cycle. Accesses in this bench never wait behind
+    // another transaction, except in concurrent_pair, which skips the check.
+    localparam longint COUNTER_ACCESS_BOUND = 16;
+    bit latency_checking = 1'b1;
+    longint worst_access_latency = 0;
+    int latency_checks = 0;
+
+    function void check_access_latency(logic [15:0] addr, longint latency);
+      if (!latency_checking) begin
+        return;
+      end
+      latency_checks++;
+      if (latency > worst_access_latency) begin
+        worst_access_latency = latency;
+      end
+      if (latency > COUNTER_ACCESS_BOUND) begin
+        fail($sformatf("counter access 0x%04h answered after %0d cycles, bound %0d", addr,
+                       latency, COUNTER_ACCESS_BOUND));
+      end
+    endfunction
 
     // Reads all three counters of one queue
     task read_counters(int q);
@@ -1882,6 +1920,60 @@ package cbtm_regs_test_pkg;
       foreach (hot_queues[i]) read_counters(hot_queues[i]);
     endtask
 
+    // A departure, a late event and a drop in every cycle, with reads and
+    // clears of the busiest queues back to back and no response stall
+    task test_counter_saturated();
+      logic [15:0] accesses[] = '{
+          A_COUNTER_BYTES_LO, A_COUNTER_BYTES_HI, A_COUNTER_DROPS, A_COUNTER_LATE,
+          A_COUNTER_CLEAR
+      };
+      longint worst_before = worst_access_latency;
+      int checks_before = latency_checks;
+      longint start_cycle;
+      longint events_before[3];
+      worst_access_latency = 0;
+      foreach (events_before[k]) events_before[k] = events_driven[k];
+      hot_queues = '{4, 5, 6, NUM_QUEUES - 3};
+      hot_percent = 90;
+      every_cycle = 1'b1;
+      drop_percent = 100;
+      repeat (4) @(negedge tb.clk);
+      start_cycle = tb.cycle;
+      for (int i = 0; i < 600; i++) begin
+        logic [15:0] addr;
+        if (i % 6 == 0) begin
+          write_check(A_COUNTER_SELECT, hot_queues[$urandom_range(0, hot_queues.size() - 1)]);
+        end
+        addr = accesses[$urandom_range(0, accesses.size() - 1)];
+        if (addr == A_COUNTER_CLEAR) begin
+          write_check(addr, $urandom);
+        end else begin
+          read_check(addr);
+        end
+      end
+      $display("regs: saturated counters, %0d cycles, events %0d bytes, %0d drops, %0d late, worst access %0d cycles (bound %0d)",
+               tb.cycle - start_cycle, events_driven[KIND_BYTES] - events_before[KIND_BYTES],
+               events_driven[KIND_DROPS] - events_before[KIND_DROPS],
+               events_driven[KIND_LATE] - events_before[KIND_LATE], worst_access_latency,
+               COUNTER_ACCESS_BOUND);
+      foreach (events_before[k]) begin
+        if (events_driven[k] - events_before[k] < tb.cycle - start_cycle - 4) begin
+          fail($sformatf("saturated counters: only %0d events of kind %0d in %0d cycles",
+                         events_driven[k] - events_before[k], k, tb.cycle - start_cycle));
+        end
+      end
+      if (latency_checks - checks_before < 400) begin
+        fail($sformatf("saturated counters: %0d access latencies checked",
+                       latency_checks - checks_before));
+      end
+      every_cycle = 1'b0;
+      events_off();
+      foreach (hot_queues[i]) read_counters(hot_queues[i]);
+      if (worst_before > worst_access_latency) begin
+        worst_access_latency = worst_before;
+      end
+    endtask
+
     // Reset while events and an access are in flight, with a counter read
     // offered in the first cycle after reset
     task test_counter_reset();
@@ -1931,6 +2023,7 @@ package cbtm_regs_test_pkg;
       test_counter_high_word();
       test_counter_clear();
       test_counter_busy();
+      test_counter_saturated();
       test_counter_reset();
       hot_queues = '{0, 1, 2, 3, NUM_QUEUES - 1};
       hot_percent = 80;
@@ -2005,6 +2098,8 @@ package cbtm_regs_test_pkg;
       end
       $display("regs: %0d counter reads checked, %0d exact, %0d high-word carries", window_checks,
                exact_checks, high_carries);
+      $display("regs: %0d counter access latencies checked, worst %0d cycles (bound %0d)",
+               latency_checks, worst_access_latency, COUNTER_ACCESS_BOUND);
       if (commits_checked < 20 || group_commits_checked < 10 || refusals_checked < 15) begin
         fail($sformatf(
              "too few commits checked: %0d queue, %0d group, %0d refused",

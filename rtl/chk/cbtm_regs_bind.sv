@@ -43,7 +43,11 @@ bind cbtm_regs cbtm_regs_checker u_regs_checker (
     .late_valid        (cnt.late_valid),
     .drop_ready        (cnt.drop_ready),
     .counter_start     (u_counters.access_start),
-    .counter_waiting   (u_counters.access_waiting),
+    .counter_waiting   ({
+        u_counters.access_banks[2] || u_counters.u_late.a1_valid || u_counters.u_late.a2_valid,
+        u_counters.access_banks[1] || u_counters.u_drops.a1_valid || u_counters.u_drops.a2_valid,
+        u_counters.access_banks[0] || u_counters.u_bytes.a1_valid || u_counters.u_bytes.a2_valid
+    }),
     .counter_read_open (u_counters.read_open),
     .counter_results   (u_counters.result_valid),
     .counter_done      (u_counters.access_done),

@@ -311,4 +311,30 @@ module cbtm_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) counter_done |=> !counter_done)
   else $error("counter access done twice");
 
+  // Access bound, from the start of an access to its done
+  localparam int COUNTER_ACCESS_CYCLES = 5;
+
+  logic access_open;
+  int   access_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_open <= 1'b0;
+      access_age  <= 0;
+    end else if (counter_start) begin
+      access_open <= 1'b1;
+      access_age  <= 1;
+    end else if (counter_done) begin
+      access_open <= 1'b0;
+    end else if (access_open) begin
+      access_age <= access_age + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) counter_done |-> access_open)
+  else $error("counter access done without an access");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_open && !counter_done |-> access_age < COUNTER_ACCESS_CYCLES)
+  else $error("counter access open for more than %0d cycles", COUNTER_ACCESS_CYCLES);
+
 endmodule
