@@ -465,6 +465,7 @@ module cbtm_dispatch
   charge_t out_charge;
   time_t   stamp;
   time_t   departure;
+  time_t   launch_ahead;
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
@@ -501,6 +502,7 @@ module cbtm_dispatch
       .now                 (tm.now),
       .lookahead           (cfg.global_cfg.lookahead),
       .handshake           (handshake),
+      .wire_ahead          (wire_link.wire_ahead),
       .load_after          (load_ready),
       .load_idle           (load_idle),
       .next_group          (next_entry.group),
@@ -521,6 +523,7 @@ module cbtm_dispatch
       .next_sustain_up_step(next_sustain_up_step),
       .stamp               (stamp),
       .departure           (departure),
+      .launch_ahead        (launch_ahead),
       .chain               (chain),
       .state_beyond        (state_beyond),
       .chain_beyond        (chain_beyond),
@@ -543,6 +546,7 @@ module cbtm_dispatch
   assign wire_link.launch_valid = handshake;
   assign wire_link.launch_time = departure;
   assign wire_link.launch_wire = out_entry.wire_len;
+  assign wire_link.launch_ahead = launch_ahead;
 
   // Every departure is reported to the group limiter, also one of a disabled
   // group, because the limiter counts the group's picks in flight and retires

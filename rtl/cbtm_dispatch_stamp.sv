@@ -7,7 +7,8 @@ module cbtm_dispatch_stamp
     input time_t              now,
     input logic  [LEAD_W-1:0] lookahead,
 
-    input logic handshake,
+    input logic  handshake,
+    input time_t wire_ahead,  // end of the last departure, kept no earlier than now
     input logic load_after,  // the next command loads if the presented one departs
     input logic load_idle,   // the next command loads with no departure
 
@@ -31,6 +32,7 @@ module cbtm_dispatch_stamp
 
     output time_t stamp,
     output time_t departure,
+    output time_t launch_ahead,  // end of the departing frame, from the next cycle's now
 
     // Load check against the lookahead
     output logic chain,  // the next command's group departs if the presented one does
@@ -94,7 +96,6 @@ module cbtm_dispatch_stamp
 
   presented_t cur;
   logic       cur_at_stamp;  // stamp is not behind now, so a = p
-  time_t      wire_free;
 
   // DEPARTURE
   spoint_t    tail_point;
@@ -177,7 +178,7 @@ module cbtm_dispatch_stamp
   logic  win            [OUTCOMES][CANDIDATES];
 
   always_comb begin
-    candidate[IDLE][0] = wire_free;
+    candidate[IDLE][0] = wire_ahead;
     candidate_valid[IDLE][0] = 1'b1;
     candidate[IDLE][1] = group_eligible;
     candidate_valid[IDLE][1] = next_enable && !group_full;
@@ -187,13 +188,15 @@ module cbtm_dispatch_stamp
     candidate_valid[IDLE][3] = 1'b1;
 
     // The peak term covers the wire end in a chain, because I_p is at least
-    // 64 ticks per byte, and the wire end covers now + STEP otherwise.
+    // 64 ticks per byte. Outside a chain one cycle from now stays a
+    // candidate, because a wire end at the far edge of the window counts as
+    // behind and must lose to it.
     candidate[AFTER][0] = chain ? peak_end : wire_end;
     candidate_valid[AFTER][0] = 1'b1;
     candidate[AFTER][1] = chain ? tail_ceil : group_eligible;
     candidate_valid[AFTER][1] = chain || (next_enable && !group_full);
-    candidate[AFTER][2] = cur.s_sum_ceil;
-    candidate_valid[AFTER][2] = chain && !cur.full;
+    candidate[AFTER][2] = chain ? cur.s_sum_ceil : STEP;
+    candidate_valid[AFTER][2] = !chain || !cur.full;
     candidate[AFTER][3] = next_eligible;
     candidate_valid[AFTER][3] = 1'b1;
   end
@@ -301,16 +304,10 @@ module cbtm_dispatch_stamp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_at_stamp <= 1'b0;
-      wire_free    <= '0;
       dep_1_valid  <= 1'b0;
       dep_2_valid  <= 1'b0;
     end else begin
       cur_at_stamp <= handshake ? at_stamp_next[AFTER] : at_stamp_next[IDLE];
-      if (handshake) begin
-        wire_free <= wire_end - STEP;
-      end else begin
-        wire_free <= (wire_free >= STEP) ? wire_free - STEP : '0;
-      end
       dep_1_valid <= handshake && cur.enable;
       dep_2_valid <= dep_1_valid;
     end
@@ -331,6 +328,7 @@ module cbtm_dispatch_stamp
 
   assign stamp = cur.stamp_abs;
   assign departure = cur_at_stamp ? cur.stamp_abs : now;
+  assign launch_ahead = wire_end - STEP;
 
   assign written_valid = dep_2_valid;
   assign written_group = dep_2_group;

@@ -91,13 +91,24 @@ module cbtm_wire
   assign wire_free_offset = wire_free - now_next;
   assign wire_free_held = (wire_free_offset >= AHEAD_WINDOW) ? now_next : wire_free;
 
+  // The stamp takes wire_free as an offset from now, kept here beside it so
+  // that both follow one hold rule. Dispatch sends the launch end as an
+  // offset too, which keeps a second wide add off this path.
+  time_t wire_ahead;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wire_free <= NOW_AT_RESET;
-      pending   <= '0;
-      launched  <= 1'b0;
+      wire_free  <= NOW_AT_RESET;
+      wire_ahead <= '0;
+      pending    <= '0;
+      launched   <= 1'b0;
     end else begin
       wire_free <= wire_link.launch_valid ? launch_end : wire_free_held;
+      if (wire_link.launch_valid) begin
+        wire_ahead <= wire_link.launch_ahead;
+      end else begin
+        wire_ahead <= (wire_free_offset >= AHEAD_WINDOW) ? '0 : wire_free_offset;
+      end
       pending   <= pending_now + reserve_ticks - cancel_ticks;
       launched  <= wire_link.launch_valid;
     end
@@ -132,5 +143,6 @@ module cbtm_wire
   end
 
   assign wire_link.pick_allowed = pick_allowed;
+  assign wire_link.wire_ahead = wire_ahead;
 
 endmodule

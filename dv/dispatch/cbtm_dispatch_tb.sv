@@ -1592,9 +1592,8 @@ module cbtm_dispatch_tb;
     // stamped at now. E_q is 2^43 - 55,280 ahead of n, inside the window, so
     // the edge frame leaves at E_q. The delay from the pick to the handshake
     // is measured first with one frame on the idle unit.
-    // The frames that follow the edge frame run only with +window_edge,
-    // because the stamp unit does not yet hold its copy of the wire end at
-    // the edge (a known failure). Without them the phase checks the pick gate.
+    // The frames that follow the edge frame run only with +window_edge
+    // (its own test). Without them the phase checks the pick gate.
     begin
       longint delay;
       time_t pick_now;

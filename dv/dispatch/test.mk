@@ -20,7 +20,7 @@ test-dispatch: $(DISPATCH_BUILD)/Vcbtm_dispatch_tb
 	$< $(DISPATCH_RUN_ARGS) +pop_latency=3
 
 # Wire end exactly at the edge of the ahead window, with frames right behind
-# it. It fails on the current design and is listed as a known failure.
+# it
 TESTS += dispatch-window-edge
 
 .PHONY: test-dispatch-window-edge

@@ -6,6 +6,7 @@ module cbtm_wire_checker
     input logic rst_n,
     input time_t now,
     input time_t wire_free,
+    input time_t wire_ahead,
     input logic launch_valid,
     input time_t launch_time,
     input logic reserve_valid,
@@ -37,6 +38,9 @@ module cbtm_wire_checker
       launch_time, now, now
   ))
   else $error("departure starts before the end of the previous frame or before now");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wire_ahead == wire_free - now)
+  else $error("wire end offset differs from the wire end");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       launch_valid && !reserve_valid |-> pending != '0)
