@@ -74,7 +74,6 @@ module cbtm_regs_counters
   // ACCESS
   // Every bank has an access lane beside its event lane, so an access is
   // never held by events. A read goes to one bank, a clear to all three.
-  logic                 access_valid;
   logic                 access_clear;
   queue_t               access_target;
   logic [NUM_BANKS-1:0] access_banks;
@@ -96,11 +95,9 @@ module cbtm_regs_counters
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      access_valid <= 1'b0;
       access_banks <= '0;
       read_open    <= 1'b0;
     end else begin
-      access_valid <= access_start;
       access_banks <= access_start ? start_banks : '0;
       if (access_start) begin
         read_open <= (access_offset != OFFSET_CLEAR);
