@@ -274,6 +274,79 @@ module cbtm_desc_store
       .rd_data(deq_mirror_rd)
   );
 
+  // RETIRE COUNTS
+  // A popped descriptor stays in use until its departure, which the
+  // dispatch unit reports one cycle after the handshake. Each queue counts
+  // its departures in one RAM for the increment and a copy for the enqueue
+  // checks, both written in the cycle after the report.
+  logic   retire_valid;
+  queue_t retire_queue;
+  count_t retire_rd;
+  count_t retire_mirror_rd;
+  logic   retire_last_valid;
+  queue_t retire_last_queue;
+  count_t retire_last_count;
+  count_t retire_base;
+  count_t retire_count_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid <= 1'b0;
+    end else begin
+      retire_valid <= cnt.dep_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cnt.dep_valid) begin
+      retire_queue <= cnt.dep_queue;
+    end
+  end
+
+  // The RAM missed only the write of the cycle in which it was read
+  assign retire_base = (retire_last_valid && (retire_last_queue == retire_queue)) ?
+      retire_last_count : retire_rd;
+  assign retire_count_next = retire_base + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_last_valid <= 1'b0;
+    end else begin
+      retire_last_valid <= retire_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retire_last_queue <= retire_queue;
+    retire_last_count <= retire_count_next;
+  end
+
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(COUNT_W)
+  ) u_retire_ram (
+      .clk    (clk),
+      .wr_en  (sweeping || retire_valid),
+      .wr_addr(sweeping ? sweep_queue : retire_queue),
+      .wr_data(sweeping ? '0 : retire_count_next),
+      .rd_en  (cnt.dep_valid),
+      .rd_addr(cnt.dep_queue),
+      .rd_data(retire_rd)
+  );
+
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(COUNT_W)
+  ) u_retire_mirror_ram (
+      .clk    (clk),
+      .wr_en  (sweeping || retire_valid),
+      .wr_addr(sweeping ? sweep_queue : retire_queue),
+      .wr_data(sweeping ? '0 : retire_count_next),
+      .rd_en  (enq_fire),
+      .rd_addr(enq_field_queue[QUEUE_W-1:0]),
+      .rd_data(retire_mirror_rd)
+  );
+
   // FORWARDING REGISTERS
   // Each RAM is written one or two cycles after it is read, so the write of
   // the previous cycle is kept here for a read that missed it. The dequeue
@@ -472,6 +545,9 @@ module cbtm_desc_store
   logic           e1_pop_now;
   count_t         e1_deq_count;
   count_t         e1_depth;
+  logic           e1_retire_now;
+  count_t         e1_retire_count;
+  count_t         e1_held;
   logic           e1_empty;
   count_t         in_use;
   reject_reason_e e1_reason;
@@ -498,6 +574,24 @@ module cbtm_desc_store
   assign e1_depth = e1_state.count - e1_deq_count - COUNT_W'(e1_pop_now);
   assign e1_empty = (e1_depth == '0);
 
+  // Descriptors held against the depth limit: linked, or popped and not yet
+  // departed. A departure reported in the cycle after this enqueue's
+  // handshake is taken, with its step entered as a borrow, so the enqueue
+  // sees every departure handshaken before its own handshake.
+  assign e1_retire_now = retire_valid && (retire_queue == e1_queue);
+
+  always_comb begin
+    if (e1_retire_now) begin
+      e1_retire_count = retire_base;
+    end else if (retire_last_valid && (retire_last_queue == e1_queue)) begin
+      e1_retire_count = retire_last_count;
+    end else begin
+      e1_retire_count = retire_mirror_rd;
+    end
+  end
+
+  assign e1_held = e1_state.count - e1_retire_count - COUNT_W'(e1_retire_now);
+
   always_comb begin
     if (!e1_range_ok) begin
       e1_reason = REJ_QUEUE_RANGE;
@@ -505,7 +599,7 @@ module cbtm_desc_store
       e1_reason = REJ_QUEUE_DISABLED;
     end else if (!e1_len_ok) begin
       e1_reason = REJ_LENGTH;
-    end else if (e1_depth >= e1_state.limit) begin
+    end else if (e1_held >= e1_state.limit) begin
       e1_reason = REJ_QUEUE_LIMIT;
     end else if (in_use >= e1_shared_cap) begin
       e1_reason = REJ_SHARED_LIMIT;
@@ -553,13 +647,13 @@ module cbtm_desc_store
       .alloc_desc (e1_desc)
   );
 
-  // A pop frees its descriptor at the handshake, so an enqueue handshaken in
-  // the same cycle already sees it.
+  // A descriptor leaves the count at the report of its departure, so an
+  // enqueue handshaken in the cycle of that report already sees it gone.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_use <= '0;
     end else begin
-      in_use <= in_use + COUNT_W'(e1_accept) - COUNT_W'(pop_fire);
+      in_use <= in_use + COUNT_W'(e1_accept) - COUNT_W'(cnt.dep_valid);
     end
   end
 

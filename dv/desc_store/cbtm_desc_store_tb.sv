@@ -53,6 +53,16 @@ module cbtm_desc_store_tb;
     desc_commit_t commit;
   } commit_step_t;
 
+  typedef struct {
+    int     delay;
+    queue_t queue;
+  } dep_step_t;
+
+  typedef struct {
+    int     queue;
+    longint cycle;
+  } popped_t;
+
   // CLOCK, RESET AND TIME
   logic   clk = 1'b0;
   logic   rst_n = 1'b0;
@@ -108,6 +118,9 @@ module cbtm_desc_store_tb;
 
   // MODEL STATE
   item_t model_queue[NUM_QUEUES][$];
+  int model_popped[NUM_QUEUES];  // popped and not yet reported departed
+  popped_t popped_list[$];  // in pop order
+  int popped_total;
   logic model_enable[NUM_QUEUES];
   count_t model_limit[NUM_QUEUES];
   int model_in_use;
@@ -125,6 +138,10 @@ module cbtm_desc_store_tb;
   enq_step_t enq_plan[$];
   pop_step_t pop_plan[$];
   commit_step_t commit_plan[$];
+  dep_step_t dep_plan[$];
+  int dep_random_pct = 100;  // chance per cycle of a departure report
+  int dep_min_delay = 1;  // cycles from a pop to the earliest report of its departure
+  logic dep_held[NUM_QUEUES];  // departures of the queue wait, as under a pause
   int enq_random_pct = 0;  // chance per cycle of a new random enqueue
   int pop_random_pct = 0;
   int release_pct = 0;  // share of pops sent as releases when the link is known
@@ -168,6 +185,16 @@ module cbtm_desc_store_tb;
   longint act_stalls = 0;
   longint drop_stalls = 0;
   longint drops = 0;
+  longint departures = 0;
+  longint enq_before_dep = 0;  // enqueue handshake one cycle before a departure of its queue
+  longint enq_with_dep = 0;  // ... in the cycle of the departure report
+  longint limit_held = 0;  // queue-limit rejects with popped descriptors counted
+  longint shared_held = 0;  // shared-limit rejects with popped descriptors counted
+  longint last_dep_cycle = -10;
+  int last_dep_queue = -1;
+  longint last_any_enq_cycle = -10;  // accepted or rejected
+  int last_any_enq_queue = -1;
+  logic last_enq_rejected = 1'b0;
   longint last_handshake_cycle = 0;
   longint arrivals_wrapped = 0;
   longint last_enq_cycle = -10;
@@ -223,7 +250,10 @@ module cbtm_desc_store_tb;
       model_queue[q].delete();
       model_enable[q] = 1'b0;
       model_limit[q]  = '0;
+      model_popped[q] = 0;
     end
+    popped_list.delete();
+    popped_total = 0;
     nonempty.delete();
     exp_rsp.delete();
     exp_read.delete();
@@ -249,7 +279,8 @@ module cbtm_desc_store_tb;
     if (queue_field >= NUM_QUEUES) return REJ_QUEUE_RANGE;
     if (!model_enable[queue_field]) return REJ_QUEUE_DISABLED;
     if (len_field < LEN_MIN || len_field > LEN_MAX) return REJ_LENGTH;
-    if (model_queue[queue_field].size() >= int'(model_limit[queue_field])) return REJ_QUEUE_LIMIT;
+    if (model_queue[queue_field].size() + model_popped[queue_field] >= int'(model_limit[queue_field]))
+      return REJ_QUEUE_LIMIT;
     if (model_in_use >= shared_cap) return REJ_SHARED_LIMIT;
     return REJ_NONE;
   endfunction
@@ -297,6 +328,22 @@ module cbtm_desc_store_tb;
            "desc_in_use %0d, expected %0d", cfg.desc_in_use, model_in_use - accepted_last_edge));
     end
     accepted_last_edge = 0;
+
+    // A descriptor leaves the limits at the report of its departure, ahead
+    // of an enqueue handshaken at the same edge
+    if (cnt.dep_valid) begin
+      int q = int'(cnt.dep_queue);
+      if (model_popped[q] == 0) $fatal(1, "testbench reported a departure of queue %0d", q);
+      model_popped[q]--;
+      popped_total--;
+      model_in_use--;
+      departures++;
+      if (last_any_enq_cycle == cycle - 1 && last_any_enq_queue == q && last_enq_rejected) begin
+        enq_before_dep++;
+      end
+      last_dep_cycle = cycle;
+      last_dep_queue = q;
+    end
 
     // A read sees the queue after the pop and the enqueue of its own cycle
     if (read_fire) begin
@@ -352,7 +399,9 @@ module cbtm_desc_store_tb;
       if (read_fire && read_queue == pop_queue) read_index--;
       // A read of the descriptor released now sees no enqueue of this cycle
       if (read_index < 0) read_popped_depth = depth;
-      model_in_use--;
+      model_popped[pop_queue]++;
+      popped_total++;
+      popped_list.push_back('{queue: pop_queue, cycle: cycle});
       pop_last = rsp.last;
       if (rsp.last) begin
         nonempty_remove(pop_queue);
@@ -371,6 +420,20 @@ module cbtm_desc_store_tb;
       enq_handshakes++;
       last_handshake_cycle = cycle;
       reason_count[reason]++;
+      if (queue_field < NUM_QUEUES && model_popped[queue_field] != 0 && reason == REJ_QUEUE_LIMIT)
+      begin
+        limit_held++;
+      end
+      if (popped_total != 0 && reason == REJ_SHARED_LIMIT) shared_held++;
+      if (queue_field < NUM_QUEUES && last_dep_cycle == cycle && last_dep_queue == queue_field
+          && reason == REJ_NONE) begin
+        enq_with_dep++;
+      end
+      if (queue_field < NUM_QUEUES) begin
+        last_any_enq_cycle = cycle;
+        last_any_enq_queue = queue_field;
+        last_enq_rejected = (reason != REJ_NONE);
+      end
       if (reason != REJ_NONE) begin
         logic [63:0] word = '0;
         word[REJ_QUEUE_LSB+:FIELD_W] = FIELD_W'(queue_field);
@@ -675,6 +738,41 @@ module cbtm_desc_store_tb;
       end
     end
 
+    // Departure reports, one per cycle at most, in pop order among queues
+    // whose departures are not held
+    cnt.dep_valid <= 1'b0;
+    cnt.dep_queue <= queue_t'($urandom());
+    if (dep_plan.size() != 0) begin
+      if (dep_plan[0].delay > 0) begin
+        dep_plan[0].delay--;
+      end else begin
+        int q = int'(dep_plan[0].queue);
+        int pos = -1;
+        foreach (popped_list[i]) begin
+          if (pos < 0 && popped_list[i].queue == q && popped_list[i].cycle < cycle) pos = i;
+        end
+        if (pos >= 0) begin
+          void'(dep_plan.pop_front());
+          popped_list.delete(pos);
+          cnt.dep_valid <= 1'b1;
+          cnt.dep_queue <= queue_t'(q);
+        end
+      end
+    end else if (popped_list.size() != 0 && $urandom_range(99) < dep_random_pct) begin
+      int pos = -1;
+      foreach (popped_list[i]) begin
+        if (pos < 0 && !dep_held[popped_list[i].queue]
+            && cycle - popped_list[i].cycle >= longint'(dep_min_delay)) begin
+          pos = i;
+        end
+      end
+      if (pos >= 0) begin
+        cnt.dep_valid <= 1'b1;
+        cnt.dep_queue <= queue_t'(popped_list[pos].queue);
+        popped_list.delete(pos);
+      end
+    end
+
     if (commit_done) begin
       cfg.desc_commit_valid <= 1'b0;
       if (commit_plan.size() != 0) begin
@@ -706,6 +804,8 @@ module cbtm_desc_store_tb;
       enq_plan.delete();
       pop_plan.delete();
       commit_plan.delete();
+      dep_plan.delete();
+      cnt.dep_valid <= 1'b0;
       enq.tvalid <= 1'b0;
       pop.req_valid <= 1'b0;
       pop.read_valid <= 1'b0;
@@ -729,7 +829,16 @@ module cbtm_desc_store_tb;
         || enq.tvalid || pop.req_valid || cfg.desc_commit_valid || pop.read_valid
         || (exp_rsp.size() != 0) || (exp_read.size() != 0) || (exp_rej.size() != 0)
         || (exp_act.size() != 0)
-        || (exp_drop.size() != 0);
+        || (exp_drop.size() != 0)
+        || (dep_plan.size() != 0) || cnt.dep_valid || departure_due();
+  endfunction
+
+  function automatic logic departure_due();
+    if (dep_random_pct == 0) return 1'b0;
+    foreach (popped_list[i]) begin
+      if (!dep_held[popped_list[i].queue]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic settle();
@@ -792,10 +901,21 @@ module cbtm_desc_store_tb;
 
   task automatic drain();
     random_off();
+    release_departures();
     pop_random_pct = 100;
-    while (nonempty.size() != 0 || busy()) tick();
+    while (nonempty.size() != 0 || popped_list.size() != 0 || busy()) tick();
     pop_random_pct = 0;
     settle();
+  endtask
+
+  task automatic release_departures();
+    for (int q = 0; q < NUM_QUEUES; q++) dep_held[q] = 1'b0;
+    dep_random_pct = 100;
+    dep_min_delay = 1;
+  endtask
+
+  task automatic plan_dep(int queue, int delay = 0);
+    dep_plan.push_back('{delay: delay, queue: queue_t'(queue)});
   endtask
 
   task automatic apply_reset(int cycles);
@@ -1098,6 +1218,92 @@ module cbtm_desc_store_tb;
     release_pct = 0;
   endtask
 
+  // Picks returned by a pause keep their descriptors popped, and these count
+  // toward the depth limit and the shared limit until their departures
+  task automatic test_popped_accounting();
+    localparam int Q = 20;
+    localparam int OTHER = 21;
+    longint limit_before;
+    longint shared_before;
+    longint accepts_before;
+    sinks_ready();
+    set_shared_limit(NO_LIMIT);
+    bad_pct = 0;
+    configure(Q, Q, 1'b1, 4);
+    configure(OTHER, OTHER, 1'b1, NO_LIMIT);
+
+    // Four held, three picked and paused: the queue is at its limit
+    dep_held[Q] = 1'b1;
+    for (int i = 0; i < 4; i++) plan_enq(Q, 100 + i);
+    settle();
+    for (int i = 0; i < 3; i++) plan_pop(Q);
+    settle();
+    limit_before = reason_count[REJ_QUEUE_LIMIT];
+    plan_enq(Q, 200);
+    plan_enq(Q, 201, 3);
+    settle();
+    expect_count("queue-limit rejects with three picks paused",
+                 reason_count[REJ_QUEUE_LIMIT] - limit_before, 2);
+    expect_count("desc_in_use with three picks paused", cfg.desc_in_use, model_in_use);
+
+    // An enqueue handshaken one cycle before the departure report still
+    // counts the descriptor, one in the cycle of the report does not
+    limit_before = reason_count[REJ_QUEUE_LIMIT];
+    accepts_before = accepts;
+    plan_enq(Q, 300, 2);
+    plan_dep(Q, 3);
+    settle();
+    expect_count("enqueue before the departure report", reason_count[REJ_QUEUE_LIMIT] - limit_before,
+                 1);
+    expect_count("accepts before the departure report", accepts - accepts_before, 0);
+    plan_enq(Q, 301);
+    settle();
+    accepts_before = accepts;
+    plan_enq(Q, 302, 2);
+    plan_dep(Q, 2);
+    settle();
+    expect_count("enqueue in the cycle of the departure report", accepts - accepts_before, 1);
+    expect_count("queue-limit rejects of the two cases", reason_count[REJ_QUEUE_LIMIT] - limit_before,
+                 1);
+
+    // The shared limit counts the paused picks the same way
+    set_shared_limit(count_t'(model_in_use));
+    shared_before = reason_count[REJ_SHARED_LIMIT];
+    accepts_before = accepts;
+    plan_enq(OTHER, 400);
+    plan_enq(OTHER, 401, 2);
+    plan_dep(Q, 3);
+    settle();
+    expect_count("shared-limit rejects with picks paused",
+                 reason_count[REJ_SHARED_LIMIT] - shared_before, 1);
+    expect_count("accepts after a paused pick departs", accepts - accepts_before, 1);
+    set_shared_limit(NO_LIMIT);
+    drain();
+
+    // Random: small depth limits, a nearly full shared limit, and queues
+    // whose departures are held for a while, as under a pause
+    queue_lo = 24;
+    queue_hi = 27;
+    configure(24, 27, 1'b1, 3);
+    for (int block = 0; block < 60; block++) begin
+      for (int q = 24; q <= 27; q++) dep_held[q] = ($urandom_range(2) == 0);
+      enq_random_pct = $urandom_range(100, 50);
+      pop_random_pct = $urandom_range(80, 20);
+      dep_random_pct = $urandom_range(100, 10);
+      dep_min_delay = $urandom_range(12, 1);
+      set_shared_limit(count_t'(model_in_use + $urandom_range(3)));
+      tick(100);
+    end
+    random_off();
+    set_shared_limit(NO_LIMIT);
+    drain();
+    $display("popped accounting: %0d queue-limit and %0d shared-limit rejects with picks outstanding, enqueues before and in the cycle of a departure report %0d and %0d",
+             limit_held, shared_held, enq_before_dep, enq_with_dep);
+    if (limit_held < 10 || shared_held < 3 || enq_before_dep == 0 || enq_with_dep == 0) begin
+      fail("popped accounting cases not reached");
+    end
+  endtask
+
   task automatic measure_rates(string name, int cycles, longint want_activations);
     longint enq_start = enq_handshakes;
     longint pop_start = pop_handshakes;
@@ -1170,13 +1376,14 @@ module cbtm_desc_store_tb;
     plan_enq(0, 100);
     settle();
     expect_count("rejects with no free descriptor", reason_count[REJ_SHARED_LIMIT] - start, 1);
-    // Pop and enqueue of other queues in one cycle reuse the freed descriptor at once
+    // A descriptor popped in one cycle and reported departed in the next is
+    // taken by an enqueue of another queue in that cycle
     for (int i = 0; i < 32; i++) begin
       plan_pop(i % SPREAD);
-      plan_enq((i + 1) % SPREAD, 100 + i);
+      plan_enq((i + 1) % SPREAD, 100 + i, (i == 0) ? 2 : 0);
     end
     settle();
-    expect_count("rejects after a pop", reason_count[REJ_SHARED_LIMIT] - start, 1);
+    expect_count("rejects after a departure", reason_count[REJ_SHARED_LIMIT] - start, 1);
     // Sustained at exhaustion
     queue_lo = 0;
     queue_hi = SPREAD - 1;
@@ -1233,6 +1440,9 @@ module cbtm_desc_store_tb;
       endcase
       commit_random_pct = $urandom_range(20, 1);
       release_pct = $urandom_range(90);
+      dep_random_pct = $urandom_range(100, 30);
+      dep_min_delay = $urandom_range(8, 1);
+      for (int q = first; q <= last && q < first + 8; q++) dep_held[q] = ($urandom_range(7) == 0);
       read_random_pct = $urandom_range(1) ? 0 : $urandom_range(90, 10);
       rej_ready_pct = $urandom_range(1) ? 100 : $urandom_range(100, 10);
       act_ready_pct = $urandom_range(1) ? 100 : $urandom_range(100, 10);
@@ -1296,7 +1506,8 @@ module cbtm_desc_store_tb;
         same_cycle, same_cycle_empty, enq_then_pop, pop_then_enq, pop_then_pop, enq_then_enq);
     $display("output stalls: reject %0d cycles, activation %0d cycles, drop %0d cycles", rej_stalls,
              act_stalls, drop_stalls);
-    $display("drops %0d, arrivals wrapped %0d", drops, arrivals_wrapped);
+    $display("drops %0d, departures %0d, arrivals wrapped %0d", drops, departures,
+             arrivals_wrapped);
   endtask
 
   initial begin
@@ -1318,6 +1529,9 @@ module cbtm_desc_store_tb;
     pop.read_valid = 1'b0;
     pop.read_slot = '0;
     pop.read_desc = '0;
+    cnt.dep_valid = 1'b0;
+    cnt.dep_queue = '0;
+    release_departures();
     model_reset();
 
     test_reset_and_sweep();
@@ -1328,6 +1542,7 @@ module cbtm_desc_store_tb;
     test_arrival_wrap();
     test_same_queue();
     test_release_and_read();
+    test_popped_accounting();
     test_rates();
     test_exhaustion();
     random_phase("few queues", 0, 3, 6, 20_000, 1'b0);

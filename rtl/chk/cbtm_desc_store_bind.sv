@@ -22,6 +22,7 @@ bind cbtm_desc_store cbtm_desc_store_checker u_desc_store_checker (
     .read_rsp_valid(pop.read_rsp_valid),
     .read_rsp      (pop.read_rsp),
     .in_use        (cfg.desc_in_use),
+    .dep_valid     (cnt.dep_valid),
     .act_push      (e1_accept && e1_empty),
     .act_push_ready(act_in_ready),
     .rej_push      (e1_reject),

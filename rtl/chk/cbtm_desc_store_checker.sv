@@ -24,6 +24,7 @@ module cbtm_desc_store_checker
     input logic      read_rsp_valid,
     input read_rsp_t read_rsp,
     input count_t    in_use,
+    input logic      dep_valid,
 
     // Admission, outputs and free list
     input logic act_push,
@@ -189,15 +190,30 @@ module cbtm_desc_store_checker
   end
 
   // CONSERVATION
+  // Descriptors popped and not yet reported departed stay in use
+  count_t outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + COUNT_W'(pop_fire) - COUNT_W'(dep_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) dep_valid |-> outstanding != '0)
+  else $error("departure reported with no descriptor popped");
+
   assert property (@(posedge clk) disable iff (!rst_n) pool_free + linked == ALL_DESCRIPTORS)
   else $error("free and linked descriptors do not add up to NUM_DESCRIPTORS");
 
-  // A pop is counted out at its handshake and reaches the free list a cycle later
-  assert property (@(posedge clk) disable iff (!rst_n) in_use == linked - COUNT_W'(free_valid))
-  else $error("in-use count differs from the linked count");
+  // A pop reaches the free list a cycle after its handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_use == linked - COUNT_W'(free_valid) + outstanding)
+  else $error("in-use count differs from the linked and outstanding counts");
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_use == depth_sum)
-  else $error("linked count differs from the sum of queue depths");
+  assert property (@(posedge clk) disable iff (!rst_n) in_use == depth_sum + outstanding)
+  else $error("in-use count differs from the queue depths and outstanding pops");
 
   // OWNERSHIP
   assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> free_linked)

@@ -18,7 +18,7 @@ interface cbtm_count_if;
 
   modport dispatch(output dep_valid, output dep_queue, output dep_wire);
   modport qstate(output late_valid, output late_queue);
-  modport desc(output drop_valid, output drop_queue, input drop_ready);
+  modport desc(output drop_valid, output drop_queue, input drop_ready, input dep_valid, input dep_queue);
   modport counters(
       input dep_valid, input dep_queue, input dep_wire,
       input late_valid, input late_queue,

@@ -22,7 +22,9 @@ module cbtm_desc_store_formal
     input logic         commit_valid,
     input desc_commit_t commit,
     input count_t       shared_limit,
-    input queue_t       tracked_queue
+    input queue_t       tracked_queue,
+    input logic         dep_valid,      // departure report of a popped descriptor
+    input queue_t       dep_queue
 );
 
   localparam count_t ALL_DESCRIPTORS = COUNT_W'(NUM_DESCRIPTORS);
@@ -65,6 +67,9 @@ module cbtm_desc_store_formal
   assign rej.tready = rej_ready;
   assign act.ready = act_ready;
   assign cnt.drop_ready = drop_ready;
+  assign cnt.dep_valid = dep_valid;
+  assign cnt.dep_queue = dep_queue;
+  assign cnt.dep_wire = '0;
   assign pop.req_valid = pop_valid;
   assign pop.req_queue = pop_queue;
   assign pop.req_kind = pop_release ? POP_RELEASE : POP_HEAD;
@@ -210,6 +215,47 @@ module cbtm_desc_store_formal
     assume (!pop_valid || (pop_depth != '0));
     assume (!(pop_valid && pop_release && (pop_depth > count_t'(1))) || (pop_link == pop_next));
     assume (!read1_valid || read_linked);
+  end
+
+  // DEPARTURES
+  // Popped descriptors not yet reported departed, per queue. A report only
+  // comes for a queue with one outstanding.
+  count_t outstanding[NUM_QUEUES];
+  count_t outstanding_sum;
+  count_t tracked_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        outstanding[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        outstanding[q] <= outstanding[q] + COUNT_W'(pop_fire && (pop_queue == queue_t'(q)))
+                        - COUNT_W'(dep_valid && (dep_queue == queue_t'(q)));
+      end
+    end
+  end
+
+  always_comb begin
+    outstanding_sum = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      outstanding_sum = outstanding_sum + outstanding[q];
+    end
+  end
+
+  always_comb begin
+    assume (!dep_valid || (outstanding[dep_queue] != '0));
+  end
+
+  // Depth limit of the tracked queue, zero after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked_limit <= '0;
+    end else if (cfg.desc_commit_valid && cfg.desc_commit_ready
+                 && (cfg.desc_commit.queue == tracked_queue)) begin
+      tracked_limit <= cfg.desc_commit.limit;
+    end
   end
 
   // TRACKED TOKENS
@@ -369,7 +415,14 @@ module cbtm_desc_store_formal
     if (started && rst_n) begin
       // conservation
       ap_conserve : assert (pool_free + linked == ALL_DESCRIPTORS);
-      ap_in_use : assert (cfg.desc_in_use == depth_sum);
+      ap_in_use : assert (cfg.desc_in_use == depth_sum + outstanding_sum);
+
+      // depth limit, counting popped descriptors until their departure
+      ap_limit_accept : assert (!(accept && (accept_queue == tracked_queue))
+                                || (tracked_depth + outstanding[tracked_queue] < tracked_limit));
+      ap_limit_reject : assert (!(u_dut.e1_reject && (u_dut.e1_reason == REJ_QUEUE_LIMIT)
+                                  && (accept_queue == tracked_queue))
+                                || (tracked_depth + outstanding[tracked_queue] >= tracked_limit));
 
       // ownership
       ap_free_linked : assert (!free_valid || free_linked);
