@@ -139,61 +139,77 @@ and the read data is sent in the cycle after the answer comes back. Only one
 request is open at a time, because the engine serves one AXI4-Lite request
 at a time. A write to either register is answered OKAY and changes nothing.
 
-The per-queue counters (``cbtm_regs_counters``) are three RAMs, one per
-counter: bytes (8,192 × 64), drops and late departures (8,192 × 32 each).
-Each RAM has its own read-modify-write pipeline (``cbtm_regs_counter_bank``),
-so one departure, one late event and one drop can be counted in the same
-cycle. Departure and late events are registered on entry, because
-``dep_valid`` follows ``m_axis_disp_tready``. Drops arrive over valid/ready
-from the descriptor store and go straight into stage 0.
+The per-queue counters (``cbtm_regs_counters``) sit in three banks, one per
+counter (``cbtm_regs_counter_bank``): bytes (64 bits), drops and late
+departures (32 bits each). Each bank runs two lanes side by side. The event
+lane counts one event per cycle with a read-modify-write of the count RAM.
+The access lane serves a register read or clear from a second copy of that
+RAM, which takes every write of the first. Departure and late events are
+registered on entry, because ``dep_valid`` follows ``m_axis_disp_tready``.
+Drops arrive over valid/ready from the descriptor store and go straight into
+stage 0.
 
-=====  ===================================================================================
-Stage  Counter bank
-=====  ===================================================================================
-0      the event, or a waiting register access when there is no event, reads the RAM
-1      RAM word returns, replaced by the write of this edge if it hit the same queue, registered
-2      replaced by the write of the op ahead if it hit the same queue, add the amount, write (a read returns the word)
-=====  ===================================================================================
+=====  ==========================================================  ============================================================
+Stage  Event lane                                                  Access lane
+=====  ==========================================================  ============================================================
+0      the event reads the count RAM and the clear epoch           the access reads the count copy and the epoch copy
+1      word returns, replaced by the write of this edge if it hit  the same forwarding, registered
+       the same queue, registered
+2      replaced by the write of the event ahead if it hit the      the same forwarding, a read returns the count, a clear writes
+       same queue, add the amount, write both count RAMs           both epoch RAMs
+=====  ==========================================================  ============================================================
 
-A read misses the writes of the two ops ahead of it. The write made at the
-edge that returns the word is taken in stage 1, and the op just ahead is
-taken in stage 2 from the last-write register. Hits on one queue in
-consecutive cycles are forwarded and never held, and the add starts from
-flops.
+Every count word carries an epoch bit, and every queue has a clear epoch in
+two small RAMs (one per lane). A word counts only while its epoch equals the
+queue's clear epoch, otherwise it reads as zero and the next event starts from
+zero. An event writes the clear epoch it read into the word. A clear writes
+the inverted epoch of the word as it stands (with the same forwarding as a
+read), so it never needs the count RAMs' write port, and a second clear with
+no event in between leaves the epoch where it is. Events always own the event
+lane and accesses the access lane, so no access waits for an event and no
+event waits for an access. ``drop_ready`` is low only during the counter
+sweep. The counter sweep clears the count and epoch RAMs in ``NUM_QUEUES``
+cycles beside the shadow sweep, and the AXI4-Lite channels stay closed until
+both end.
 
-A register access is a read of one counter or a clear of all three. It takes
-a bank only in a cycle in which that bank has no event. On the drops bank the
-access wins instead: ``drop_ready`` is low for the one cycle in which it is
-taken, and the drop waits in the descriptor store. A clear writes zero through
-the pipeline, and its write response is sent once all three banks have taken
-it. ``COUNTER_BYTES_LO`` returns the low word of the read and keeps the high
-word in a flop for ``COUNTER_BYTES_HI``. The counter sweep clears the three
-RAMs in ``NUM_QUEUES`` cycles beside the shadow sweep, and the AXI4-Lite
-channels stay closed until both end.
+We did not buffer events in a FIFO that gives way to an access, because no
+short FIFO can be shown not to overflow. The lookahead gate lets departures
+come in every cycle until the wire end has run Λ ahead of ``now``, and each
+64-byte departure moves it ahead by 5,376 − 5,000 = 376 ticks. At the reset
+Λ that is about 640 cycles, and at the largest Λ (2^32 ticks) about 11.4
+million. Drops come from the enqueue stream at up to one per cycle for as
+long as rejects last. Accesses come back to back, one about every seven
+cycles, so a FIFO would have to hold one event per access over such a
+stretch. The second read port is the cost instead: the count RAMs are held
+twice (see RAMs below).
 
-No event is buffered, so nothing can overflow, and a register access may have
-to wait for a free cycle. Such a cycle always comes:
+The bound therefore holds whatever the traffic and the access rate. An access
+starts in the cycle in which the engine takes its request, enters the access
+lane a cycle later, and its result or clear is done three cycles after that.
+The engine sends the response in the second cycle after. Counted from the
+address handshake (for a clear, the later of the two write handshakes), the
+response is valid 7 cycles later when the engine is idle, which
+``make test-regs`` measures with a departure, a late event and a drop in
+every cycle and accesses back to back. The specification allows 16. The
+checker asserts that no access stays open for more than five cycles.
+``COUNTER_BYTES_LO`` returns the low word of the read and keeps the high word
+in a flop for ``COUNTER_BYTES_HI``.
 
-- Every departure takes at least 64 · 84 = 5,376 ticks of wire, 376 more than
-  a cycle, and the lookahead gate keeps the wire end within Λ of ``now`` at
-  each pick. Departures in consecutive cycles therefore last at most about
-  (Λ + 5,752) / 376 cycles, plus the eight picks that can be in flight. At
-  the reset Λ of 240,000 ticks this is about 660 cycles.
-- There is at most one late event per departure, and late events leave the
-  queue state table in departure order, so a run of late events is bounded by
-  the same figure plus the feedback FIFO (16).
-
-A departure is counted one cycle after its handshake. A drop is counted at
-most six cycles after its enqueue handshake: two through enqueue stage 1 and
-the drop FIFO, at most three behind earlier drops, and one lost to a register
-access. A late event is counted one cycle after the queue state table
-reports it, which is 11 cycles after the handshake when nothing waits. A
-register access takes its first bank no earlier than two cycles after the
-address handshake (or the later write handshake), so every departure up to
-the handshake cycle is included. The specification's margin of 64 cycles
-covers bytes and drops with room to spare. For late departures it holds only
-while the queue state table reports a late departure within 65 cycles of its
-handshake, which is not bounded by any proof today.
+A departure enters stage 0 two cycles after its handshake and a drop two
+cycles after its enqueue handshake, since the drop FIFO is never held after
+the sweep. A late event enters one cycle after the queue state table reports
+it, which is 11 cycles after the handshake when nothing waits. A read cuts
+between the events that entered stage 0 before its access lane did, which it
+includes, and the rest. Address handshake at cycle *T*, the access lane
+starts at *T* + 2, so every departure and drop with its port event before
+*T* is included. A clear clears every event that entered stage 0 before its
+access lane and counts every event that enters after its epoch write, two
+cycles later. An event in between is cleared or counted as a whole. The cut
+of a clear therefore lies within a few cycles of its later write handshake,
+inside the specification's margin of 64 cycles for bytes and drops. For late
+departures the margin holds only while the queue state table reports a late
+departure within 64 cycles of its handshake, which is not bounded by any
+proof today.
 
 Descriptor store
 ~~~~~~~~~~~~~~~~
@@ -231,10 +247,25 @@ Rejects, activations and drops leave through three FIFOs of four entries. An
 enqueue is accepted only while each of them has two free slots, one for the
 descriptor in stage 1 and one for the new one. The drop FIFO has its own
 handshake with the counters, so a stalled reject stream does not hold drops
-back, and a held drop does not hold a reject. A good descriptor waits only
-when the drop FIFO is nearly full, which needs three drops waiting. A counter
-access holds ``drop_ready`` low for one cycle, so this happens only under a
-dense run of rejects that meets register reads of the drop counters.
+back, and a held drop does not hold a reject. The counters take a drop in
+every cycle after their sweep, so a good descriptor never waits for a drop.
+
+A descriptor is in use from its enqueue to its departure. The pop frees its
+number to the free list at the pick, but the descriptor keeps counting toward
+its queue's depth limit, ``SHARED_LIMIT`` and ``DESC_IN_USE`` until dispatch
+reports the departure (``cnt.dep_valid``, one cycle after the handshake).
+This holds a pick that a pause or a group check sends back, which keeps its
+popped descriptor while it waits. Each queue counts its departures modulo
+2\ :sup:`17` in a retire RAM, incremented in the cycle after the report, and a
+retire mirror written in lockstep serves the enqueue pipeline. The depth
+checked against the limit is the enqueue count less the retire count, while
+the empty test for activations and linking keeps using the pop count. The
+enqueue's stage 1 takes a departure being counted in the same cycle as a
+borrow and the one counted a cycle earlier from a register, so an enqueue
+handshaken in the cycle of the report, or later, sees the descriptor gone, and
+one handshaken earlier still counts it. ``DESC_IN_USE`` falls at the report
+in the same way. The free list can hand out a popped number while its
+descriptor still counts, so the shared check stays the stricter of the two.
 
 Queue state table and calculators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -627,10 +658,18 @@ Wire-time unit
 
 ``now`` advances by 5,000 ticks per cycle. The pause inputs are mapped to
 classes through ``PAUSE_MAP`` and registered, as is ``global_stop``. The unit
-keeps its own ``wire_free`` and the wire time of picks not yet launched, and
+keeps ``wire_free`` and the wire time of picks not yet launched, and
 registers ``pick_allowed`` when the projected wire end is within Λ of
 ``now`` and ``global_stop`` is low. The gate sees a launch one cycle late,
 which only delays a pick.
+
+The unit also keeps ``wire_free`` − ``now`` in a register of its own
+(``wire_ahead``), which the stamp unit takes as its wire-end candidate, so
+the stamp and the gate follow one hold rule: a wire end that the window
+counts as behind the next cycle's ``now`` is held at ``now``. Dispatch sends
+the end of a launched frame as an offset as well (``launch_ahead``), so the
+register is loaded without a second wide add behind the handshake, and the
+checker asserts that the two forms agree.
 
 Dispatch and the stamp loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -700,14 +739,19 @@ compare of offsets. TREADY arrives late in the cycle, so every register that
 depends on the handshake is computed twice from registers, once for a
 departure in this cycle and once for none, and the handshake selects between
 the two with one mux level in front of the flops. This covers the next stamp
-and its derived ends, the bucket sum of the next command, the stamp unit's
-wire end, the next-stage and output loads and the wire unit's ``wire_free``,
-pending wire time and projection. The departure report and the counter event
-are registered copies of the feedback, so TREADY reaches no output port. At the load the stamp is the latest of four candidates:
-the wire end, *E_g*, one cycle from now, and *E_q*. When the next command
-belongs to the group that departs in the same cycle, the group's new *E_g*
-is taken apart into its terms (peak end, bucket tail, *S_g* + *w* · *I_s*),
-so no result of the departure feeds a compare in that cycle. Group state for
+and its derived ends, the bucket sum of the next command, the next-stage and
+output loads and the wire unit's ``wire_free``, ``wire_ahead``, pending wire
+time and projection. The departure report and the counter event are
+registered copies of the feedback, so TREADY reaches no output port. At the
+load the stamp is the latest of four candidates: the wire end, *E_g*, one
+cycle from now, and *E_q*. The wire end is the wire unit's ``wire_ahead``,
+or the end of the frame that departs in the same cycle. One cycle from now
+stays a candidate in that case too, because a frame end at the far edge of
+the window counts as behind. When the next command belongs to the group that
+departs in the same cycle, the group's new *E_g* is taken apart into its
+terms (peak end, bucket tail, *S_g* + *w* · *I_s*), which then replace the
+wire end and one cycle from now, so no result of the departure feeds a
+compare in that cycle. Group state for
 the next command comes from, in order: the departure one cycle back, the
 departure two cycles back, or the command's own copy, which tracks the write
 port while the command waits. A disabled group contributes no candidate and
@@ -777,14 +821,18 @@ waiting commands       ``cbtm_dispatch``           8 × 533                     
 scheduler payload      ``cbtm_sched``              8,192 × 374                 1R1W   ``sched_entry_t`` (entry, tie stamp, carried descriptor) of every queue in a heap
 heap levels 5 to 11    ``cbtm_sched_heap``         16–1,024 × 242              1R1W   one side of the sibling pairs of a level, 14 RAMs per class
 route FIFO banks       ``cbtm_qstate_entry_fifo``  4 × 12 × 251                1R1W   two banks per route FIFO, written in turn
-counters               ``cbtm_regs_counter_bank``  8,192 × 64, 2 × 8,192 × 32  1R1W   conforming wire bytes, drops, late departures
+counters, 2 copies     ``cbtm_regs_counter_bank``  8,192 × 65, 2 × 8,192 × 33  1R1W   conforming wire bytes, drops, late departures, each with its epoch bit
+clear epochs           ``cbtm_regs_counter_bank``  6 × 8,192 × 1               1R1W   clear epoch of every queue, two copies per counter
+retire count, mirror   ``cbtm_desc_store``         8,192 × 17                  1R1W   departures of the queue, for the increment and for the enqueue pipeline
 =====================  ==========================  ==========================  =====  =================================================================================
 
 We kept more copies than one RAM per structure would need, each to give a
 second pipeline its own read port: the two state copies (write path and
 activations), the two descriptor-store mirrors (enqueue and pop), the second
-tail copy at every wheel level (insert and release), and the second group
-state copy with its τ copy (lookups and scrubber). The occupancy bits of every wheel level and
+tail copy at every wheel level (insert and release), the second group
+state copy with its τ copy (lookups and scrubber), the counter copies and
+their epoch copies (events and register accesses), and the retire mirror
+(departures and enqueues). The occupancy bits of every wheel level and
 the per-queue flags are flops.
 
 Ordering and hazards

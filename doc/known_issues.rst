@@ -59,13 +59,6 @@ Failing tests
        that the bench and the design read differently: the bench sums the
        charges of every unpaused class, the design only those of the entry's
        class and above (``doc/architecture.rst``, departures from the plan).
-   * - ``dispatch-window-edge``
-     - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
-       as behind by the window rule. The wire unit takes it as ``now``, but
-       the stamp unit keeps its own copy of the wire end and counts it down
-       into the window, so the frame right behind it is stamped behind
-       ``now``. The edge cannot be reached in the full design, where eligible
-       times stay within the largest debt limit (2^42.8 ticks) of ``now``.
 
 Missed targets
 --------------
@@ -160,19 +153,16 @@ Design
   change with either. An enqueue in the response cycle itself is not
   covered by ``top_commit_latency``, because the bench's model orders it
   before the commit.
-- A counter read or clear waits for a cycle without events on its RAM. Under
-  back-to-back departures it can stall the AXI4-Lite port for about
-  (Λ + 5,752) / 376 + 8 cycles, about 660 at the reset Λ and far more at the
-  largest Λ, because the 0.93 departures per cycle are only a long-run bound.
+- The counter RAMs are held twice, so that register accesses have a read
+  port of their own (about 1 Mbit more in the default build), and the six
+  8,192 × 1 clear-epoch RAMs match no ASAP7 macro shape.
 - The 64-cycle ordering rule of the counters holds for late departures only
-  while the queue state table reports a late departure within 65 cycles of
+  while the queue state table reports a late departure within 64 cycles of
   its dispatch handshake. It takes 11 cycles when nothing waits, but the
   feedback FIFO allows longer and nothing bounds it.
 - A counter clear does not cut the three counters at one common point,
   because drops and late events reach the counters later than departures, so
   the specification states the clear rule per counter.
-- A good descriptor can wait a cycle when three drops wait in the drop FIFO
-  behind a register access to the drop counters.
 - While a held scheduler entry has to make way and inserts keep arriving in
   its class, the scheduler's insert port can drop every other cycle (0.75
   entries per cycle in the worst case of ``make test-sched_reduced``).
@@ -233,10 +223,14 @@ Design
 - The dispatch unit test reaches a full group bucket only through a state
   written into the RAM model, and no top-level test sends a whole 16 MiB
   group burst.
-- While a class is paused, the descriptors of its returned picks stay popped
-  and count toward neither the depth nor the shared limit. A burst of
-  returned picks takes the group merge ahead of the direct and wheel inputs
-  for up to about nine cycles per pause.
+- A burst of picks returned by a pause takes the group merge ahead of the
+  direct and wheel inputs for up to about nine cycles per pause.
+- The descriptor store's depth and shared-limit checks count a popped
+  descriptor until dispatch reports its departure, but its number goes back
+  to the free list at the pop. Nothing checks at the top level that every
+  popped descriptor is reported exactly once, other than the conservation
+  assertion of the store's checker (in use equals linked plus popped and not
+  departed).
 - A release response of the descriptor store carries zero in ``next_len``
   and the record fields, because a release reads neither RAM. The store does
   not guard a read of a descriptor that has left its queue, so a reader must
