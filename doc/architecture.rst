@@ -1534,8 +1534,8 @@ every later command of the queue in dispatch is dropped when it reaches the
 next stage (commands carry a ring index for this). Each rewound or dropped
 command gives back its wire reservation, in-flight count and credit as
 ``send_back`` does today. These packets were popped at their pick, so they
-stay in the ring outside the limits, as a packet sent back by a pause on the
-normal path does. The chain restarts from the exact registers. When the pause
+stay in the ring and count toward the limits until they depart, as a packet
+sent back by a pause on the normal path does. The chain restarts from the exact registers. When the pause
 ends, the run continues, and its picks take these packets again without a
 pop. A slot that holds them does not end by the idle count. A global stop
 holds the next stage as today and does not rewind.
@@ -1598,7 +1598,7 @@ fails the load check (*E_g* beyond ``now`` + Λ, or a pending group commit) is
 sent back and its run ended, so the entry formed by the run-end op is
 appended to its (*g*, *c*) list rather than pushed onto its head. That packet
 and the later ones dropped behind it were popped at their picks, so they stay
-in the slot, outside the limits, and the slot is held. Later picks of the
+in the slot, still counted toward the limits, and the slot is held. Later picks of the
 queue compare their queue with the held slots (a 13-bit compare per slot in
 front of ``pop.req_valid``) and take the ring head in place of a pop. A group
 commit waits for dispatch to be idle of the group, and run packets count as
@@ -1693,8 +1693,8 @@ The failing cases of the review, worked through the plan above:
 - ``QUEUE_LIMIT`` 4 on a 100 Gb/s queue of 64-byte frames in class 3: the
   ring reads ahead at most the three descriptors behind the popped one, which
   stay counted in the queue, so the queue never holds more than four and its
-  rejects follow the depth rule of the specification. During a pause only the commands that dispatch held at the
-  cutoff (eight at most) are outside the limits, as today.
+  rejects follow the depth rule of the specification. Commands that
+  dispatch holds through a pause stay counted as well.
 - Queue F (200 Gb/s, τ = 0, 64 bytes) in group G (100 Gb/s, τ = 0), and
   queue Y of class 0 in another group with *D* = *a* + 20,000, where *a* is
   the departure of F's packet *j* − 1. The group bound gives *â*\ :sub:`j` =
