@@ -225,6 +225,13 @@ Design
   group burst.
 - A burst of picks returned by a pause takes the group merge ahead of the
   direct and wheel inputs for up to about nine cycles per pause.
+- When the next command belongs to the enabled group of the command that
+  departs in the same cycle, the stamp of the departure outcome is taken from
+  the group's peak end and bucket terms and *E_q*, without one cycle from
+  now. A peak end at the far edge of the ahead window would then count as
+  behind, and the stamp could fall behind ``now``. Found by reasoning. It
+  cannot be reached in the full design, where eligible times stay within the
+  largest debt limit (2^42.8 ticks) of ``now``, and no test covers it.
 - The descriptor store's depth and shared-limit checks count a popped
   descriptor until dispatch reports its departure, but its number goes back
   to the free list at the pop. Nothing checks at the top level that every
