@@ -201,9 +201,8 @@ typedef struct {
   int depth_can_fail;
   int shared_can_fail;
   int must_reject;
-  uint64_t def_before;
-  uint64_t total_def_before;
-  uint64_t unpres_queues;
+  int64_t held_min;
+  int64_t use_min;
   uint32_t limit;
   uint32_t shared;
   int packet;
@@ -247,6 +246,8 @@ static uint64_t g_errors, g_departures, g_late, g_order_checks, g_wire_bytes;
 static uint64_t g_bound_errors, g_counter_checks;
 static uint64_t g_rejects[8];
 static uint64_t g_total_def, g_total_pres, g_total_hs;
+static uint64_t g_last_hs_cycle;
+static int g_had_hs;
 static int64_t g_total_maybe;
 static uint64_t g_unpres_queues;
 static uint64_t g_cycle, g_stall_cycles;
@@ -758,6 +759,8 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   g_wire_free = (i128)g_now_at_reset;
   g_presented_queue = -1;
   g_total_def = g_total_pres = g_total_hs = 0;
+  g_last_hs_cycle = 0;
+  g_had_hs = 0;
   g_total_maybe = 0;
   g_unpres_queues = 0;
   g_cycle = 0;
@@ -1013,7 +1016,7 @@ void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64
   record_t *r = new_record();
   queue_t *q;
   int was_unpres, pk;
-  uint64_t held_max, in_use_max, shared;
+  uint64_t held, in_use, held_max, in_use_max, shared;
   g_cycle = cycle;
   if (tracing())
     printf("TRACE %llu enqueue queue %u len %u handle %08x\n", (unsigned long long)cycle, queue, length, handle);
@@ -1041,16 +1044,21 @@ void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64
     return;
   }
 
-  held_max = q->n_def + (uint64_t)q->n_maybe - q->n_hs;
-  in_use_max = g_total_def + (uint64_t)g_total_maybe - g_total_hs;
+  /* A descriptor counts until its dispatch handshake, and an enqueue in the
+     cycle of that handshake still counts it. Departures of this cycle have
+     been reported already, so they are added back. Only descriptors whose
+     reject may still come leave the count uncertain. */
+  held = q->n_def - q->n_hs + (q->had_hs && q->last_hs_cycle == cycle ? 1 : 0);
+  in_use = g_total_def - g_total_hs + (g_had_hs && g_last_hs_cycle == cycle ? 1 : 0);
+  held_max = held + (uint64_t)q->n_maybe;
+  in_use_max = in_use + (uint64_t)g_total_maybe;
   shared = g_shared_limit < (uint64_t)g_num_desc ? g_shared_limit : (uint64_t)g_num_desc;
   r->limit = q->limit;
   r->shared = (uint32_t)shared;
   r->depth_can_fail = held_max >= q->limit;
   r->shared_can_fail = in_use_max >= shared;
-  r->def_before = q->n_def;
-  r->total_def_before = g_total_def;
-  r->unpres_queues = g_unpres_queues;
+  r->held_min = (int64_t)held;
+  r->use_min = (int64_t)in_use;
 
   was_unpres = unpresented(q) > 0;
   pk = packet_alloc();
@@ -1083,11 +1091,10 @@ void cbtm_model_enqueue(uint32_t queue, uint32_t length, uint32_t handle, uint64
   }
 }
 
-/* Lower bounds of the held counts at the check, which happens no earlier than
-   now: at most one popped, unpresented descriptor per queue. */
+/* The held counts of the enqueue cycle, without the undecided descriptors
+   ahead, are lower bounds. */
 static int accept_allowed(const record_t *r, char *why, size_t why_len) {
-  const queue_t *q;
-  int64_t held_min, use_min;
+  int64_t held_min = r->held_min, use_min = r->use_min;
   if (r->fixed_reason) {
     snprintf(why, why_len, "reason %d required", r->fixed_reason);
     return 0;
@@ -1096,9 +1103,6 @@ static int accept_allowed(const record_t *r, char *why, size_t why_len) {
     snprintf(why, why_len, "a later descriptor of the queue was dispatched");
     return 0;
   }
-  q = &g_queues[r->queue];
-  held_min = (int64_t)r->def_before - (int64_t)q->n_pres - 1;
-  use_min = (int64_t)r->total_def_before - (int64_t)g_total_pres - (int64_t)r->unpres_queues;
   if (r->depth_can_fail && held_min >= (int64_t)r->limit) {
     snprintf(why, why_len, "queue held at least %lld of limit %u", (long long)held_min, r->limit);
     return 0;
@@ -1111,13 +1115,9 @@ static int accept_allowed(const record_t *r, char *why, size_t why_len) {
 }
 
 static int reject_allowed(const record_t *r, int reason) {
-  const queue_t *q;
-  int64_t held_min;
   if (r->fixed_reason) return reason == r->fixed_reason;
-  q = &g_queues[r->queue];
-  held_min = (int64_t)r->def_before - (int64_t)q->n_pres - 1;
   if (reason == CBTM_REJ_DEPTH) return r->depth_can_fail;
-  if (reason == CBTM_REJ_SHARED) return r->shared_can_fail && held_min < (int64_t)r->limit;
+  if (reason == CBTM_REJ_SHARED) return r->shared_can_fail && r->held_min < (int64_t)r->limit;
   return 0;
 }
 
@@ -1242,8 +1242,10 @@ static int class_masked_recently(int c, uint64_t cycle, uint64_t window) {
 static int group_open(int gn, int64_t adj) {
   const group_t *g = &g_groups[gn];
   int64_t window = order_window();
-  if (!group_may_limit(g)) return 1;
+  /* A commit that disables a group sends its parked entries to their heaps,
+     so the order window after a commit holds for a disabled group too. */
   if (g->n_queued > 0 || g->clear_adj > adj) return 0;
+  if (!group_may_limit(g)) return 1;
   if (g->bad_adj == BAD_FOREVER || g->bad_adj + window >= adj) return 0;
   return g->bounce_adj + window < adj;
 }
@@ -1783,6 +1785,8 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   q->presented = 0;
   q->n_hs++;
   g_total_hs++;
+  g_had_hs = 1;
+  g_last_hs_cycle = cycle;
   q->had_hs = 1;
   q->last_hs_cycle = cycle;
   q->last_event_cycle = cycle;

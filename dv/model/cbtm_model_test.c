@@ -183,6 +183,34 @@ static void test_rejects(void) {
   expect_u64("accepted commit, B = 2^24", (uint64_t)cbtm_model_queue_commit_refused(RATE(64), RATE(64), 1u << 24, 1, 4096), 0);
 }
 
+/* LIMITS UNTIL DEPARTURE
+   Queue 1 has limit 2. Its first descriptor is presented in cycle 25 and
+   departs in cycle 40, so it still counts for enqueues up to cycle 40, which
+   must be rejected, and no longer for one in cycle 42. The enqueue of cycle
+   43 finds two descriptors again and is caught when it is taken. */
+static void test_limit_until_departure(void) {
+  uint64_t before;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  before = cbtm_model_errors();
+  cbtm_model_queue_commit(1, RATE(64), RATE(64), 0, 0x1, 2, 1);
+  cbtm_model_enqueue(1, 64, 0x100, 10);
+  cbtm_model_enqueue(1, 64, 0x101, 11);
+  present(1, 0x100, 64, 0, 145000, 145000, 145000, 1, 0, 0, 25);
+  cbtm_model_enqueue(1, 64, 0x102, 26);
+  reject(1, 4, 0x102, 30);
+  cbtm_model_departure(1, 200000, 40);
+  cbtm_model_enqueue(1, 64, 0x103, 40);
+  reject(1, 4, 0x103, 41);
+  cbtm_model_enqueue(1, 64, 0x104, 42);
+  expect_u64("limit until departure errors", cbtm_model_errors() - before, 0);
+  cbtm_model_quiet(1);
+  cbtm_model_enqueue(1, 64, 0x105, 43);
+  cbtm_model_enqueue(300, 64, 0x106, 44);
+  reject(300, 1, 0x106, 48);
+  cbtm_model_quiet(0);
+  expect_u64("accept over the limit caught", cbtm_model_errors() - before, 1);
+}
+
 /* WRONG DUE DATE AND PRIORITY
    Queue 10 (class 0) and queue 11 (class 1) both arrive at cycle 10 with
    E = 145,000. Presenting queue 11 at cycle 300 while queue 10 has waited
@@ -932,6 +960,7 @@ int main(void) {
   test_pending_commit();
   test_late();
   test_rejects();
+  test_limit_until_departure();
   test_negative();
   test_admission();
   test_idle_commit();
