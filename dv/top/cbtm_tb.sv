@@ -780,6 +780,8 @@ module cbtm_tb #(
         ar_done = 0;
       end
 
+      review_cycle();
+
       // watchdog
       if (progress || outstanding_total() == 0) last_progress = cycle;
       if (cycle - last_progress > longint'(watchdog_cycles)) begin
@@ -859,6 +861,7 @@ module cbtm_tb #(
     if (global_stop && cycle >= stop_rise + PAUSE_REACTION)
       tb_error($sformatf("queue %0d presented %0d cycles after global_stop rose", q, cycle - stop_rise));
     park_presented();
+    review_presented();
   endfunction
 
   function automatic void dispatch_handshake();
@@ -882,6 +885,7 @@ module cbtm_tb #(
     wire_end_valid = 1;
     cbtm_model_departure(q, {16'd0, dep_time}, cycle);
     park_departed(w, dep_time);
+    review_departed(w, dep_time);
     total_departed++;
     if (near_stamp_now) begin
       if (disp_valid_cycles < 11)
@@ -1400,6 +1404,7 @@ module cbtm_tb #(
 `include "cbtm_tb_park.svh"
 `include "cbtm_tb_rate.svh"
 `include "cbtm_tb_latency.svh"
+`include "cbtm_tb_review.svh"
 `include "cbtm_tb_tests.svh"
 
   // MAIN

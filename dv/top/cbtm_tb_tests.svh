@@ -404,7 +404,8 @@ task automatic test_latency();
 endtask
 
 // The same path for queues of an enabled group that is far within its rate,
-// whose entries go through the admission pipeline of the group limiter
+// whose entries go through the admission pipeline of the group limiter, first
+// alone and then with the packets of other queues of open groups in flight
 task automatic test_latency_group();
   bring_up();
   commit_group(5, 64'd128 << 16, RATE_FASTEST, 2000, 1'b1);
@@ -421,6 +422,7 @@ task automatic test_latency_group();
   latency_queue = -1;
   $display("MEASURE latency_samples %0d", latency_samples);
   report("enqueue_to_tvalid_latency_enabled_group", real'(latency_max), "cycles", "<=", 20.0);
+  latency_group_loaded();
   end_of_test();
 endtask
 
@@ -1568,6 +1570,7 @@ task automatic run_test(string name);
       bit found;
       run_park_test(name, found);
       if (!found) run_rate_test(name, found);
+      if (!found) run_review_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase

@@ -2,7 +2,7 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB_SOURCES := dv/top/cbtm_tb.sv dv/top/cbtm_tb_tests.svh dv/top/cbtm_tb_park.svh dv/top/cbtm_tb_rate.svh \
-	dv/top/cbtm_tb_latency.svh
+	dv/top/cbtm_tb_latency.svh dv/top/cbtm_tb_review.svh
 TOP_MODEL_SOURCES := dv/model/cbtm_model.c dv/model/cbtm_model.h dv/policer/cbtm_policer.h
 TOP_CFLAGS := -std=c11 -O2 -Wall -Wextra -Idv/policer
 
@@ -32,6 +32,7 @@ TOP_TESTS_default := top_random_default top_latency top_turnaround top_r6_empty 
 include dv/top/park.mk
 include dv/top/rate.mk
 include dv/top/latency.mk
+include dv/top/review.mk
 
 TESTS += top_model_selftest $(TOP_TESTS_reduced) $(TOP_TESTS_wrap) $(TOP_TESTS_default)
 
