@@ -571,6 +571,7 @@ task automatic test_group_commit_traffic();
   fork
     feed_backlog(COMMIT_FIRST_QUEUE, COMMIT_QUEUES, 4, 64, stop_at);
   join_none
+  wait_cycles(COMMIT_WINDOW);
   for (int step = 0; step < COMMIT_STEPS; step++) begin
     wait_cycles(COMMIT_SPACING - COMMIT_WINDOW);
     group_commit_step(step, plan_sustain[step], plan_enable[step], sustain_now, enable_now, worst_apply, worst_status);
