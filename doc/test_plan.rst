@@ -57,6 +57,19 @@ The checks below run on every test, whatever it drives:
 - A cycle watchdog fails the run when nothing moves while descriptors are
   outstanding.
 
+Descriptor limits
+-----------------
+
+The model counts a descriptor toward its queue's depth limit and toward
+``SHARED_LIMIT`` from its enqueue handshake to its dispatch handshake, as the
+specification does, whether it waits in its queue, has been picked, or was
+sent back by a pause or a group check. An enqueue in the cycle of a dispatch
+handshake still counts the departing descriptor. The counts in the enqueue
+cycle are therefore exact, except for earlier descriptors whose reject may
+still come. A depth or shared reject is allowed only when the count with
+those descriptors reaches the limit, and an accept only when the count
+without them stays below it.
+
 Order checks
 ------------
 
@@ -138,9 +151,8 @@ presented. Otherwise it takes the earlier commit as applied.
        recorded one. A read of ``PENDING`` 0 with the last generation
        applies the commits in the model
 
-A command that bounces keeps its descriptor popped, and the model's depth
-and shared limit checks already allow one popped, unpresented descriptor
-per queue, as for a paused pick.
+A command that bounces keeps its descriptor, which still counts toward the
+limits until it departs (see the descriptor limits above).
 
 Parking tests
 ~~~~~~~~~~~~~
@@ -380,14 +392,60 @@ Top-level tests
      - enqueue to TVALID of an idle eligible queue, 20 cycles or fewer
    * - ``top_latency_group``
      - reduced
-     - the same for a queue of an enabled group (listed in
-       ``dv/known_failures.txt``)
+     - the same for two queues of an enabled group, 60 packets one at a
+       time, then 1,200 packets of 16 queues in four open groups (100 Gb/s
+       contracts, under 20 Gb/s offered to each), one packet every 3 to 10
+       cycles on a queue with nothing out for 24 cycles, so that the packets
+       before it are still in flight and update their group. Every packet is
+       a sample and must reach TVALID within 20 cycles of its enqueue
+       handshake. 24,700 cycles (listed in ``dv/known_failures.txt``)
    * - ``top_commit_latency``
      - reduced
      - eleven queues each enqueued 1 to 11 cycles after its commit response,
        TVALID within 20 cycles and departure at *E* (the response cycle itself
        is not covered, because the bench's model orders an enqueue before a
        commit response of the same cycle)
+   * - ``top_counter_load``
+     - reduced
+     - 192 queues at 200 Gb/s in all classes with 64-byte frames at full
+       load and ``LOOKAHEAD`` at its largest value (0xFFFFFFFF), with drops of
+       reasons 2 and 3. Picks run at one per cycle until the wire is booked
+       about 220 cycles ahead, where the release lead holds the queues back,
+       and at the line rate after that, so the counters see a departure, and
+       soon a late departure, in most cycles. With that lookahead the order
+       window outlasts the run and no order is judged. The three counters of a busy queue are read every few
+       cycles and cleared every third time. Every value is checked against
+       the model's ordering interval, and every counter read or clear must be
+       answered within 16 cycles of the later of its address handshake and
+       the previous response. The wait from VALID is printed. 16,000 cycles
+       of load, the first access after 300, and 37,800 cycles with the
+       counter scan at the end
+   * - ``top_pause_limits``
+     - reduced
+     - 16 class 0 queues with a depth limit of 2 are filled under a stop.
+       The first command is held by TREADY while picks gather behind it,
+       class 0 is paused and the command is let go. ``SHARED_LIMIT`` is set
+       to the descriptors in use plus 0, 1 or 2, ``DESC_IN_USE`` must read
+       the descriptors enqueued and not departed, and then every class 0
+       queue and some idle class 1 queues get one more descriptor, each
+       accepted or rejected (reasons 4 and 5) as the model decides. Twelve
+       rounds with 64-byte or mixed frames, 9,400 cycles
+   * - ``top_group_commit_traffic``
+     - reduced
+     - a group of 64 backlogged 10 Gb/s queues with 64-byte frames alone on
+       the link, at 20 Gb/s, takes a commit every 3,500 cycles: 25 Gb/s,
+       10 Gb/s, disabled, 20 Gb/s, 25 Gb/s, 10 Gb/s. ``GROUP_STATUS`` is
+       polled until it shows the commit applied, the switch point is the
+       first command under the new group generation in TUSER, and the group
+       must deliver 99 % of its contracts (the old one up to the switch, the
+       new one after it, the line rate while disabled) over 2,000 cycles
+       before the commit and from the commit to 2,000 cycles after the
+       switch, the share used by the parking tests. The contracts stay below
+       the 36 Gb/s of 64-byte frames that one group can return today (see
+       ``top_park_r2``). The model checks each stamp and the policer each
+       departure. 37,200 cycles. Listed in ``dv/known_failures.txt``,
+       because the specification states no bound within which a group
+       commit takes effect
    * - ``top_turnaround``
      - default
      - normal-path turnaround, 16 cycles or fewer
@@ -461,6 +519,13 @@ Top-level tests
      - wrap
      - a 1 Mb/s jumbo-frame queue at its full contract, one gap of 23.6
        million cycles with the entry beyond wheel level 1 and across the wrap
+
+``top_counter_load``, ``top_pause_limits``, ``top_latency_group`` and
+``top_group_commit_traffic`` take 1 to 6 s of wall time each with the ``make
+test`` build. Their load is kept to what each rule needs: the access bound
+and the limits are met or missed within a few hundred cycles of load, the
+latency test needs its 1,000 samples, and the commit test a commit every
+3,500 cycles with 2,000 cycles of rate measurement on each side.
 
 Rate accuracy
 -------------
@@ -957,5 +1022,10 @@ Not checked
   large rate rise on a queue whose last frame was long and slow, because
   the stored eligible time keeps the old peak product, so
   ``top_commit_waiting`` gives the waiting packet a 64-byte frame.
+- The wait for ARREADY or AWREADY of a counter access. The 16-cycle bound
+  runs from the address handshake, so ``top_counter_load`` prints the wait
+  from VALID but does not judge it. Nor is it checked that a counter access
+  never holds the enqueue stream, because the bench cannot tell why
+  ``s_axis_enq_tready`` is low.
 - Departure reports in the handshake cycle. The RTL reports one cycle after
   the handshake, so the bench has matched reports only at a delay of 1.
