@@ -413,13 +413,14 @@ Top-level tests
        about 220 cycles ahead, where the release lead holds the queues back,
        and at the line rate after that, so the counters see a departure, and
        soon a late departure, in most cycles. With that lookahead the order
-       window outlasts the run and no order is judged. The three counters of a busy queue are read every few
-       cycles and cleared every third time. Every value is checked against
-       the model's ordering interval, and every counter read or clear must be
-       answered within 16 cycles of the later of its address handshake and
-       the previous response. The wait from VALID is printed. 16,000 cycles
-       of load, the first access after 300, and 37,800 cycles with the
-       counter scan at the end
+       window outlasts the run and no order is judged. The three counters of
+       a busy queue are read every few cycles and cleared every third time.
+       Every value is checked against the model's ordering interval, and
+       every counter read or clear must be answered within 16 cycles of the
+       later of its address handshake and the previous response. The wait
+       from VALID is printed. 16,000 cycles of load, the first access after
+       300, and 37,800 cycles with the counter scan at the end (listed in
+       ``dv/known_failures.txt``)
    * - ``top_pause_limits``
      - reduced
      - 16 class 0 queues with a depth limit of 2 are filled under a stop.
@@ -429,7 +430,8 @@ Top-level tests
        the descriptors enqueued and not departed, and then every class 0
        queue and some idle class 1 queues get one more descriptor, each
        accepted or rejected (reasons 4 and 5) as the model decides. Twelve
-       rounds with 64-byte or mixed frames, 9,400 cycles
+       rounds with 64-byte or mixed frames, 9,400 cycles (listed in
+       ``dv/known_failures.txt``)
    * - ``top_group_commit_traffic``
      - reduced
      - a group of 64 backlogged 10 Gb/s queues with 64-byte frames alone on
@@ -443,9 +445,9 @@ Top-level tests
        switch, the share used by the parking tests. The contracts stay below
        the 36 Gb/s of 64-byte frames that one group can return today (see
        ``top_park_r2``). The model checks each stamp and the policer each
-       departure. 37,200 cycles. Listed in ``dv/known_failures.txt``,
-       because the specification states no bound within which a group
-       commit takes effect
+       departure. 37,200 cycles. The specification states no bound within
+       which a group commit takes effect, so the test fails on that alone
+       (listed in ``dv/known_failures.txt``)
    * - ``top_turnaround``
      - default
      - normal-path turnaround, 16 cycles or fewer
