@@ -37,20 +37,6 @@ Failing tests
        with other packets in flight. Since the queue commit response waits
        for the commit, one of the 60 packets sent alone takes 64 cycles. Its
        cause has not been found.
-   * - ``top_counter_load``
-     - A counter read or clear is answered only in a cycle without counter
-       events. With 64-byte frames at full load and ``LOOKAHEAD`` at
-       0xFFFFFFFF, an access is answered up to 306 cycles after its address
-       handshake, against the 16-cycle bound, and 184 of 697 accesses miss
-       it.
-   * - ``top_pause_limits``
-     - A descriptor stops counting toward the depth limit, ``SHARED_LIMIT``
-       and ``DESC_IN_USE`` when it is popped at its pick, while the
-       specification counts it until its dispatch handshake. With class 0
-       paused and its picks sent back, ``DESC_IN_USE`` reads 23 with 31
-       descriptors not departed, enqueues to queues at their depth limit are
-       accepted, and others are rejected for the shared limit where the
-       depth limit decides.
    * - ``top_group_commit_traffic``
      - The specification states no bound within which a group commit takes
        effect. The test measures up to 131 cycles from the write handshake
@@ -128,11 +114,6 @@ Missed targets
      - 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60
        samples sent alone
      - ``make test-top_latency_group``
-   * - Counter read or clear under traffic, from the address handshake to
-       the response
-     - 16 cycles or fewer
-     - 306 cycles
-     - ``make test-top_counter_load``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
