@@ -12,7 +12,7 @@ TOP_POLICER := dv/policer/cbtm_policer.c
 TOP_WRAP_NOW := 48\'hFFFF_FD9D_A600
 
 TOP_VERILATOR_FLAGS := $(VERILATOR_TEST_FLAGS) --coverage-user --timescale 1ns/1ps -Idv/top \
-	--top-module cbtm_tb $(TOP_EXTRA_FLAGS)
+	--top-module cbtm_tb -MAKEFLAGS --file=$(abspath dv/top/coroutine.mk) $(TOP_EXTRA_FLAGS)
 
 TOP_FILELIST_default := -f rtl/cbtm.f
 TOP_FILELIST_reduced := -f rtl/cbtm_reduced.f
@@ -94,7 +94,7 @@ test-top_model_selftest: $(TOP_BUILD)/model/cbtm_model_test
 # SIMULATORS
 # The Verilator makefile does not track the model library, so the old binary
 # is removed to force the link.
-$(TOP_BUILD)/%/Vcbtm_tb: $(TOP_TB_SOURCES) $(RTL_SOURCES) $(TOP_BUILD)/model/libcbtm_model.a
+$(TOP_BUILD)/%/Vcbtm_tb: $(TOP_TB_SOURCES) $(RTL_SOURCES) $(TOP_BUILD)/model/libcbtm_model.a dv/top/coroutine.mk
 	@mkdir -p $(@D)
 	@rm -f $@
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_FILELIST_$*) -f rtl/cbtm_chk.f dv/top/cbtm_tb.sv \
