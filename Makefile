@@ -21,17 +21,27 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial
 
 TESTS :=
 
-.PHONY: all ci lint elab test synth list-tests clean
+.PHONY: all ci ci-test ci-formal lint elab test synth list-tests clean
 
 all: lint elab test
 
-# The continuous integration run, in this order
+# The continuous integration run. Lint and elaboration are short
+# single-threaded runs and go side by side. With four cores or more, the
+# proofs run beside the tests, whose last part is a few long simulations. On
+# fewer cores they wait for the tests, because the proof engines have
+# wall-clock time limits.
+CI_SIDE_BY_SIDE := $(shell [ $(JOBS) -ge 4 ] && echo 2 || echo 1)
+
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) formal
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
+	$(MAKE) --no-print-directory -j $(CI_SIDE_BY_SIDE) ci-test ci-formal
 	$(MAKE) mutants
+
+ci-test:
+	$(MAKE) test
+
+ci-formal:
+	$(MAKE) formal
 
 # LINT
 lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
@@ -135,30 +145,39 @@ $(SYNTH_DIR)/parts/%.v: $(SYNTH_DIR)/parts/%.il
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.
 .PHONY: mutants
 mutants:
-	scripts/run_mutants
+	scripts/run_mutants --jobs $(JOBS)
 
 # FORMAL
 # Every task must end in PASS. sby exits non-zero on FAIL, UNKNOWN, TIMEOUT
 # and ERROR, and the status files are counted so that a task that never ran
 # also fails.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TASKS := stream_fifo4 stream_fifo3 stream_skid desc_store_bmc wheel_bmc
+# Longest first
+FORMAL_TASKS := wheel_bmc desc_store_bmc stream_fifo4 stream_fifo3 stream_skid
 FORMAL_SIM_SOURCES := rtl/cbtm_fifo.sv rtl/cbtm_skid.sv syn/formal/cbtm_stream_formal.sv \
 	syn/formal/cbtm_stream_token_checker.sv syn/formal/cbtm_stream_bind.sv \
 	syn/formal/cbtm_stream_formal_tb.sv
 
-.PHONY: formal formal-faults
+.PHONY: formal formal-faults formal-sim
 
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_DIR)
-	sby -f --prefix $(FORMAL_DIR)/stream syn/formal/cbtm_stream.sby
-	sby -f --prefix $(FORMAL_DIR)/desc_store syn/formal/cbtm_desc_store.sby
-	sby -f --prefix $(FORMAL_DIR)/wheel syn/formal/cbtm_wheel.sby
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(addprefix formal-task-,$(FORMAL_TASKS)) formal-sim
 	@for task in $(FORMAL_TASKS); do \
 	  grep -q '^PASS' $(FORMAL_DIR)/$${task}/status 2>/dev/null \
 	    || { echo "formal: $$task did not pass"; exit 1; }; \
 	done
+
+# One sby run per task, so that the tasks run side by side. The task name is
+# the sby file name and the task of that file, joined by an underscore.
+formal_file = $(patsubst %_$(lastword $(subst _, ,$(1))),%,$(1))
+
+formal-task-%:
+	sby -f --prefix $(FORMAL_DIR)/$(call formal_file,$*) syn/formal/cbtm_$(call formal_file,$*).sby \
+	  $(lastword $(subst _, ,$*))
+
+formal-sim:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS) \
 	  --Mdir $(FORMAL_DIR)/sim --top-module cbtm_stream_formal_tb $(FORMAL_SIM_SOURCES)
 	$(FORMAL_DIR)/sim/Vcbtm_stream_formal_tb
