@@ -27,3 +27,9 @@ $(BUILD)/regs/%/run.log: $(REGS_SOURCES) dv/regs/test.mk regs-always
 
 .PHONY: regs-always
 regs-always:
+
+# One build alone, for the mutation runs. Both are part of test-regs.
+.PHONY: test-regs_default test-regs_reduced
+test-regs_default test-regs_reduced: test-regs_%: $(BUILD)/regs/%/run.log
+	grep -q '^PASS regs' $<
+	! grep -q 'FAIL\|%Error' $<
