@@ -152,30 +152,28 @@ mutants:
 # and ERROR, and the status files are counted so that a task that never ran
 # also fails.
 FORMAL_DIR := $(BUILD)/formal
-# Longest first
-FORMAL_TASKS := wheel_bmc desc_store_bmc stream_fifo4 stream_fifo3 stream_skid
+FORMAL_TASKS := stream_fifo4 stream_fifo3 stream_skid desc_store_bmc wheel_bmc
 FORMAL_SIM_SOURCES := rtl/cbtm_fifo.sv rtl/cbtm_skid.sv syn/formal/cbtm_stream_formal.sv \
 	syn/formal/cbtm_stream_token_checker.sv syn/formal/cbtm_stream_bind.sv \
 	syn/formal/cbtm_stream_formal_tb.sv
 
-.PHONY: formal formal-faults formal-sim
+.PHONY: formal formal-faults formal-sim formal-wheel formal-desc_store formal-stream
 
+# The three sby files run side by side, the longest first, and sby runs the
+# tasks of one file side by side itself. The tasks of one file share its
+# status database, so a file is never split over several sby runs.
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_DIR)
-	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(addprefix formal-task-,$(FORMAL_TASKS)) formal-sim
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target formal-wheel formal-desc_store \
+	  formal-stream formal-sim
 	@for task in $(FORMAL_TASKS); do \
 	  grep -q '^PASS' $(FORMAL_DIR)/$${task}/status 2>/dev/null \
 	    || { echo "formal: $$task did not pass"; exit 1; }; \
 	done
 
-# One sby run per task, so that the tasks run side by side. The task name is
-# the sby file name and the task of that file, joined by an underscore.
-formal_file = $(patsubst %_$(lastword $(subst _, ,$(1))),%,$(1))
-
-formal-task-%:
-	sby -f --prefix $(FORMAL_DIR)/$(call formal_file,$*) syn/formal/cbtm_$(call formal_file,$*).sby \
-	  $(lastword $(subst _, ,$*))
+formal-wheel formal-desc_store formal-stream: formal-%:
+	sby -f --prefix $(FORMAL_DIR)/$* syn/formal/cbtm_$*.sby
 
 formal-sim:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS) \
