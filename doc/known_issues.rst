@@ -342,8 +342,13 @@ Verification
   (the release forward removed, every drained list ended at its head) are
   not caught within 20 cycles, and the payload check and progress bound have
   no concurrent form in the simulation checker.
-- Verilator inlines every testbench task into one coroutine, so each
-  top-level build takes 5 to 8 minutes.
+- Verilator inlines every testbench task into one coroutine of about 22 MB
+  of C++. That file is now compiled at ``-O0`` (``dv/top/coroutine.mk``),
+  which takes the reduced and wrap builds from over 15 minutes of CPU time
+  to under 4, measured on a loaded machine (``doc/test_plan.rst``, CI run
+  time). The default build still spends about 17 minutes of CPU time in its
+  other generated files at ``-Os``, and which file sets that time was not
+  found.
 
 Timing
 ~~~~~~

@@ -47,9 +47,12 @@ make, and SymbiYosys for the proofs. The test command is
 make ci
 ```
 
-which runs `make lint`, `make elab`, `make test`, `make formal` and
-`make mutants` in that order. `.ci/run` installs what is missing and calls
-it. While working, `make lint elab test` runs the faster checks.
+which runs `make lint` and `make elab` side by side, then `make test`,
+`make formal` and `make mutants`, with as many jobs as `nproc` gives. With
+four cores or more the proofs run beside the tests. `.ci/run` installs what
+is missing and calls it. While working, `make lint elab test` runs the faster
+checks. The CI run time and how the tests are scheduled are described in
+`doc/test_plan.rst`.
 
 | Target | What it does |
 |---|---|
@@ -57,7 +60,7 @@ it. While working, `make lint elab test` runs the faster checks.
 | `make elab` | Yosys reads the whole design and fails on latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store, and a bounded check of the timing wheel (`doc/formal.rst`) |
-| `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against its unit test (`doc/mutants.rst`) |
+| `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against the unit test named in its row (`doc/mutants.rst`) |
 | `make synth` | Yosys synthesis on ASAP7, one process per unit and class heap, and OpenSTA timing at 320 MHz (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over the reduced top-level tests and the unit tests, about 35 minutes (outside CI) |
 
