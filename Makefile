@@ -21,17 +21,27 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial
 
 TESTS :=
 
-.PHONY: all ci lint elab test synth list-tests clean
+.PHONY: all ci ci-test ci-formal lint elab test synth list-tests clean
 
 all: lint elab test
 
-# The continuous integration run, in this order
+# The continuous integration run. Lint and elaboration are short
+# single-threaded runs and go side by side. With four cores or more, the
+# proofs run beside the tests, whose last part is a few long simulations. On
+# fewer cores they wait for the tests, because the proof engines have
+# wall-clock time limits.
+CI_SIDE_BY_SIDE := $(shell [ $(JOBS) -ge 4 ] && echo 2 || echo 1)
+
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) formal
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
+	$(MAKE) --no-print-directory -j $(CI_SIDE_BY_SIDE) ci-test ci-formal
 	$(MAKE) mutants
+
+ci-test:
+	$(MAKE) test
+
+ci-formal:
+	$(MAKE) formal
 
 # LINT
 # Units that no build instantiates yet are linted and elaborated through
@@ -192,7 +202,7 @@ synth-unit:
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.
 .PHONY: mutants
 mutants:
-	scripts/run_mutants
+	scripts/run_mutants --jobs $(JOBS)
 
 # FORMAL
 # Every task must end in PASS. sby exits non-zero on FAIL, UNKNOWN, TIMEOUT
@@ -204,18 +214,25 @@ FORMAL_SIM_SOURCES := rtl/cbtm_fifo.sv rtl/cbtm_skid.sv syn/formal/cbtm_stream_f
 	syn/formal/cbtm_stream_token_checker.sv syn/formal/cbtm_stream_bind.sv \
 	syn/formal/cbtm_stream_formal_tb.sv
 
-.PHONY: formal formal-faults
+.PHONY: formal formal-faults formal-sim formal-wheel formal-desc_store formal-stream
 
+# The three sby files run side by side, the longest first, and sby runs the
+# tasks of one file side by side itself. The tasks of one file share its
+# status database, so a file is never split over several sby runs.
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_DIR)
-	sby -f --prefix $(FORMAL_DIR)/stream syn/formal/cbtm_stream.sby
-	sby -f --prefix $(FORMAL_DIR)/desc_store syn/formal/cbtm_desc_store.sby
-	sby -f --prefix $(FORMAL_DIR)/wheel syn/formal/cbtm_wheel.sby
+	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target formal-wheel formal-desc_store \
+	  formal-stream formal-sim
 	@for task in $(FORMAL_TASKS); do \
 	  grep -q '^PASS' $(FORMAL_DIR)/$${task}/status 2>/dev/null \
 	    || { echo "formal: $$task did not pass"; exit 1; }; \
 	done
+
+formal-wheel formal-desc_store formal-stream: formal-%:
+	sby -f --prefix $(FORMAL_DIR)/$* syn/formal/cbtm_$*.sby
+
+formal-sim:
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS) \
 	  --Mdir $(FORMAL_DIR)/sim --top-module cbtm_stream_formal_tb $(FORMAL_SIM_SOURCES)
 	$(FORMAL_DIR)/sim/Vcbtm_stream_formal_tb
