@@ -71,6 +71,8 @@ foreach line [read_lines $out/modules.txt] {
   } elseif {[regexp {^cbtm_sched_heap\$cbtm_top\.u_sched\.g_class\[(\d+)\]\.u_heap$} \
       $module -> class]} {
     lappend heaps [list $module $class]
+  } elseif {$module eq {cbtm_wheel$cbtm_top.u_group.u_timer.u_wheel}} {
+    set timer_wheel $module
   }
 }
 if {[llength $units] == 0} {
@@ -79,9 +81,15 @@ if {[llength $units] == 0} {
 if {[llength $heaps] == 0} {
   error "no class heaps found in the scheduler"
 }
+if {![info exists timer_wheel]} {
+  error "no timer wheel found in the group limiter"
+}
 
-# The class heaps are parts of their own. Flattened, the full-size scheduler
-# is one netlist of about 750,000 gates, too large for abc in a practical time.
+# SUB-BLOCKS
+# The class heaps and the group timer wheel are parts of their own, because
+# a unit above 60,000 cells is laid out as these blocks and its remainder.
+# Flattened, the full-size scheduler would also be one netlist of about
+# 750,000 gates, too large for abc in a practical time.
 set parts $units
 foreach heap $heaps {
   lassign $heap module class
@@ -89,6 +97,9 @@ foreach heap $heaps {
   yosys chtype -map $module cbtm_sched_heap${class} cbtm_sched
   lappend parts sched_heap${class}
 }
+yosys rename $timer_wheel cbtm_group_timer_wheel
+yosys chtype -map $timer_wheel cbtm_group_timer_wheel
+lappend parts group_timer_wheel
 yosys hierarchy -check -top $top
 puts "parts: $parts"
 
