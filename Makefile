@@ -77,9 +77,9 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTHESIS
-# Synthesis and static timing on ASAP7 at the slow corner. Each unit and each
-# class heap is synthesized by its own Yosys process, and the stitched netlist
-# is timed as a whole.
+# Synthesis and static timing on ASAP7 at the slow corner. Each unit, each
+# class heap and the group timer wheel is synthesized by its own Yosys
+# process, and the stitched netlist is timed as a whole.
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_FILELIST ?= rtl/cbtm.f
 SYNTH_JOBS ?= 4
@@ -90,7 +90,7 @@ SYNTH_LIB_FILES := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))
-SYNTH_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'SUMMARY' 'END'
+SYNTH_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'BLOCK BOUNDARIES' 'SUMMARY' 'BLOCK SUMMARY' 'END'
 
 .PHONY: synth synth-parts
 

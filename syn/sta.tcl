@@ -123,6 +123,99 @@ foreach row $summary {
 }
 close $handle
 
+# LAYOUT BLOCKS
+# A part below a unit (a class heap, the group timer wheel) is laid out on its
+# own when its unit is too large for one layout run, and that run sees only
+# the port delays of the SDC. Its boundary slack is taken here from the
+# stitched netlist. A load pin on a net that crosses the boundary carries the
+# worst slack of the paths through it, and every such path crosses.
+proc leaf_loads {nets visited} {
+  set loads {}
+  while {[llength $nets] > 0} {
+    set net [lindex $nets 0]
+    set nets [lrange $nets 1 end]
+    set name [get_full_name $net]
+    if {[dict exists $visited $name]} {
+      continue
+    }
+    dict set visited $name 1
+    foreach pin [get_pins -of_objects $net] {
+      if {![get_property $pin is_hierarchical]} {
+        if {[get_property $pin direction] eq "input"} {
+          lappend loads $pin
+        }
+        continue
+      }
+      foreach next [concat [get_nets -quiet -of_objects $pin] \
+          [get_nets -quiet [get_full_name $pin]]] {
+        lappend nets $next
+      }
+    }
+  }
+  return $loads
+}
+
+set handle [open $out/parts.txt]
+set parts [split [string trim [read $handle]] "\n"]
+close $handle
+set blocks {}
+foreach part $parts {
+  foreach cell [get_cells -hierarchical -quiet -filter "ref_name == cbtm_$part"] {
+    if {[string first / [get_full_name $cell]] >= 0} {
+      lappend blocks [list $part $cell]
+    }
+  }
+}
+if {[llength $blocks] == 0} {
+  fail "no layout block below a unit"
+}
+
+set boundary {}
+set worst_in {INF {}}
+set worst_out {INF {}}
+foreach block $blocks {
+  lassign $block part cell
+  set name [get_full_name $cell]
+  set row [list $part $name]
+  foreach direction {input output} {
+    set worst INF
+    set worst_pin {}
+    foreach pin [get_pins -of_objects $cell -filter "direction == $direction"] {
+      set inner [get_nets -quiet [get_full_name $pin]]
+      set outer [get_nets -quiet -of_objects $pin]
+      if {$direction eq "input"} {
+        set loads [leaf_loads $inner [dict create [get_full_name $outer] 1]]
+      } else {
+        set loads [leaf_loads $outer [dict create [get_full_name $inner] 1]]
+      }
+      foreach load $loads {
+        set slack [get_property $load slack_max]
+        if {$slack < $worst} {
+          set worst $slack
+          set worst_pin $load
+        }
+      }
+    }
+    if {$worst_pin eq {}} {
+      fail "no timed path through the ${direction}s of $name"
+    }
+    lappend row $worst [get_full_name $worst_pin]
+    if {$direction eq "input" && $worst < [lindex $worst_in 0]} {
+      set worst_in [list $worst $worst_pin]
+    }
+    if {$direction eq "output" && $worst < [lindex $worst_out 0]} {
+      set worst_out [list $worst $worst_pin]
+    }
+  }
+  lappend boundary $row
+}
+
+puts "==== BLOCK BOUNDARIES"
+puts "==== WORST PATH INTO A BLOCK"
+report_checks -path_delay max -through [lindex $worst_in 1] -fields {fanout} -digits 1
+puts "==== WORST PATH OUT OF A BLOCK"
+report_checks -path_delay max -through [lindex $worst_out 1] -fields {fanout} -digits 1
+
 puts "==== SUMMARY"
 puts "clock period 3125 ps, slow corner, ideal clock, no wire load"
 puts [format "%-14s %10s %8s %12s %9s %6s  %-14s %s" \
@@ -131,5 +224,14 @@ foreach row $summary {
   lassign $row group slack violations total count cells from start end
   puts [format "%-14s %10s %8d %12s %9d %6d  %-14s %s -> %s" \
     $group [ps $slack] $violations [ps $total] $count $cells $from $start $end]
+}
+
+puts "==== BLOCK SUMMARY"
+puts "worst slack of the paths that cross a layout block boundary, at the first load pin past it"
+puts [format "%-18s %-34s %10s %10s  %s" block instance in_ps out_ps "load pin in; load pin out"]
+foreach row $boundary {
+  lassign $row part name in_slack in_pin out_slack out_pin
+  puts [format "%-18s %-34s %10s %10s  %s; %s" $part $name [ps $in_slack] [ps $out_slack] \
+    $in_pin $out_pin]
 }
 puts "==== END"

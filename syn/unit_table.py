@@ -7,6 +7,9 @@ import sys
 
 FLOP = re.compile(r"^(DFF|ASYNC_DFF|SDF)")
 
+# Cells of one layout run: about 18 GB on ASAP7 and two hours of routing
+LAYOUT_LIMIT = 60_000
+
 
 def fail(message):
     sys.exit(f"unit_table: {message}")
@@ -96,6 +99,29 @@ def main():
     for name, figures, worst in rows:
         print(f"{name:<18} {figures['cells']:>9,} {figures['flops']:>8,} {figures['macros']:>6} "
               f"{figures['ram_bits']:>10,} {figures['area']:>10.1f} {worst:>9}")
+
+    # LAYOUT BLOCKS
+    # A unit over the limit is laid out as the parts below it and its own
+    # remainder, which holds those parts as macros. A unit with no part below
+    # it stays one block whatever its size.
+    blocks = [("top", "top level", own["top"])]
+    for unit in units:
+        figures = total(unit)
+        if figures["cells"] < LAYOUT_LIMIT or not below[unit]:
+            blocks.append((unit, "unit", figures))
+            continue
+        blocks.append((unit, "remainder", own[unit]))
+        for child in sorted(set(below[unit])):
+            blocks.append((child, f"block of {unit}", total(child)))
+
+    print()
+    print(f"layout blocks, limit {LAYOUT_LIMIT:,} cells")
+    print(f"{'block':<18} {'laid out as':<18} {'cells':>9} {'flops':>8} {'macros':>6} "
+          f"{'RAM bits':>10} {'under limit':>11}")
+    for name, kind, figures in blocks:
+        under = "yes" if figures["cells"] < LAYOUT_LIMIT else "NO"
+        print(f"{name:<18} {kind:<18} {figures['cells']:>9,} {figures['flops']:>8,} "
+              f"{figures['macros']:>6} {figures['ram_bits']:>10,} {under:>11}")
 
 
 if __name__ == "__main__":
