@@ -1767,90 +1767,86 @@ Not built yet
 - Same-queue runs (run registers that compete with the heap roots), so a fast
   queue still goes around the normal loop between packets.
 
-Scheduler heap for the reduced build (planned)
-----------------------------------------------
-
-This section is a proposal and is not built. It was reviewed once (rows H1
-to H4 of ``doc/design_review.rst``). The review found that a class heap is
-not a unit in the sense of the requirements' layout rule, that the heap
-inputs are combinational from three other units, and that the RAM shapes and
-cell margin are not settled, so the proposal is not taken as it stands and
-nothing in the RTL, the layout configuration or ``syn/`` follows it.
+Layout blocks of the reduced build
+----------------------------------
 
 The layout flow routes about 30,000 cells an hour and needs 18 GB for 60,000
-cells on ASAP7, so every layout run of the reduced build must stay under
-60,000 cells. The reduced scheduler has 217,668 cells, four class heaps of
-about 53,900 cells and 2,190 cells of its own (``doc/synthesis.rst``, class
-heap of the reduced build). Four heaps in one run would need about 14,400 cells
-each. The 40 key compares of a heap take about 13,600 cells, and the
-transfer of 104-bit items and 222-bit nodes through each stage takes most of
-the rest, so no trimming of the present pipeline reaches that figure.
+cells on ASAP7, so every layout run must stay under 60,000 cells. The
+reduced build (``rtl/cbtm_reduced.f``) is the one that is laid out, and it is
+laid out unit by unit. A unit over 60,000 cells is laid out as its
+sub-blocks and its remainder:
 
-We propose that the reduced build lays out each class heap as a unit of its
-own, as the other units are laid out, and the scheduler without its heaps.
+- The sub-blocks are the class heaps of the scheduler (``cbtm_sched_heap``,
+  one per class) and the group timer wheel (the ``cbtm_wheel`` instance in
+  ``cbtm_group_timer``).
+- The remainder is the rest of the unit, laid out with its sub-blocks placed
+  as macros.
 
-Storage
-~~~~~~~
+Every run uses the project's one configuration and SDC. Every layout block,
+the group limiter's remainder included, must come under 60,000 cells. A path
+that crosses a block boundary is timed in the parent run with the blocks'
+abstracts, and a path that fails there is fixed in the RTL.
 
-Nothing changes. A heap keeps its root in registers, level 1 in a flop array
-of two nodes and levels 2 to 6 in ten RAMs of 2 to 32 words × 222 bits. The
-four heaps are one module with the same parameters, so one layout of it
-serves every class.
+====================  ==============================================================
+Unit                  Layout blocks
+====================  ==============================================================
+``sched``             four class heaps, and the remainder with the class select,
+                      the output slot and the payload RAM
+``group``             the timer wheel, and the remainder with admission, returns,
+                      parked lists, charges, commits and the scrubber
+every other unit      the whole unit
+====================  ==============================================================
 
-Pipeline
-~~~~~~~~
+The split changes no RTL, so the pipeline, the throughput and the latencies
+of ``doc/interface.rst`` are those of the unit as a whole. ``make synth``
+synthesizes every sub-block as a part of its own, reports the cells of every
+layout block and the worst slack across each block boundary in the stitched
+netlist, and times that netlist as a whole (``doc/synthesis.rst``). The
+blocks that are still over the limit are listed in ``doc/known_issues.rst``.
 
-Nothing changes inside the heap. Its ports already suit a unit boundary:
+Block boundaries
+~~~~~~~~~~~~~~~~
+
+The heap ports suit a block boundary:
 
 - The root outputs come straight from the root registers.
 - ``insert`` and its key come from the entry port or the output slot through
   one mux in ``cbtm_sched``, and ``extract`` from the class select.
-- No path inside the heap crosses to another heap.
+- No path inside a heap crosses to another heap.
 
-With the 1,250 ps input and output delays of ``syn/cbtm.sdc`` on its own
-ports, the heap alone has +476 ps from its inputs, +840 ps between registers
-and macros and +1,655 ps to its outputs, so it can be laid out with the
-project's one configuration and SDC. The scheduler's own run then holds the
-class select, the output slot, the payload RAM and the four heap instances
-as macros.
+The heap inputs still depend combinationally on the group limiter's entry
+port, dispatch's ``picked.ready``, the pause mask and every root's valid
+flag. A path from the admission register of the group limiter through the
+scheduler into a heap root therefore crosses a unit boundary and a block
+boundary in one cycle. This is the path that the parent run must time
+with the real wire delays of the heap ports. Where it fails, the heap inputs
+are driven from flops, without a new stage on the entry path, because the
+20-cycle latency has one cycle of margin.
 
-Throughput
-~~~~~~~~~~
+The timer wheel takes timers from the two arm FIFOs of ``cbtm_group_timer``
+and returns released groups to its armed flags and the request set. Its
+ports are the ``ins`` and ``released`` streams of ``cbtm_wheel`` with the
+time base and configuration.
 
-Nothing changes. Every class still takes one insert and one extract per
-cycle, an insert reaches the root in one cycle, and the return rules of the
-output slot are the same, so the 297.6 Mpps and 100 % figures of the default
-build and the latency of ``doc/interface.rst`` are unaffected.
+Storage
+~~~~~~~
 
-Why it meets the figures
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-- The heap run has 53,925 cells, under the 60,000-cell limit, and takes
-  about two hours to route.
-- The scheduler run has 2,190 cells, one payload RAM and four heap macros.
-- Timing at the unit boundary is met with the project's port delays, as
-  above. The slack between the heap and the scheduler must be checked again
-  after layout, with the real wire delays of the heap ports.
-
-What it needs outside the heap:
-
-- ``make pnr`` must take ``cbtm_sched_heap`` as a unit and place its layout
-  as a macro in the scheduler's run. The synthesis flow already makes every
-  heap a part of its own.
-- No ASAP7 macro has the shape of the ten heap RAMs (2 to 32 × 222). The
-  RAM wrapper must build each from five 32 × 46 macros, which makes 50
-  macros per heap. Level 2 can go back to flops for 2,728 more cells
-  (56,634 in all), and levels 2 and 3 for 9,721 more, which is over the
-  limit.
+A heap keeps its root in registers, level 1 in a flop array of two nodes and
+levels 2 to 6 in ten RAMs of 2 to 32 words × 222 bits. The four heaps are one
+module with the same parameters, so one layout serves every class. No ASAP7
+macro has the shape of the ten heap RAMs or of the scheduler's payload RAM
+(256 × 398). Built from 32 × 46 register files a heap would take 50 macros.
+The wrapper change is open (row H3 of ``doc/design_review.rst``).
 
 Alternative considered
 ~~~~~~~~~~~~~~~~~~~~~~
 
-One pipeline shared by the four classes, with a root per class in registers
-and the levels below in shared RAMs addressed by class, does not fit either.
-By the figures above it would have four roots and six levels, 64 key
+Sizing the reduced build so that the whole scheduler fits one run does not
+work. Four heaps in one run would need about 14,400 cells each, and the 40
+key compares of a heap alone take about 13,600 cells. One pipeline shared by
+the four classes, with a root per class in registers and the levels below in
+shared RAMs addressed by class, would have four roots and six levels, 64 key
 compares (about 21,700 cells) and ten stages of transfer logic at about
 5,000 cells each, over 70,000 cells. A single pipeline also serves one op per
 cycle below the roots, while an arrival into one class and a pull-up in
-another need two, so ``ins.ready`` would drop under mixed traffic. Two
-pipelines would halve the shared saving again.
+another need two, so ``ins.ready`` would drop under mixed traffic.

@@ -304,10 +304,11 @@ Review of the heap layout proposal
 ----------------------------------
 
 The proposal to lay out each class heap of the reduced build as a partition
-of its own (``doc/architecture.rst``, "Scheduler heap for the reduced build
-(planned)") was reviewed once, by reading. Nothing was synthesized or laid
-out for the review. The proposal is not taken as it stands, so no row is
-covered yet.
+of its own was reviewed once, by reading. Nothing was synthesized or laid
+out for the review. H1 is now settled: the reduced build is laid out unit
+by unit, and a unit over 60,000 cells as its sub-blocks and its remainder
+(``doc/architecture.rst``, "Layout blocks of the reduced build"). H2 to H4
+stand.
 
 .. list-table::
    :header-rows: 1
@@ -324,10 +325,15 @@ covered yet.
        unit. A class heap is a partition inside that unit, so the proposal
        takes neither route.
      - medium
-     - Either size the reduced build so that the whole scheduler fits, or
-       have the architecture owner accept heap partitions as a departure.
-       Open.
-     - not covered
+     - Settled. The reduced build is laid out unit by unit. A unit over
+       60,000 cells is laid out as its sub-blocks (each class heap and the
+       group timer wheel) and its remainder, with the sub-blocks as macros,
+       all from the one configuration and SDC. Every layout block must come
+       under 60,000 cells.
+     - cells per layout block in ``make synth
+       SYNTH_FILELIST=rtl/cbtm_reduced.f`` (``doc/synthesis.rst``). The
+       group remainder and the queue state table are still over the limit
+       (``doc/known_issues.rst``)
    * - H2
      - A heap's insert and extract depend combinationally on the group
        limiter's entry port, dispatch's ``picked.ready``, the pause mask and
@@ -335,11 +341,13 @@ covered yet.
        a partition boundary, each run can pass while the stitched path fails
        by about 150 ps.
      - high
-     - Time the stitched netlist over the partitions as the sign-off check,
-       and drive the heap inputs from flops where it fails, without a new
-       pipeline stage on the entry path (the 20-cycle latency has one cycle
-       of margin).
-     - not covered
+     - Time the paths across a block boundary in the parent run with the
+       blocks' abstracts, and fix a failing one in the RTL, for example by
+       driving the heap inputs from flops without a new pipeline stage on
+       the entry path (the 20-cycle latency has one cycle of margin).
+     - partly: ``make synth`` reports the worst slack across every block
+       boundary of the stitched netlist, before layout (+330.5 ps into a
+       heap in the reduced build). The parent layout run is not built
    * - H3
      - The scheduler's payload RAM (256 × 398, written and read in one cycle)
        and the ten heap RAMs have no ASAP7 macro shape. Built from 32 × 46
