@@ -93,16 +93,17 @@ Missed targets
      - -613.1 ps at 149 endpoints, all in the group limiter's projection
        (commit ``cdf2550``, ``doc/synthesis.rst``)
      - ``make synth``
-   * - Cells per unit of the reduced build, for the layout flow
+   * - Cells per layout block of the reduced build
      - under 60,000
-     - scheduler 217,779 (four class heaps of 53,814 to 53,925), group
-       limiter 125,206, queue state table 65,558 (commit ``f5fa6e0``,
-       ``doc/synthesis.rst``)
+     - group limiter remainder 74,862 (its timer wheel 52,381 is under),
+       queue state table 64,603 as one unit with no sub-block (commit
+       ``7c40092``, ``doc/synthesis.rst``). The scheduler's blocks are under:
+       class heaps 53,814 to 53,925, remainder 2,190
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Worst slack at 320 MHz, slow corner, reduced build
      - 0 ps or more
-     - -76.6 ps at 3 endpoints in the group limiter's projection (commit
-       ``f5fa6e0``)
+     - -10.7 ps at 1 endpoint, ``u_return.u_project.owed`` bit 3 of the group
+       limiter, from the group commit's ready flop (commit ``7c40092``)
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Enqueue handshake to TVALID of an idle, eligible queue of an enabled
        group
@@ -134,10 +135,11 @@ Not built yet
   resume op, run seed writes and scrub skip are built and unit-tested, but
   the run slots in dispatch are not, so no run starts and those paths carry
   no traffic at the top level.
-- A restructure of the scheduler heap or a layout partition that brings the
-  reduced build under 60,000 cells per unit. The proposal to lay out each
-  class heap as a unit of its own is in ``doc/architecture.rst`` and is not
-  reviewed.
+- The layout of the reduced build by layout blocks (``doc/architecture.rst``,
+  "Layout blocks of the reduced build"). ``make synth`` reports the cells of
+  every block and the slack across every block boundary, but no layout run
+  takes a block as a macro yet, so no boundary path has been timed with real
+  wires.
 - A commit never shortens the wait of an entry that is already formed. The
   specification bounds that wait by 2 *L*, which is about 9.8 s at 1 Mb/s.
 - ``make coverage`` is not in CI, because it takes about 35 minutes with
@@ -185,6 +187,9 @@ Design
   group limiter stamps at most one entry per cycle.
 - The reduced heap RAMs (2 to 32 × 222 bits, 10 per heap) match no ASAP7
   macro shape, so the layout flow would need five 32 × 46 macros for each.
+- The feedback FIFO of the queue state table is a flop array of 16 × 400
+  bits (6,400 bits), above the 4,096 bits that the layout flow accepts
+  outside a RAM wrapper (``build/synth/flop_arrays.txt`` of ``make synth``).
 - One group returns at most one parked head per six cycles, which caps a
   single over-rate group of 64-byte frames (``top_park_r2``).
 - A heap entry that EDD keeps from being picked holds back its group's parked

@@ -4,8 +4,9 @@ Synthesis and static timing
 ``make synth`` synthesizes the full-size design (the default build of
 ``rtl/cbtm.f``) with Yosys and times the netlist with OpenSTA on ASAP7 at the
 slow corner, at 320 MHz (3,125 ps). It tells the designers which paths must be
-pipelined while the units are still young. It does not replace the layout flow
-of ``make pnr``: there is no placement, no wire load and no clock tree.
+pipelined, and it gives the cells of every layout block of the reduced build.
+It does not replace the layout flow of ``make pnr``: there is no placement, no
+wire load and no clock tree.
 
 The target needs ``FLOW_HOME`` to point at the OpenROAD flow, and writes
 everything into ``build/synth/``. ``SYNTH_FILELIST=rtl/cbtm_reduced.f``
@@ -18,10 +19,11 @@ Flow
 ----
 
 The design is cut into parts, and every part is synthesized by its own Yosys
-process. A part is a unit (an instance in ``cbtm_top``), a class heap of the
-scheduler, or the top level itself. The parts are stitched together again and
-timed as one netlist, so the report still holds the paths between units and
-the ports.
+process. A part is a unit (an instance in ``cbtm_top``), a sub-block of a
+unit (a class heap of the scheduler or the group timer wheel), or the top
+level itself. The parts are stitched together again and timed as one
+netlist, so the report still holds the paths between units, between blocks
+and to the ports.
 
 - The ASAP7 RVT libraries of the slow corner (SS, NLDM: AO, INVBUF, OA, SIMPLE
   and SEQ) are copied from ``$FLOW_HOME/platforms/asap7/lib/NLDM`` and
@@ -35,12 +37,13 @@ the ports.
   (``cbtm_macro_1r1w_<depth>x<width>``) and ``syn/gen_ram_lib.py`` writes a
   Liberty model for each shape used (``build/synth/cbtm_macros.lib``).
 - Each unit module is renamed after its instance (``u_calc_activate`` becomes
-  ``cbtm_calc_activate``), and each class heap after its class
-  (``cbtm_sched_heap0``). Every part is written as RTLIL to
-  ``build/synth/parts/<part>.il``, with the parts below it as black boxes. The
-  heaps are parts of their own because the flattened full-size scheduler is
-  about 750,000 generic gates, too large for abc in a practical time, and
-  because the eight full-size heaps can then be mapped in parallel.
+  ``cbtm_calc_activate``), each class heap after its class
+  (``cbtm_sched_heap0``), and the timer wheel of the group limiter becomes
+  ``cbtm_group_timer_wheel``. Every part is written as RTLIL to
+  ``build/synth/parts/<part>.il``, with the parts below it as black boxes.
+  The flattened full-size scheduler would also be about 750,000 generic
+  gates, too large for abc in a practical time, and the eight full-size heaps
+  are mapped in parallel.
 - ``make`` runs ``syn/synth.tcl`` on every part, largest RTLIL file first, with
   up to ``SYNTH_JOBS`` at once. Everything inside a part is flattened.
 - Arrays outside the RAM wrappers are built from flops. They are listed with
@@ -54,11 +57,13 @@ the ports.
 - The part netlists are concatenated into ``build/synth/cbtm_top.v``.
   ``syn/sta.tcl`` reads the libraries, the macro models, that netlist and
   ``syn/cbtm.sdc``, and writes ``build/synth/timing.rpt``. The target fails when
-  OpenSTA fails, when a unit has no timed endpoint, or when a report section is
-  missing. Negative slack does not fail it.
-- ``syn/unit_table.py`` writes the figures of every unit to
-  ``build/synth/units.txt``, which the target prints after the timing summary.
-  It fails when a part has no statistics or a unit has no worst slack.
+  OpenSTA fails, when a unit has no timed endpoint, when a block boundary has
+  no timed path, or when a report section is missing. Negative slack does not
+  fail it.
+- ``syn/unit_table.py`` writes the figures of every unit and every layout
+  block to ``build/synth/units.txt``, which the target prints after the
+  timing summary. It fails when a part has no statistics or a unit has no
+  worst slack.
 
 Unit table
 ----------
@@ -66,10 +71,24 @@ Unit table
 For every unit, the table gives its cells, flops, RAM macros, the RAM bits of
 those macros (depth times width of each shape), the area including the macro
 stand-ins, and the worst slack from the timing report. A unit contains the
-parts below it, so the ``sched`` row includes the four or eight heaps, and
-the rows below it give the scheduler alone and each heap. Flops are the
-``DFF*``, ``ASYNC_DFF*`` and ``SDF*`` cells of the SEQ library, one per bit. The
-``top`` row holds only the logic between the units.
+parts below it, so the ``sched`` row includes the four or eight heaps and the
+``group`` row the timer wheel, and the rows below each give the unit alone
+and each part. Flops are the ``DFF*``, ``ASYNC_DFF*`` and ``SDF*`` cells of
+the SEQ library, one per bit. The ``top`` row holds only the logic between
+the units.
+
+Layout blocks
+-------------
+
+The reduced build is laid out unit by unit, and a unit over 60,000 cells as
+its sub-blocks and its remainder (``doc/architecture.rst``, "Layout blocks of
+the reduced build"). The second table of ``units.txt`` applies this rule to
+the measured cells. A unit under the limit is one block. A unit over it is
+split into its own part (the remainder, with the sub-blocks as macros) and
+each part below it. A unit with no part below it stays one block whatever
+its size. Each block is marked ``yes`` when it is under 60,000 cells and
+``NO`` otherwise. Cells here are those of our synthesis with black-box RAMs,
+before the layout flow's own resynthesis, buffering and tie cells.
 
 Timing report
 -------------
@@ -81,6 +100,14 @@ slack, the number of failing endpoints, their total negative slack and the
 start and end of the worst path. A path that starts at a port is shown as
 starting in ``top``. ``report_tns``, ``report_wns`` and ``check_setup`` cover
 the whole design.
+
+For every sub-block, the report then gives the worst slack of the paths that
+enter it and of those that leave it. The figure is read at the first load
+pins past the boundary (inside the block for an input, outside for an
+output), because every path through such a pin crosses the boundary. The
+full path of the worst entry and of the worst exit over all blocks follows.
+These are the paths that a block's own layout run sees only as the port
+delays of the SDC.
 
 RAM macros
 ----------
@@ -158,390 +185,17 @@ Limits of the estimate
 Results
 -------
 
-The two tables below predate group parking and have no failing endpoint.
-Group parking fails timing at full size, as described under "Full size with
-group parking" after the tables.
+Every figure below was measured on a shared machine at the slow corner with a
+3,125 ps clock.
 
-Both builds were measured with the per-part flow on a shared machine, at the
-slow corner with a 3,125 ps clock. The
-full-size run measured commit ``d979f11`` and took 42 minutes with four
-parts at a time. An earlier full-size run of commit
-``8de2f52``, before the last changes to the queue state table, the group full
-flag and the pick gate, gave +405.8 ps. The scheduler heap changed after
-``d979f11`` (``doc/architecture.rst``, heap structure), and the full-size
-build has not been synthesized since, so its ``sched`` rows and their slack
-are those of the old heap. The reduced build run measured commit ``4bf9875``
-and took about 10 minutes with two parts at a time on a loaded machine. Its
-worst path is in ``group`` (+502.9 ps) and its scheduler path ends at the
-write data of a heap RAM (+840.2 ps).
+Full size
+~~~~~~~~~
 
-Full size, ``make synth``, commit ``d979f11``:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - RAM macros
-     - RAM bits
-     - Area (um2)
-     - Worst slack (ps)
-   * - logic in ``cbtm_top``
-     - 3
-     - 1
-     - 0
-     - 0
-     - 0.5
-     - 1637.6
-   * - ``calc``
-     - 28,623
-     - 5,802
-     - 0
-     - 0
-     - 4610.9
-     - 563.5
-   * - ``calc_activate``
-     - 28,623
-     - 5,802
-     - 0
-     - 0
-     - 4610.9
-     - 563.5
-   * - ``desc_store``
-     - 5,807
-     - 1,048
-     - 7
-     - 7,266,304
-     - 305932.6
-     - 1267.4
-   * - ``dispatch``
-     - 38,529
-     - 6,189
-     - 1
-     - 4,264
-     - 5820.7
-     - 511.4
-   * - ``group``
-     - 14,930
-     - 1,826
-     - 4
-     - 210,432
-     - 10900.4
-     - 405.7
-   * - ``qstate``
-     - 228,320
-     - 32,985
-     - 8
-     - 7,835,408
-     - 359649.1
-     - 549.7
-   * - ``regs``
-     - 8,160
-     - 1,600
-     - 5
-     - 2,208,768
-     - 93955.1
-     - 1197.9
-   * - ``sched``
-     - 1,397,547
-     - 173,211
-     - 57
-     - 10,931,712
-     - 638565.7
-     - 1290.4
-   * - ``sched`` alone
-     - 4,007
-     - 115
-     - 1
-     - 3,063,808
-     - 129075.8
-     - 
-   * - ``sched_heap0``
-     - 173,936
-     - 21,637
-     - 7
-     - 983,488
-     - 63674.8
-     - 
-   * - ``sched_heap1``
-     - 173,936
-     - 21,637
-     - 7
-     - 983,488
-     - 63674.8
-     - 
-   * - ``sched_heap2``
-     - 174,449
-     - 21,637
-     - 7
-     - 983,488
-     - 63697.7
-     - 
-   * - ``sched_heap3``
-     - 174,449
-     - 21,637
-     - 7
-     - 983,488
-     - 63697.7
-     - 
-   * - ``sched_heap4``
-     - 174,449
-     - 21,637
-     - 7
-     - 983,488
-     - 63697.7
-     - 
-   * - ``sched_heap5``
-     - 174,449
-     - 21,637
-     - 7
-     - 983,488
-     - 63697.7
-     - 
-   * - ``sched_heap6``
-     - 173,936
-     - 21,637
-     - 7
-     - 983,488
-     - 63674.8
-     - 
-   * - ``sched_heap7``
-     - 173,936
-     - 21,637
-     - 7
-     - 983,488
-     - 63674.8
-     - 
-   * - ``wheel``
-     - 93,604
-     - 13,905
-     - 14
-     - 3,510,272
-     - 160203.3
-     - 1297.5
-   * - ``wire``
-     - 1,772
-     - 150
-     - 0
-     - 0
-     - 234.5
-     - 567.2
-   * - total
-     - 1,845,918
-     - 242,519
-     - 96
-     - 31,967,160
-     - 1584483.7
-     - 405.7
-
-Reduced build, ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit
-``4bf9875`` (2,048 wheel slots per level):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - RAM macros
-     - RAM bits
-     - Area (um2)
-     - Worst slack (ps)
-   * - logic in ``cbtm_top``
-     - 3
-     - 1
-     - 0
-     - 0
-     - 0.5
-     - 1674.0
-   * - ``calc``
-     - 28,498
-     - 5,748
-     - 0
-     - 0
-     - 4587.2
-     - 574.2
-   * - ``calc_activate``
-     - 28,498
-     - 5,748
-     - 0
-     - 0
-     - 4587.2
-     - 574.2
-   * - ``desc_store``
-     - 4,935
-     - 914
-     - 7
-     - 373,504
-     - 16381.4
-     - 1465.8
-   * - ``dispatch``
-     - 37,820
-     - 6,111
-     - 1
-     - 4,456
-     - 5749.6
-     - 564.7
-   * - ``group``
-     - 15,035
-     - 1,832
-     - 4
-     - 26,304
-     - 3179.3
-     - 502.9
-   * - ``qstate``
-     - 51,322
-     - 8,896
-     - 8
-     - 253,024
-     - 17786.7
-     - 808.2
-   * - ``regs``
-     - 7,779
-     - 1,514
-     - 5
-     - 73,088
-     - 4214.8
-     - 1222.2
-   * - ``sched``
-     - 217,668
-     - 15,217
-     - 41
-     - 212,000
-     - 34236.9
-     - 840.2
-   * - ``sched`` alone
-     - 2,190
-     - 109
-     - 1
-     - 101,888
-     - 4519.5
-     - 
-   * - ``sched_heap0``
-     - 53,925
-     - 3,777
-     - 10
-     - 27,528
-     - 7452.7
-     - 
-   * - ``sched_heap1``
-     - 53,814
-     - 3,777
-     - 10
-     - 27,528
-     - 7405.9
-     - 
-   * - ``sched_heap2``
-     - 53,925
-     - 3,777
-     - 10
-     - 27,528
-     - 7452.7
-     - 
-   * - ``sched_heap3``
-     - 53,814
-     - 3,777
-     - 10
-     - 27,528
-     - 7405.9
-     - 
-   * - ``wheel``
-     - 52,630
-     - 7,630
-     - 14
-     - 295,680
-     - 19537.9
-     - 1367.6
-   * - ``wire``
-     - 1,759
-     - 146
-     - 0
-     - 0
-     - 231.1
-     - 638.1
-   * - total
-     - 445,947
-     - 53,757
-     - 80
-     - 1,238,056
-     - 110492.5
-     - 502.9
-
-Full size with group parking
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-We ran ``make synth`` (full size, three parts at a time, about 50 minutes on
-a loaded machine) on a scratch merge of the main line with the parking RTL
-before its last fixes. This is not a commit of the main line. The group
-limiter had 285,863 cells and 40,095 flops and failed with -5,805.7 ps at
-6,183 endpoints. The worst path ran from the admission's group register
-through the round-robin search of the return request set, a priority chain
-over all 512 groups, into the return stage.
-
-The search was rebuilt as a tree of two-input selects
-(``rtl/cbtm_first_set.sv``). We then resynthesized only the group, dispatch
-and register parts by hand, with the read and part scripts of ``syn/`` and
-the other parts of the run above, and timed the stitched netlist with
-``syn/sta.tcl``. This is not a make target. The group limiter had 284,583
-cells and failed with -5,182.5 ps at 709 endpoints, and the worst path ran
-from the in-flight pick counts through the search for the next commit to
-apply, another priority chain over 512 groups, into the address of a
-contract RAM. Every other unit passed: ``calc`` +563.5 ps, ``dispatch``
-+505.4 ps, ``qstate`` +535.8 ps, ``sched`` +44.5 ps (from the admission
-register of the group limiter into a heap root), ``wheel`` +1,297.5 ps,
-``wire`` +171.4 ps. The commit search was rebuilt the same way afterwards
-(commit ``38ddf35``), and that RTL has not been synthesized, so the
-remaining 709 endpoints and any path behind them are still open.
-
-The worst path of each unit at full size:
-
-- ``group`` (405.7 ps): the commit conversion, from ``commit_s_point`` to the
-  group state of the lookup pipeline.
-- ``dispatch`` (511.4 ps) and ``wire`` (567.2 ps): the stamp unit's
-  ``cur_at_stamp`` through the handshake select into the group terms of the
-  next departure and into ``wire_free``.
-- ``qstate`` (549.7 ps): the feedback FIFO read pointer through the arrival
-  mark lookup.
-- ``calc`` and ``calc_activate`` (563.5 ps): the bucket-point candidates into
-  the clamp flags of stage 2.
-
-No array built from flops is above the flow's 4,096-bit limit in either build
-(``build/synth/flop_arrays.txt``). The largest are heap level 4 (8 x 484
-bits per class) and the feedback FIFO of the queue state table (16 x 235
-bits).
-
-The reduced build is still too large for the layout flow in two places, the
-scheduler and the group limiter (125,330 cells, run by hand). Its class heaps went from
-105,347 to 53,925 cells each, which is not enough for four of them, so the
-scheduler is listed in ``doc/known_issues.rst``. The section below gives the
-breakdown.
-
-Several units hold more flops than the state they keep, because buffers,
-pipeline copies and bitmaps are built from flops while the per-queue state
-sits in RAM macros:
-
-- Each class heap keeps its root and the flop levels in flops, and every RAM
-  level registers the node of its stage and its last write (see below).
-- ``qstate`` has the three per-queue flag vectors (``entry_out``,
-  ``arrival_mark`` and ``commit_pending``, 24,576 flops at full size), the
-  feedback FIFO (16 x 235 bits), the ten-entry activation park and the
-  operation shadow of the calculator pipeline.
-- ``wheel`` has three occupancy bitmaps of one bit per slot (12,288 flops at
-  full size, 6,144 in the reduced build), each with its own set and clear
-  logic.
-- ``calc`` and ``calc_activate`` keep no per-queue state. Their 5,678 flops
-  each are the registers of the six pipeline stages, which carry the whole
-  operation from stage to stage.
-
-Full size with the commit search rebuilt
-----------------------------------------
-
-``make synth`` on commit ``cdf2550`` of the main line (the commit search
-rebuilt as a select tree, and the run interfaces declared but not used), with
-three parts at a time on a loaded machine, took about 100 minutes. The worst
-slack is -613.1 ps and the total -35,363.7 ps, at 149 endpoints, all in the
-group limiter. Every other unit meets timing.
+``make synth`` on commit ``cdf2550`` of the main line (the commit search of
+the group limiter rebuilt as a select tree, and the run interfaces declared
+but not used), with three parts at a time on a loaded machine, took about
+100 minutes. The worst slack is -613.1 ps and the total -35,363.7 ps, at 149
+endpoints, all in the group limiter. Every other unit meets timing.
 
 =============  ==========  =======  ======  ============  ==========
 Unit           Cells       Flops    Macros  RAM bits      Slack (ps)
@@ -564,13 +218,15 @@ The failing endpoints are the ``owed`` registers of the two projection copies
 flop, whose inverted copy drives 27 loads (798 ps), and then runs through the
 selection of the charges to count and an adder chain into ``owed``.
 
-Reduced build on the same RTL
------------------------------
+Reduced build
+~~~~~~~~~~~~~
 
-``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f`` on commit ``f5fa6e0`` (the
-same RTL as above apart from documents) took about 15 minutes with two parts
-at a time. The worst slack is -76.6 ps and the total -134.1 ps, at three
-``owed`` registers of the group projection, on the path described above.
+``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` on commit
+``7c40092`` (the RTL of main at ``3033987``, with the timer wheel split
+out and the layout block report) took about 16 minutes on a loaded machine.
+The worst slack is -10.7 ps at one endpoint, the ``owed`` register of the
+return side's group projection, on a path that starts at the group commit's
+ready flop. Every other unit meets timing.
 
 =============  ========  ======  ======  =========  ==========
 Unit           Cells     Flops   Macros  RAM bits   Slack (ps)
@@ -578,19 +234,105 @@ Unit           Cells     Flops   Macros  RAM bits   Slack (ps)
 calc           28,499    5,754   0       0          617.8
 calc_activate  28,499    5,754   0       0          617.8
 desc_store     5,446     994     7       373,504    1,406.5
-dispatch       40,051    6,395   1       4,464      414.1
-group          125,206   21,155  54      431,360    -76.6
-qstate         65,558    11,713  8       253,024    889.6
-regs           7,821     1,516   5       73,088     1,223.1
-sched          217,779   15,217  41      212,000    281.6
-wheel          52,632    7,630   14      295,680    1,367.6
-wire           1,759     146     0       0          467.2
-total          573,253   76,275  130     1,643,120  -76.6
+dispatch       40,170    6,395   1       4,464      540.1
+group          127,243   21,822  54      431,360    -10.7
+qstate         64,603    11,713  8       253,024    831.7
+regs           7,798     1,520   5       73,088     1,194.4
+sched          217,779   15,217  41      212,000    330.5
+wheel          52,596    7,630   14      295,680    1,341.6
+wire           1,759     146     0       0          492.8
+total          574,395   76,946  130     1,643,120  -10.7
 =============  ========  ======  ======  =========  ==========
 
-Three units are above the 60,000 cells that one layout run can take: the
-scheduler (its four class heaps have 53,814 to 53,925 cells each and the
-scheduler's own logic 2,190), the group limiter and the queue state table.
+The layout blocks of the same run:
+
+=================  ===============  ======  ======  ======  ========  ============
+Block              Laid out as      Cells   Flops   Macros  RAM bits  Under 60,000
+=================  ===============  ======  ======  ======  ========  ============
+calc               unit             28,499  5,754   0       0         yes
+calc_activate      unit             28,499  5,754   0       0         yes
+desc_store         unit             5,446   994     7       373,504   yes
+dispatch           unit             40,170  6,395   1       4,464     yes
+group              remainder        74,862  14,228  40      233,664   no
+group_timer_wheel  block of group   52,381  7,594   14      197,696   yes
+qstate             unit             64,603  11,713  8       253,024   no
+regs               unit             7,798   1,520   5       73,088    yes
+sched              remainder        2,190   109     1       101,888   yes
+sched_heap0        block of sched   53,925  3,777   10      27,528    yes
+sched_heap1        block of sched   53,925  3,777   10      27,528    yes
+sched_heap2        block of sched   53,925  3,777   10      27,528    yes
+sched_heap3        block of sched   53,814  3,777   10      27,528    yes
+wheel              unit             52,596  7,630   14      295,680   yes
+wire               unit             1,759   146     0       0         yes
+=================  ===============  ======  ======  ======  ========  ============
+
+Two blocks are over the limit, the group limiter's remainder (74,862) and the
+queue state table (64,603), which has no sub-block. The stitched netlist
+links and times as a whole, with the timer wheel's endpoints counted in
+``group``.
+
+Worst slack across the block boundaries in the stitched netlist:
+
+=================  ==============  ===============
+Block              Entering (ps)   Leaving (ps)
+=================  ==============  ===============
+sched_heap0        374.6           2,067.5
+sched_heap1        330.5           2,043.7
+sched_heap2        361.7           1,992.3
+sched_heap3        461.1           2,222.2
+group_timer_wheel  941.8           1,248.8
+=================  ==============  ===============
+
+The worst entering path is the scheduler's worst path. It starts at the
+admission group register of the group limiter (``admit_rd_group``), runs
+through the group limiter's logic and the scheduler's insert mux, and ends
+at a root item of heap 1 after the insert compare, 1,378 ps of it inside the
+heap. The heap alone, with 1,250 ps of input delay on its ports, measured
++476 ps on its inputs at ``4bf9875`` (class heap section below). Neither
+figure has the wires between the blocks, which the parent layout run must
+add. The worst leaving path runs
+from the timer wheel's release slot register through its release logic to
+the admission count of the group timer.
+
+The largest arrays built from flops are the feedback FIFO of the queue state
+table (16 × 400 = 6,400 bits, above the layout flow's 4,096-bit limit), the
+admission stage operation of the group limiter (3,584 bits) and its two
+output FIFOs (8 × 399 bits each).
+
+Earlier runs
+~~~~~~~~~~~~
+
+=========  ==========  ====================================  ===============================================
+Commit     Build       Worst slack                           Notes
+=========  ==========  ====================================  ===============================================
+d979f11    full size   +405.7 ps                             before group parking
+4bf9875    reduced     +502.9 ps                             before group parking, heap at 53,925 cells
+cdf2550    full size   -613.1 ps at 149 endpoints            all in the group projection (``owed``)
+f5fa6e0    reduced     -76.6 ps at 3 endpoints               the same projection path, group 125,206 cells
+=========  ==========  ====================================  ===============================================
+
+Flops above the state
+~~~~~~~~~~~~~~~~~~~~~
+
+Several units hold more flops than the state they keep, because buffers,
+pipeline copies and bitmaps are built from flops while the per-queue state
+sits in RAM macros:
+
+- Each class heap keeps its root and the flop levels in flops, and every RAM
+  level registers the node of its stage and its last write (see below).
+- ``qstate`` has the three per-queue flag vectors (``entry_out``,
+  ``arrival_mark`` and ``commit_pending``, 24,576 flops at full size), the
+  feedback FIFO (16 × 400 bits), the ten-entry activation park and the
+  operation shadow of the calculator pipeline.
+- ``wheel`` and the group timer wheel have three occupancy bitmaps of one bit
+  per slot (12,288 flops at full size, 6,144 in the reduced build), each with
+  its own set and clear logic.
+- The group limiter's remainder has two output FIFOs of 8 × 399 bits, the
+  stage registers of its admission and return pipelines and the two
+  projection copies.
+- ``calc`` and ``calc_activate`` keep no per-queue state. Their flops are the
+  registers of the six pipeline stages, which carry the whole operation from
+  stage to stage.
 
 Class heap of the reduced build
 -------------------------------
@@ -750,6 +492,7 @@ alone. Apart from one bit of each subtree count in the nodes (a node's child
 subtree holds at most 62 items in the reduced build), no field can be
 narrowed without changing the order that ``doc/interface.rst`` specifies,
 because due dates and tie stamps are compared as 48-bit modular differences
-and the queue number is the payload key. The proposal is in ``doc/architecture.rst``, section "Scheduler heap for the
-reduced build (planned)".
+and the queue number is the payload key. The reduced build therefore lays
+out each heap as a block of its own (``doc/architecture.rst``, "Layout
+blocks of the reduced build").
 
