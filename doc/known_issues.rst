@@ -188,8 +188,9 @@ Design
 - The reduced heap RAMs (2 to 32 × 222 bits, 10 per heap) match no ASAP7
   macro shape, so the layout flow would need five 32 × 46 macros for each.
 - The feedback FIFO of the queue state table is a flop array of 16 × 400
-  bits (6,400 bits), above the 4,096 bits that the layout flow accepts
-  outside a RAM wrapper (``build/synth/flop_arrays.txt`` of ``make synth``).
+  bits in the reduced build and 16 × 405 at full size, above the 4,096 bits
+  that the layout flow accepts outside a RAM wrapper
+  (``build/synth/flop_arrays.txt`` of ``make synth``).
 - One group returns at most one parked head per six cycles, which caps a
   single over-rate group of 64-byte frames (``top_park_r2``).
 - A heap entry that EDD keeps from being picked holds back its group's parked
