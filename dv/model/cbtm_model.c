@@ -150,6 +150,7 @@ typedef struct {
      can reach the group limiter until its departure */
   int charge_state; /* 0 none, 1 scheduled, 2 counted */
   int charge_group;
+  int charge_class;
   int charge_seq;
   i128 charge;
 
@@ -181,8 +182,8 @@ typedef struct {
   i128 s_point;
   i128 eligible;
   int64_t clear_adj;  /* stall-adjusted cycle from which a commit no longer matters */
-  i128 charges;       /* charges of entries that can have reached the limiter */
-  int64_t bad_adj;    /* last stall-adjusted cycle in which entries may have parked */
+  i128 charges[8];    /* per class, charges of entries that can have reached the limiter */
+  int64_t bad_adj[8]; /* per class, last stall-adjusted cycle in which entries may have parked */
   int64_t bounce_adj; /* last stall-adjusted cycle in which a command may have bounced */
   uint64_t last_dep_cycle;
   int had_dep;
@@ -496,22 +497,28 @@ static void group_touch(int gn, uint64_t cycle) {
   if (clear > g->clear_adj) g->clear_adj = clear;
 }
 
-/* Entries of a group may park while max(E_g, now) plus the charges of its
-   entries that can have reached the limiter lies beyond now + R. Between two
-   events E_g and the charges stay fixed, so the condition holds from one
-   cycle on, or never while the charges exceed R. The last cycle that may
-   fail is kept. */
+/* Entries of class c of a group may park while max(E_g, now) plus the
+   charges of the group's entries of classes 0 to c that can have reached the
+   limiter lies beyond now + R. Between two events E_g and the charges stay
+   fixed, so the condition holds from one cycle on, or never while the
+   charges exceed R. The last cycle that may fail is kept per class. Pauses
+   are not taken into account, so the sums are never below the limiter's. */
 static void group_eval(int gn) {
   group_t *g = &g_groups[gn];
   int64_t stall = (int64_t)g_stall_cycles;
   int64_t fits;
-  if (g->bad_adj == BAD_FOREVER) g->bad_adj = (int64_t)g_cycle - stall;
-  if (g->charges > (i128)g_release_lead) {
-    g->bad_adj = BAD_FOREVER;
-    return;
+  i128 sum = 0;
+  int c;
+  for (c = 0; c < g_num_classes; c++) {
+    sum += g->charges[c];
+    if (g->bad_adj[c] == BAD_FOREVER) g->bad_adj[c] = (int64_t)g_cycle - stall;
+    if (sum > (i128)g_release_lead) {
+      g->bad_adj[c] = BAD_FOREVER;
+      continue;
+    }
+    fits = cycle_at(g->eligible + sum - (i128)g_release_lead);
+    if (fits > (int64_t)g_cycle && fits - stall > g->bad_adj[c]) g->bad_adj[c] = fits - stall;
   }
-  fits = cycle_at(g->eligible + g->charges - (i128)g_release_lead);
-  if (fits > (int64_t)g_cycle && fits - stall > g->bad_adj) g->bad_adj = fits - stall;
 }
 
 /* A command of the group bounces at the load while E_g lies beyond now + the
@@ -607,7 +614,7 @@ static uint64_t charge_interval(const group_t *g) {
 static void charge_drop(int qn, int eval) {
   queue_t *q = &g_queues[qn];
   if (q->charge_state == 2) {
-    g_groups[q->charge_group].charges -= q->charge;
+    g_groups[q->charge_group].charges[q->charge_class] -= q->charge;
     if (eval) group_eval(q->charge_group);
   }
   q->charge_state = 0;
@@ -617,7 +624,7 @@ static void charge_drop(int qn, int eval) {
 static void charge_count(int qn) {
   queue_t *q = &g_queues[qn];
   q->charge_state = 2;
-  g_groups[q->charge_group].charges += q->charge;
+  g_groups[q->charge_group].charges[q->charge_class] += q->charge;
   group_eval(q->charge_group);
 }
 
@@ -635,6 +642,7 @@ static void charge_update(int qn) {
   interval = charge_interval(g);
   if (interval == 0) return;
   q->charge_group = q->entry.group;
+  q->charge_class = q->entry.cls;
   q->charge = ceil_ticks((i128)q->entry.wire * interval);
   ready = cycle_at(q->entry.eligible - (i128)g_release_lead - 2 * FINE_SLOT);
   if (ready <= (int64_t)g_cycle) {
@@ -694,7 +702,7 @@ static void free_queue(queue_t *q) {
 
 void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_descriptors,
                      uint64_t now_at_reset) {
-  int i;
+  int i, k;
   if (g_queues) {
     for (i = 0; i < g_num_queues; i++) free_queue(&g_queues[i]);
   }
@@ -746,7 +754,7 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
     g_groups[i].s_point = MINUS_INF_FRAC;
     g_groups[i].eligible = MINUS_INF;
     g_groups[i].clear_adj = INT64_MIN;
-    g_groups[i].bad_adj = INT64_MIN;
+    for (k = 0; k < 8; k++) g_groups[i].bad_adj[k] = INT64_MIN;
     g_groups[i].bounce_adj = INT64_MIN;
   }
 
@@ -1239,12 +1247,12 @@ static int class_masked_recently(int c, uint64_t cycle, uint64_t window) {
 /* An entry of a group that can limit is judged only once the group has let
    every entry through for an order window, with no commit pending or recent.
    Past 2^46 ticks in a heap the due-date order is not kept. */
-static int group_open(int gn, int64_t adj) {
+static int group_open(int gn, int cls, int64_t adj) {
   const group_t *g = &g_groups[gn];
   int64_t window = order_window();
   if (!group_may_limit(g)) return 1;
   if (g->n_queued > 0 || g->clear_adj > adj) return 0;
-  if (g->bad_adj == BAD_FOREVER || g->bad_adj + window >= adj) return 0;
+  if (g->bad_adj[cls] == BAD_FOREVER || g->bad_adj[cls] + window >= adj) return 0;
   return g->bounce_adj + window < adj;
 }
 
@@ -1253,7 +1261,7 @@ static int judgeable(const heap_item_t *it, uint64_t cycle) {
   int64_t adj = adjusted(cycle);
   if ((i128)(adj - it->ready) * TICKS_PER_CYCLE > (i128)HEAP_WAIT_LIMIT) return 0;
   if (q->entry.group >= g_num_groups) return 1;
-  return group_open(q->entry.group, adj);
+  return group_open(q->entry.group, q->entry.cls, adj);
 }
 
 /* A parked list leaves in the order it entered, and a returned entry keeps
@@ -1286,12 +1294,15 @@ static int64_t earliest_insert(const queue_t *q, const packet_t *p) {
 static void note_group(int qn, uint64_t cycle) {
   const queue_t *q = &g_queues[qn];
   const group_t *g;
+  i128 charges = 0;
+  int c;
   if (q->entry.group >= g_num_groups) return;
   g = &g_groups[q->entry.group];
   if (!g->act.enable) return;
-  model_note("queue %d: group %d E_g is %lld ticks from now, charges %lld ticks, open from cycle %lld, ready since cycle %lld",
-             qn, q->entry.group, (long long)(g->eligible - now_abs(cycle)), (long long)g->charges,
-             (long long)(g->bad_adj + order_window() + (int64_t)g_stall_cycles),
+  for (c = 0; c <= q->entry.cls && c < g_num_classes; c++) charges += g->charges[c];
+  model_note("queue %d: group %d E_g is %lld ticks from now, charges of classes 0 to %d %lld ticks, open from cycle %lld, ready since cycle %lld",
+             qn, q->entry.group, (long long)(g->eligible - now_abs(cycle)), q->entry.cls, (long long)charges,
+             (long long)(g->bad_adj[q->entry.cls] + order_window() + (int64_t)g_stall_cycles),
              (long long)cycle_at(q->entry.eligible - (i128)g_release_lead));
 }
 

@@ -543,7 +543,10 @@ static void test_bound(void) {
    order window (a group commit in cycle 250), when the group is far from
    eligible (1 Mb/s peak, E_g = 120,000 + 84 * 12,800,000), and when one
    entry's charge exceeds R (1 Mb/s sustained, 64.0 peak, charge
-   84 * 12,800,000), because its entries may park. */
+   84 * 12,800,000), because its entries may park. A 9,216-byte frame of
+   class 1 in the group (queue 75, charge 591,104, above R) leaves the
+   overtaking an error, because the charges of a lower class do not count
+   toward the projection of class 0. */
 static uint64_t group_order_case(int variant) {
   uint64_t before;
   uint64_t group_peak = variant == 3 ? RATE(SUSTAIN_1M) : RATE(64);
@@ -554,10 +557,12 @@ static uint64_t group_order_case(int variant) {
   cbtm_model_queue_commit(70, RATE(64), RATE(64), 0, 0x50001, 16, 1);
   cbtm_model_queue_commit(71, RATE(64), RATE(64), 0, 0x60001, 16, 1);
   cbtm_model_queue_commit(74, RATE(64), RATE(64), 0, 0x50001, 16, 1);
+  cbtm_model_queue_commit(75, RATE(64), RATE(64), 0, 0x50011, 16, 1);
   cbtm_model_enqueue(72, 64, 0x7200, 5);
   cbtm_model_enqueue(70, 64, 0x7000, 10);
   cbtm_model_enqueue(71, 64, 0x7100, 11);
   if (variant == 2) cbtm_model_enqueue(74, 64, 0x7400, 12);
+  if (variant == 5) cbtm_model_enqueue(75, 9216, 0x7500, 12);
   present(72, 0x7200, 64, 2, 120000, 120000, 120000, 1, 1, 5, 24);
   cbtm_model_departure(72, 120000, 24);
   if (variant == 1) cbtm_model_group_commit(5, group_sustain, group_peak, UINT32_C(1) << 24, 1, 250);
@@ -574,6 +579,7 @@ static void test_group_order(void) {
   expect_u64("overtaking with two entries of the group waiting", group_order_case(2), 1);
   expect_u64("overtaking under the group stamp floor", group_order_case(3), 0);
   expect_u64("overtaking while the group charges exceed R", group_order_case(4), 0);
+  expect_u64("overtaking while a lower class of the group holds charges above R", group_order_case(5), 1);
 }
 
 /* PARKED LIST ORDER
