@@ -1927,7 +1927,7 @@ module cbtm_group_tb;
     trace(g, $sformatf("%s offset %0d left at cycle %0d, excess %0d", what, offset, leave_cycle[q],
                        excess));
     if (excess > PARK_MARGIN)
-      fail($sformatf("%s: group %0d class %0d queue %0d sent at cycle %0d with E_g %0d ticks beyond now + R (offset %0d cycles from the departure update)",
+      fail($sformatf("%s: group %0d class %0d queue %0d sent at cycle %0d with E_g %0d ticks beyond now + R (offset %0d cycles)",
                      what, g, queue_class[q], q, leave_cycle[q], excess, offset));
   endtask
 
