@@ -84,20 +84,21 @@ that would be judged waits, the model reports it. The check runs every 16
 cycles.
 
 An entry of an enabled group can legally wait parked, so the model decides
-from the ports when the group has let every entry through. It charges
-each formed entry of the group ⌈*w* · *I_s,g*⌉, with the largest sustained
-interval among the active contract and the recorded commits, from the
-earliest cycle in which the entry can leave the wheel (*E* − *R* less two
-fine slots) until its departure. The group is open while
+from the ports when the group has let every entry of a class through. It
+charges each formed entry of the group ⌈*w* · *I_s,g*⌉, with the largest
+sustained interval among the active contract and the recorded commits, from
+the earliest cycle in which the entry can leave the wheel (*E* − *R* less
+two fine slots) until its departure. The group is open for class *c* while
 
-    max(*E_g*, ``now``) + charges ≤ ``now`` + *R*
+    max(*E_g*, ``now``) + charges of classes 0 to *c* ≤ ``now`` + *R*
 
 and an entry of the group is judged like any other once its group has been
-open for a whole order window, with no commit recorded and not yet seen
+open for its class for a whole order window, with no commit recorded and not yet seen
 applied, no commit applied within the window, and *E_g* within ``now`` + Λ
 over the window, so that no command of the group can have bounced. The
 condition takes the charges of every entry that can have reached the
-limiter, so it never counts fewer than the block holds.
+limiter, paused classes included, so it never counts fewer than the block
+holds.
 
 While the group is not open, the model still checks the order of its parked
 lists. A list leaves in the order it entered, and a returned entry keeps its
@@ -220,7 +221,7 @@ Unit tests
        written from the specification, which shows that the bench passes a
        limiter that follows the rules
    * - ``group_model_faults``
-     - twelve deliberate test faults in that behavioural limiter (listed in
+     - fifteen deliberate test faults in that behavioural limiter (listed in
        ``dv/group/test.mk``), each of which the bench must fail
    * - ``qstate``, ``qstate_calc``, ``qstate_default``
      - queue state table: arrival against a packet in flight with the hold
