@@ -57,8 +57,11 @@ Failing tests
        committing and nothing of the group is picked.
    * - ``group_seeds``
      - The same bench with seeds 2 to 11 fails for the reasons of
-       ``group``. With seed 3 the insert handshake of the group timer wheel
-       changes its data before ready.
+       ``group``. With seeds 3 and 7 the insert handshake of the group timer
+       wheel changes its data before ready (cycles 8,749 and 7,231), with
+       seeds 4, 5, 8 and 10 a group whose projection is within *R* returns
+       no parked entry for 576 cycles, and with seeds 4 and 9 a disabled
+       group keeps parked entries longer than the bench allows.
    * - ``dispatch-window-edge``
      - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
        as behind by the window rule. The wire unit takes it as ``now``, but
