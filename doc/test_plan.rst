@@ -273,8 +273,9 @@ checked through bounds and some not at all:
 - The charge of an entry sent within 8 cycles of a commit may follow either
   contract.
 - No bound is specified for applying a commit. The bench requires 32 cycles
-  after the group goes quiet for a lone commit, and 32 + 8 · ``NUM_GROUPS``
-  when several wait.
+  after the later of the commit and the group going quiet for a lone commit,
+  and 32 + 8 · ``NUM_GROUPS`` when several wait at the commit or at the
+  ``GROUP_STATUS`` read.
 - Timer arming, the return request set and the single read of a head in the
   return pipeline (P1) are seen only through their effect on ``to_sched``.
 - A lookup may report full whenever ⌈\ *S_g*\ ⌉ + τ is behind ``now``. It

@@ -203,6 +203,7 @@ module cbtm_group_tb;
   int zero_from[NUM_GROUPS];
   int last_zero[NUM_GROUPS];  // last cycle with no lookup of the group outstanding
   int pending_seen[NUM_GROUPS];  // last cycle at which the limiter was seen holding a commit
+  int waiting_at_record[NUM_GROUPS];  // commits pending when the group's commit was recorded
   int commits_applied = 0;
 
   // group state kept by the dispatch stand-in
@@ -460,6 +461,7 @@ module cbtm_group_tb;
       gen_active[g] = '0;
       pending[g] = 1'b0;
       record_edge[g] = -1_000_000;
+      waiting_at_record[g] = 0;
       applied_edge[g] = -1_000_000;
       zero_since_record[g] = 1'b1;
       outstanding[g] = 0;
@@ -878,8 +880,8 @@ module cbtm_group_tb;
                                       "GROUP_STATUS of group %0d pending with gen %0d, expected %0d",
                                       g, gen, gen_active[g]));
       if (r.must_applied) fail($sformatf(
-                               "GROUP_STATUS of group %0d still pending %0d cycles after its last lookup closed",
-                               g, r.req_edge - zero_from[g]));
+                               "GROUP_STATUS of group %0d still pending %0d cycles after its commit and %0d after its last lookup closed",
+                               g, r.req_edge - record_edge[g], r.req_edge - zero_from[g]));
     end else if (r.req_edge <= record_edge[g] + 1) begin
       // asked around the commit, so the answer may come before or after it
       if (gen === gen_active[g] + 1'b1) observe_apply(g, "GROUP_STATUS");
@@ -1174,6 +1176,8 @@ module cbtm_group_tb;
         pending[g] = 1'b1;
         cfg_new[g] = cfg.group_commit.cfg;
         record_edge[g] = cycle;
+        waiting_at_record[g] = 0;
+        for (int k = 0; k < NUM_GROUPS; k++) waiting_at_record[g] += pending[k];
         trace(g, $sformatf("commit enable %0b sustain %0h burst %0d, outstanding %0d",
                            cfg.group_commit.cfg.enable, cfg.group_commit.cfg.sustain,
                            cfg.group_commit.cfg.burst, outstanding[g]));
@@ -1503,6 +1507,7 @@ module cbtm_group_tb;
           int bound;
           waiting_commits = 0;
           for (int k = 0; k < NUM_GROUPS; k++) waiting_commits += pending[k];
+          if (waiting_at_record[r.group] > waiting_commits) waiting_commits = waiting_at_record[r.group];
           bound = waiting_commits > 1 ? APPLY_BOUND + APPLY_PER_COMMIT * NUM_GROUPS : APPLY_BOUND;
           r.must_applied = pending[r.group] && zero_from[r.group] >= 0 &&
               cycle - zero_from[r.group] > bound && cycle - record_edge[r.group] > bound;
