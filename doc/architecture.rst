@@ -1112,8 +1112,11 @@ group number goes in the queue field and *E_p* (or *E_g*) in the eligible
 field, and the wheel releases the timer the release lead ahead, as for
 queues. The armed flag is set when a timer enters an arm FIFO and cleared at
 its release, which puts the group on the request set. A timer waits in its
-arm FIFO as an offset from ``now`` and gets its time on the way into the
-wheel, so a wait in the FIFO can only make it later. The offset is capped at
+arm FIFO as an offset from ``now`` and gets its time when it leaves the FIFO,
+so a wait in the FIFO can only make it later. It then waits in an insert
+register, which holds the offer to the wheel stable until the wheel takes it.
+A timer that the wheel takes late fires early at worst, and the return pass
+it starts checks the projection again. The offset is capped at
 2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
 same group in one cycle the admission side gives way.
 
