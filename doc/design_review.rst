@@ -364,3 +364,113 @@ stand.
      - low
      - Take the count from a place-only trial run before relying on it.
      - not covered
+
+Review of the landed RTL
+------------------------
+
+A review of the RTL that landed with group parking, the counters and the
+settled commit response found the faults below. Each row names the test that
+must show it fixed. A row whose fix is not built keeps its failing test in
+``doc/known_issues.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - An idle, eligible queue of an enabled group is presented 25 cycles
+       after its enqueue handshake, because the five admission stages follow
+       the calculator. One of 60 packets sent alone takes 64 cycles.
+     - medium
+     - Start the group admission reads at the activation, beside the
+       calculator, and forward the charges that change in between. Not built.
+     - ``top_latency_group`` (1,189 samples from open groups with traffic,
+       fails and is listed)
+   * - L2
+     - A group commit waits until no pick of its group is in flight, and is
+       cancelled whenever a pick meets its switch. While it is pending the
+       group's entries park, so a busy group stalls its own traffic, and no
+       bound on the wait is stated.
+     - medium
+     - State a bound in the specification and keep the group sending at its
+       contract across the commit. Not built, and no bound is stated yet.
+     - ``top_group_commit_traffic`` (up to 131 cycles to apply, 85.43 % of
+       the contracts across an enabling commit, fails and is listed)
+   * - L3
+     - The admission and return copies of the group state are read without
+       forwarding and can miss one write.
+     - high
+     - Each decision takes *E_g*, the full flag and the charge sums from one
+       cycle (``doc/interface.rst``, "Group parking"). Not built on the
+       main line.
+     - directed cases of ``group``. They pass on the main line's RTL, so no
+       test shows this fault yet
+   * - L4
+     - A scrub write made between a commit's read and its write is
+       overwritten by the commit, which can put back a time the scrub
+       clamped. After a wrap that time reads as far ahead and holds the group.
+     - high
+     - A scrub visit and a commit switch of one group take effect one after
+       the other. Not built on the main line.
+     - directed case "scrub against commits" of ``group`` (fails and is
+       listed)
+   * - L5
+     - A parked entry keeps the charge of its admission across a commit,
+       while the specification charges the contract active when the entry is
+       sent.
+     - medium
+     - Recompute the charge at the send from the active contract. Not built.
+     - directed case of ``group`` (fails and is listed)
+   * - L6
+     - A counter read or clear waits for a cycle without counter events, so
+       under back-to-back departures the AXI4-Lite port stalls for hundreds
+       of cycles (306 measured).
+     - high
+     - Register accesses read a second copy of each counter RAM, and a clear
+       flips a per-queue epoch bit instead of writing the count, so an access
+       never waits for events. The specification bounds an access by 16
+       cycles.
+     - ``top_counter_load`` (7 cycles), and the saturated case of ``regs``
+   * - L7
+     - The descriptors of picks returned by a pause stay popped and count
+       toward neither limit, so a paused queue can hold more descriptors than
+       its limit.
+     - high
+     - A popped descriptor counts toward the depth limit, ``SHARED_LIMIT``
+       and ``DESC_IN_USE`` until its departure, kept by per-queue departure
+       counts in the descriptor store.
+     - ``top_pause_limits``, ``desc_store``, ``desc_store_bmc``
+   * - L8
+     - The stamp unit keeps its own copy of the wire end, so a wire end at
+       the far edge of the window is counted down into the window and the
+       frame behind it is stamped behind ``now``.
+     - low
+     - The stamp takes the wire end from the wire unit, which applies one
+       hold rule, and one cycle from ``now`` stays a candidate outside a
+       chain.
+     - ``dispatch-window-edge``
+   * - L9
+     - A unit of the reduced build over 60,000 cells cannot be laid out as
+       one block.
+     - medium
+     - Decision: a unit over 60,000 cells is laid out as its sub-blocks and
+       its remainder (row H1).
+     - cells per layout block in ``make synth
+       SYNTH_FILELIST=rtl/cbtm_reduced.f``. The group remainder and the
+       queue state table are still over (``doc/known_issues.rst``)
+   * - L10
+     - The run plan closes the slot's chain step in one cycle with several
+       48-bit operations in series and holds about 62,000 flops in run slots.
+     - medium
+     - The chain step forms every operand a cycle ahead, so each candidate
+       is one add, and closes alone with +458.2 ps. The ring stays at 16
+       entries, and the slots come to about 84,400 flops. The designer also
+       found that a slot reads at most one descriptor per two cycles, which
+       caps one run at about 107.5 Gb/s with 64-byte frames. That is open.
+     - ``make synth-unit UNIT=cbtm_run_chain``, ``run_chain``,
+       ``run_rank``, ``run_ring``

@@ -61,18 +61,27 @@ checks. The CI run time and how the tests are scheduled are described in
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store, and a bounded check of the timing wheel (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against the unit test named in its row (`doc/mutants.rst`) |
-| `make synth` | Yosys synthesis on ASAP7, one process per unit and class heap, and OpenSTA timing at 320 MHz (outside CI) |
+| `make synth` | Yosys synthesis on ASAP7, one process per unit, class heap and group timer wheel, OpenSTA timing at 320 MHz and the cells of every layout block (outside CI) |
+| `make synth-unit UNIT=name` | one unit of `rtl/cbtm_units.f` synthesized and timed alone, with flop-driven inputs (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over the reduced top-level tests and the unit tests, about 35 minutes (outside CI) |
 
 File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
 64 groups, 4 classes, 4,096 descriptors, 2,048 wheel slots per level),
-`rtl/cbtm_chk.f` (bound checkers).
+`rtl/cbtm_chk.f` (bound checkers), `rtl/cbtm_units.f` and
+`rtl/cbtm_units_chk.f` (run units not yet instantiated by the top, linted,
+elaborated and tested through their own tops).
+
+The reduced build is the one laid out. It is laid out unit by unit, and a
+unit over 60,000 cells as its sub-blocks (each class heap, the group timer
+wheel) and its remainder, from one configuration and SDC
+(`doc/architecture.rst`, "Layout blocks of the reduced build").
 
 ## Features that work today
 
 - Enqueue with every reject reason on the reject stream, per-queue and shared
   depth limits, 65,536 descriptors in per-queue linked lists, one enqueue and
-  one pop per cycle.
+  one pop per cycle. A descriptor counts toward the limits from its enqueue
+  to its departure, also while its pick waits after a pause or a bounce.
 - Dual-rate GCRA contracts per queue and per group, with the recurrences in
   modular 48-bit time at 1/64 byte-time and 16 fraction bits, actual-departure
   feedback, the stored-time eligible flag and lateness reporting. A full
@@ -105,13 +114,18 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
   descriptor.
 - Per-queue counters of conforming wire bytes (64-bit), drops and late
   departures in RAM, read as consistent 64-bit values and cleared by a write.
+  Register accesses read a second copy of each counter RAM, so a read or
+  clear is answered within 16 cycles whatever the traffic.
 - AXI4-Lite registers with SLVERR checks and a level interrupt.
 
 Not built yet: same-queue runs (planned and reviewed in
 `doc/architecture.rst`), so a lone queue whose packet interval is shorter
 than the 16-cycle turnaround misses its rate. The descriptor store's release
 and read requests and the queue state table's run feedbacks are built and
-unit-tested, but the run slots in dispatch are not, so no run starts. The full list of open items,
+unit-tested, and so are three units of the run slots (the chain step, the
+16-way slot ranking and the descriptor ring), which close timing alone at
+320 MHz. The rest of the run slots is not built and nothing of the runs is
+connected at the top, so no run starts. The full list of open items,
 including the parking throughput cases that miss their targets, is in
 `doc/known_issues.rst`.
 
@@ -124,7 +138,8 @@ are the requirements' figures.
 |---|---|---|---|
 | Enqueue handshake to TVALID, idle eligible queue | 20 cycles or fewer | 19 cycles | `make test-top_latency` |
 | Enqueue handshake to TVALID, 1 to 11 cycles after the queue's commit response | 20 cycles or fewer | 19 cycles | `make test-top_commit_latency` |
-| Enqueue handshake to TVALID, idle eligible queue of an enabled group | 20 cycles or fewer | 64 cycles (missed) | `make test-top_latency_group` |
+| Enqueue handshake to TVALID, idle eligible queue of an enabled group | 20 cycles or fewer | 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60 samples sent alone (missed) | `make test-top_latency_group` |
+| Counter read or clear, 64-byte frames at full load, largest lookahead | 16 cycles (specification's bound) | 7 cycles over 1,525 accesses | `make test-top_counter_load` |
 | Throughput, 64-byte frames, 8,192 backlogged queues in one class | 297.6 Mpps | 297.63 Mpps | `make test-top_r8_one_class` |
 | Throughput, every packet finding its queue empty | 297.6 Mpps | 297.62 Mpps | `make test-top_r6_empty` |
 | Link utilization, rates summing past the link rate, mixed lengths | 99.5 % | 100.0 % | `make test-top_utilization` |
@@ -148,7 +163,9 @@ are the requirements' figures.
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
 | Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -613.1 ps at 149 endpoints, all in the group limiter's projection (missed) | `make synth` |
-| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -76.6 ps at 3 endpoints in the group limiter (missed) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -10.7 ps at 1 endpoint in the group limiter's projection (missed) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Cells per layout block of the reduced build | under 60,000 | group remainder 74,862 and queue state table 64,603 (missed), every other block under | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames | line rate | 0.934 commands per cycle, wire 100 % busy | `make test-dispatch` |
