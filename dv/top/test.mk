@@ -87,6 +87,11 @@ $(TOP_BUILD)/model/cbtm_model_test: $(TOP_MODEL_SOURCES) dv/model/cbtm_model_tes
 	@mkdir -p $(@D)
 	$(CC) $(TOP_CFLAGS) -o $@ dv/model/cbtm_model.c dv/model/cbtm_model_test.c $(TOP_POLICER) -lm
 
+# Files that several simulator builds wait for, made ahead of them by
+# scripts/run_tests
+.PHONY: test-prerequisites
+test-prerequisites: $(TOP_BUILD)/model/libcbtm_model.a
+
 .PHONY: test-top_model_selftest
 test-top_model_selftest: $(TOP_BUILD)/model/cbtm_model_test
 	$< | tee $(TOP_BUILD)/model/selftest.log
