@@ -195,6 +195,11 @@ Design
   group limiter stamps at most one entry per cycle.
 - The reduced heap RAMs (2 to 32 × 222 bits, 10 per heap) match no ASAP7
   macro shape, so the layout flow would need five 32 × 46 macros for each.
+- The group projection ignores the burst tolerance, so a group never has
+  more than *R* of charges in heaps and in flight. A group that has fallen
+  behind its contract, with burst room, cannot send faster than that to
+  catch up. This was found by reasoning while the return walk was tried and
+  may explain part of the ``top_park_r2`` gap. It has not been measured.
 - The feedback FIFO of the queue state table is a flop array of 16 × 400
   bits in the reduced build and 16 × 405 at full size, above the 4,096 bits
   that the layout flow accepts outside a RAM wrapper
