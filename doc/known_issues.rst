@@ -200,6 +200,17 @@ Design
   behind its contract, with burst room, cannot send faster than that to
   catch up. This was found by reasoning while the return walk was tried and
   may explain part of the ``top_park_r2`` gap. It has not been measured.
+- A departure that leaves the group's *E_g* ahead of ``now`` + *R* but
+  before its armed timer asks for no return pass, so a parked head can wait
+  for the later timer or for the group's next admission. A trial of changed
+  admission RTL showed it as an earliest-due-date order error of the model in
+  ``top_random_rejects`` (group 2, *E_g* 1,286,256 ticks ahead, timer at
+  2,703,680). On the main line the same rule stands, and no test shows it.
+- Tracing the dispatch bench with the group limiter of the main line shows
+  an entry sent to its heap with its projection beyond *R* (cycle 37,633,
+  queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
+  group parking rule of the specification forbids. The group bench reports
+  the same kind of send (row ``group`` above).
 - The feedback FIFO of the queue state table is a flop array of 16 × 400
   bits in the reduced build and 16 × 405 at full size, above the 4,096 bits
   that the layout flow accepts outside a RAM wrapper
@@ -302,6 +313,13 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The window-edge phase of the dispatch bench assumes the wire is idle when
+  its probe is picked, but its drain step waits only until no command is
+  left, not until the wire end is back within the lookahead. Traffic that
+  ends its previous phase with a long frame keeps the pick gate closed, as
+  the specification requires, and the edge frame then misses the edge. The
+  main line passes with seeds 1 to 7. A trial of changed group admission
+  RTL failed seeds 1 and 4 this way.
 - The model does not simulate the scrubber. Under the full-bucket rule the
   scrubber has no visible effect, except for an entry that waits more than
   2^46 ticks, which is neither modelled nor tested.
