@@ -30,6 +30,16 @@ Failing tests
        100 Mb/s queues of its class sends one packet per 16.4 cycles
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
+   * - ``top_random_default``
+     - The C model now judges whether a group is open per class, so it
+       judges order among more entries than before. It reports an
+       earliest-due-date error at cycle 196,045 (queue 920 presented while
+       queue 540, with an earlier due date, had waited too long) and a
+       priority error at cycle 282,213 (queue 646 of class 4 ahead of
+       queue 966 of class 3). The same RTL passes with the model before
+       that change. Whether the RTL breaks the order rules of the
+       specification here, or the model reads them too strictly, has not
+       been decided.
    * - ``top_latency_group``
      - An entry of an enabled group takes the five-stage admission pipeline
        of the group limiter, so it is presented 25 cycles after its enqueue

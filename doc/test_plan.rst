@@ -1408,7 +1408,9 @@ removed.
 Measured CI runs
 ~~~~~~~~~~~~~~~~
 
-``.ci/run`` on a clean clone, not yet run on this version:
+We ran ``.ci/run`` on clean clones of one commit with an empty ``HOME``,
+twice at once on the 8-core machine: once limited to six cores
+(``taskset -c 0-5``) and once to the other two (``taskset -c 6,7``).
 
 .. list-table::
    :header-rows: 1
@@ -1418,16 +1420,26 @@ Measured CI runs
      - Tests and proofs
      - Mutants
      - Total
-   * - 8 cores, idle
-     - not yet measured
-     - not yet measured
-     - not yet measured
-     - not yet measured
-   * - 2 cores (``taskset -c 0,1``)
-     - not yet measured
-     - not yet measured
-     - not yet measured
-     - not yet measured
+   * - 6 of the 8 cores
+     - 122 s
+     - 2,067 s (``top_rate_slow_jumbo`` alone 1,452 s)
+     - not run, because ``top_random_default`` failed and ``make ci`` stopped
+     - 2,189 s without the mutants
+   * - 2 cores
+     - not read
+     - still running when the session that started it ended
+       (``top_rate_slow_jumbo`` alone 1,224 s)
+     - not reached
+     - not measured
+
+The six-core run misses the 35-minute aim before its mutants start. Its
+critical path is ``top_rate_slow_jumbo``, which took 1,452 s against 10 to
+12 minutes in earlier CI runs, because the test coroutine is now compiled at
+``-O0`` and the bench's per-cycle work runs in it. A trial compile of the
+wrap build's coroutine at ``-O1`` took 1,352 s of one core (by
+``/usr/bin/time``), so it is no quick way out. The unmeasured default-build tests, which the scheduler
+counts as the longest, also ran ahead of the measured parking tests and
+delayed them to the end of the run. The two-core figure is not measured.
 
 Not checked
 -----------
