@@ -1427,7 +1427,7 @@ twice at once on the 8-core machine: once limited to six cores
      - 2,189 s without the mutants
    * - 2 cores
      - not read
-     - still running when the session that started it ended
+     - not finished when the measurement had to stop
        (``top_rate_slow_jumbo`` alone 1,224 s)
      - not reached
      - not measured
