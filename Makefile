@@ -21,27 +21,32 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial
 
 TESTS :=
 
-.PHONY: all ci ci-test ci-formal lint elab test synth list-tests clean
+.PHONY: all ci ci-test ci-formal ci-mutants lint elab test synth list-tests clean
 
 all: lint elab test
 
 # The continuous integration run. Lint and elaboration are short
 # single-threaded runs and go side by side. With four cores or more, the
-# proofs run beside the tests, whose last part is a few long simulations. On
-# fewer cores they wait for the tests, because the proof engines have
+# proofs and the mutants run beside the tests, whose last part is a few long
+# simulations. The mutant pool runs at a lower priority, so that its jobs
+# take only the cores that the tests and proofs leave idle. On fewer cores
+# the three run one after another, because the proof engines have
 # wall-clock time limits.
-CI_SIDE_BY_SIDE := $(shell [ $(JOBS) -ge 4 ] && echo 2 || echo 1)
+CI_SIDE_BY_SIDE := $(shell [ $(JOBS) -ge 4 ] && echo 3 || echo 1)
+CI_MUTANT_NICE := 10
 
 ci:
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
-	$(MAKE) --no-print-directory -j $(CI_SIDE_BY_SIDE) ci-test ci-formal
-	$(MAKE) mutants
+	$(MAKE) --no-print-directory -j $(CI_SIDE_BY_SIDE) ci-test ci-formal ci-mutants
 
 ci-test:
 	$(MAKE) test
 
 ci-formal:
 	$(MAKE) formal
+
+ci-mutants:
+	nice -n $(CI_MUTANT_NICE) scripts/run_mutants --jobs $(JOBS)
 
 # LINT
 # Units that no build instantiates yet are linted and elaborated through
