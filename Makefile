@@ -26,18 +26,22 @@ TESTS :=
 all: lint elab test
 
 # The continuous integration run. Lint and elaboration are short
-# single-threaded runs and go side by side. With four cores or more, the
-# proofs and the mutants run beside the tests, whose last part is a few long
-# simulations. The mutant pool runs at a lower priority, so that its jobs
-# take only the cores that the tests and proofs leave idle. On fewer cores
-# the three run one after another, because the proof engines have
-# wall-clock time limits.
-CI_SIDE_BY_SIDE := $(shell [ $(JOBS) -ge 4 ] && echo 3 || echo 1)
+# single-threaded runs and go side by side. The mutants run beside the tests,
+# whose last part is a few long simulations, at a lower priority, so that
+# their jobs take the cores that the tests leave idle. With four cores or
+# more, the proofs run beside them too. On fewer cores the proofs wait for
+# both, because the proof engines have wall-clock time limits.
+CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
 CI_MUTANT_NICE := 10
 
 ci:
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
-	$(MAKE) --no-print-directory -j $(CI_SIDE_BY_SIDE) ci-test ci-formal ci-mutants
+ifeq ($(CI_WIDE),yes)
+	$(MAKE) --no-print-directory -j 3 ci-test ci-formal ci-mutants
+else
+	$(MAKE) --no-print-directory -j 2 ci-test ci-mutants
+	$(MAKE) --no-print-directory ci-formal
+endif
 
 ci-test:
 	$(MAKE) test
