@@ -1023,12 +1023,19 @@ CI run time
 through ``JOBS``, whose default it is:
 
 - ``make lint`` and ``make elab`` side by side.
-- ``make test``, and with four cores or more ``make formal`` beside it. The
-  last part of the tests is a few long simulations that leave cores idle. On
-  fewer cores the proofs wait for the tests, because the proof engines have
-  wall-clock time limits. The three sby files run side by side, and sby runs
-  the tasks of one file side by side itself.
-- ``make mutants``.
+- ``make test`` and ``make mutants`` side by side, and with four cores or
+  more ``make formal`` beside them. The last part of the tests is a few long
+  simulations that leave cores idle, and the mutant pool fills them. It runs
+  under ``nice -n 10``, so while the tests and proofs keep every core busy its
+  jobs get about a tenth of a core each. The three sby files run side by
+  side, and sby runs the tasks of one file side by side itself.
+- On fewer than four cores, ``make formal`` after the other two, because the
+  proof engines have wall-clock time limits.
+
+Each of the three is a make goal of its own (``ci-test``, ``ci-formal``,
+``ci-mutants``), so a failure of any one fails ``make ci`` once the others
+have finished. ``make test``, ``make formal`` and ``make mutants`` alone run
+as before, with every core.
 
 CI stops after 120 minutes, and machines have 2 to 8 cores.
 
@@ -1062,7 +1069,14 @@ waited for) and the load average of each step. It is refreshed with
 rows in one pool of ``nproc`` jobs, longest first by the same file, and
 judges the rows once all have run. Each row builds only the test named in
 its row, on one reduced configuration where that test kills it (see
-``doc/mutants.rst``).
+``doc/mutants.rst``). Because a row beside the tests can wait a long time for
+a core, its 20-minute time-out counts the CPU time of its processes, with an
+80-minute wall-clock limit behind it.
+
+``scripts/time_tests`` builds at most one top-level configuration at a time,
+because each takes several GB, and lets the unit builds run beside it. It
+runs the tests longest first by their earlier rows, and a test with no row
+right after the longest one named.
 
 Top-level build
 ~~~~~~~~~~~~~~~
