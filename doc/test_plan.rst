@@ -1092,7 +1092,59 @@ coroutine cannot be split by task without rewriting the bench.
 ``-O0``, without the precompiled header, which is made at ``-Os`` and is
 refused at any other level. The coroutine only sequences the stimulus. Each
 configuration is still built once, and ``-j`` from ``JOBS`` lets Verilator
-compile its output groups in parallel.
+compile its output groups in parallel. The other generated files and the
+Verilator runtime are compiled at ``-O2`` instead of the Verilator default of
+``-Os``, and the precompiled header is made at the same level.
+
+Where the cycles go
+~~~~~~~~~~~~~~~~~~~
+
+We profiled ``top_rate_slow_jumbo`` with ``perf record -F 499 -g`` over the
+first 90 to 100 s of the simulator run, well past the first departure, so
+nearly all samples fall in the idle gap that sets its length. The bench's
+always blocks are inlined by Verilator into the same functions as the DUT
+logic, so the two are counted together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Part
+     - ``-Os`` (% of samples)
+     - ``-O2`` (% of samples)
+   * - DUT logic and bench always blocks, except the class heaps
+     - 32.0
+     - 44.6
+   * - class heaps of the scheduler
+     - 18.8
+     - 21.4
+   * - sampled values for the assertions of the bound checkers
+     - 20.8
+     - 13.7
+   * - array copies and clears (``VL_ZERO_W``, ``memmove``, NBA queues)
+     - 20.3
+     - 10.3
+   * - Verilator scheduler, runtime and kernel
+     - 5.1
+     - 5.2
+   * - test coroutine (the ``-O0`` file)
+     - 0.5
+     - 0.7
+   * - C model and policer (DPI)
+     - 0.1
+     - 0.2
+   * - other
+     - 2.3
+     - 3.7
+
+The test coroutine and the model are not where the time goes, so neither
+moving bench work out of the ``-O0`` file nor skipping model calls in idle
+cycles would shorten the test noticeably. At ``-Os`` the compiler leaves
+the word-clearing helper of wide signals out of line, which is most of the
+array row. Run side by side on the same machine, ``top_burst_wrap`` took
+32.6 s of user time from the ``-Os`` build and 24.4 s from the ``-O2`` build,
+with byte-identical ``sim.log`` (apart from the time lines) and
+``coverage.dat``, and so did ``top_r5_sparse`` and ``top_wrap_slow``.
 
 The figures below were measured on the 8-core machine while it was shared
 with other builds (load average 15 to 30), so CPU times are higher than on
