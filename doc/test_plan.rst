@@ -1092,9 +1092,13 @@ coroutine cannot be split by task without rewriting the bench.
 ``-O0``, without the precompiled header, which is made at ``-Os`` and is
 refused at any other level. The coroutine only sequences the stimulus. Each
 configuration is still built once, and ``-j`` from ``JOBS`` lets Verilator
-compile its output groups in parallel. The other generated files and the
-Verilator runtime are compiled at ``-O2`` instead of the Verilator default of
-``-Os``, and the precompiled header is made at the same level.
+compile its output groups in parallel. In the wrap build, which runs the
+longest tests, the other generated files and the Verilator runtime are
+compiled at ``-O2`` instead of the Verilator default of ``-Os``, and the
+precompiled header is made at the same level (``TOP_OPT_wrap`` in
+``dv/top/test.mk``). The reduced and default builds stay at ``-Os``, because
+their tests are short beside their build and ``-O2`` about doubles the
+compile time outside the coroutine file.
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~

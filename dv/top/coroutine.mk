@@ -8,8 +8,9 @@ LARGE_SOURCES := $(shell find . -maxdepth 1 -name '*.cpp' -size +4M)
 $(LARGE_SOURCES:.cpp=.o): private OPT_FAST := -O0
 $(LARGE_SOURCES:.cpp=.o): private VK_PCH_I_FAST := -include $(VM_PREFIX)__pch.h
 
-# Per-cycle work is the RTL, the sampled values of the bound checkers and
-# the bench monitors, which run about a quarter faster at -O2 than at the
-# Verilator default of -Os.
-OPT_FAST := -O2
-OPT_GLOBAL := -O2
+# A configuration can set the level of the other files and the Verilator
+# runtime in place of the default -Os.
+ifneq ($(CBTM_OPT_FAST),)
+OPT_FAST := $(CBTM_OPT_FAST)
+OPT_GLOBAL := $(CBTM_OPT_FAST)
+endif

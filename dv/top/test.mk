@@ -18,6 +18,12 @@ TOP_FILELIST_default := -f rtl/cbtm.f
 TOP_FILELIST_reduced := -f rtl/cbtm_reduced.f
 TOP_FILELIST_wrap := -f rtl/cbtm_reduced.f -GNOW_AT_RESET=$(TOP_WRAP_NOW)
 
+# The wrap build runs the longest tests, whose time goes to the RTL, the
+# sampled values of the bound checkers and the bench monitors. These run
+# about a quarter faster at -O2, which costs about twice the compile time of
+# -Os outside the coroutine file, so only this build pays it.
+TOP_OPT_wrap := -O2
+
 # TEST LIST AND SEEDS
 TOP_TESTS_reduced := top_smoke top_random_reduced top_rejects top_reset top_r1_rate top_r4_inflight \
 	top_pause top_timely top_r9_debt_clamp top_r10_stalled_commit top_s4_group_rate top_s6_stamp_hold \
@@ -103,7 +109,8 @@ test-top_model_selftest: $(TOP_BUILD)/model/cbtm_model_test
 $(TOP_BUILD)/%/Vcbtm_tb: $(TOP_TB_SOURCES) $(RTL_SOURCES) $(TOP_BUILD)/model/libcbtm_model.a dv/top/coroutine.mk
 	@mkdir -p $(@D)
 	@rm -f $@
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_FILELIST_$*) -f rtl/cbtm_chk.f dv/top/cbtm_tb.sv \
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(if $(TOP_OPT_$*),-MAKEFLAGS CBTM_OPT_FAST=$(TOP_OPT_$*)) \
+		$(TOP_FILELIST_$*) -f rtl/cbtm_chk.f dv/top/cbtm_tb.sv \
 		$(abspath $(TOP_BUILD)/model/libcbtm_model.a) -LDFLAGS -lm --Mdir $(@D)/obj -o ../Vcbtm_tb \
 		>$(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 
