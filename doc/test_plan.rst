@@ -1097,8 +1097,11 @@ longest tests, the other generated files and the Verilator runtime are
 compiled at ``-O2`` instead of the Verilator default of ``-Os``, and the
 precompiled header is made at the same level (``TOP_OPT_wrap`` in
 ``dv/top/test.mk``). The reduced and default builds stay at ``-Os``, because
-their tests are short beside their build and ``-O2`` about doubles the
-compile time outside the coroutine file.
+their tests are short beside their build. The wrap build took 424 s of CPU
+time at ``-O2`` and ``JOBS=2`` (``scripts/time_tests --build-jobs 2``, load
+average 21) against 227 s at ``-Os`` and ``JOBS=1`` in the earlier
+measurement (load average 16), and about 110 s of each is Verilator and the
+coroutine file.
 
 Where the cycles go
 ~~~~~~~~~~~~~~~~~~~

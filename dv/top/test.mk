@@ -20,8 +20,8 @@ TOP_FILELIST_wrap := -f rtl/cbtm_reduced.f -GNOW_AT_RESET=$(TOP_WRAP_NOW)
 
 # The wrap build runs the longest tests, whose time goes to the RTL, the
 # sampled values of the bound checkers and the bench monitors. These run
-# about a quarter faster at -O2, which costs about twice the compile time of
-# -Os outside the coroutine file, so only this build pays it.
+# about a quarter faster at -O2, which roughly doubles the compile time
+# outside the coroutine file, so only this build pays it.
 TOP_OPT_wrap := -O2
 
 # TEST LIST AND SEEDS
