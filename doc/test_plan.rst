@@ -1453,30 +1453,27 @@ time each, nearly all of it the build. The other rows were not run again.
 Estimates
 ~~~~~~~~~
 
-These are estimates, not measurements. The CPU times above were taken on a
-loaded machine and are higher than on an idle one, so the estimates start
-from the last CI run on an idle 8-core machine (``make test`` 62 minutes at
-four jobs with a run time of 3,748 s and a load average of 1 to 2, formal
-about 12 minutes, mutants about 27 minutes) and take off what this work
-removed.
+These are estimates, not measurements. No ``.ci/run`` has been made with
+the mutants beside the tests and the wrap build at ``-O2``. The estimates
+start from the six-core preflight below and from the last CI run on an idle
+8-core machine (``make test`` 62 minutes at four jobs, formal about 12
+minutes, mutants about 27 minutes).
 
-- 8 cores: about 25 minutes. Lint and elaboration side by side take about
-  2 minutes, the default elaboration being the longest. The tests are then
-  bounded by their longest chain, the wrap build (about 2 minutes with the
-  coroutine file at ``-O0`` and the other files on eight jobs) followed by
-  ``top_rate_slow_jumbo`` (10 to 12 minutes in the last CI run), so about
-  14 minutes. The proofs run beside them, and the work of both, about 95
-  minutes of CPU time at the last CI run's load, fits on eight cores in
-  that time. The mutants take about 6 minutes: 33 rows and 10 unchanged
-  runs of half a minute to three minutes each, about 35 minutes of CPU
-  time, on eight cores, with the scheduler builds the longest.
+- 6 or 8 cores: 15 to 32 minutes. Lint and elaboration took 122 s in the
+  preflight. The test phase is then bounded by the wrap build and
+  ``top_rate_slow_jumbo`` after it. In the preflight that test started about
+  615 s into the phase and took 1,452 s at ``-Os``, and on the idle machine
+  it took 10 to 12 minutes. At ``-O2`` it needs about a quarter less CPU
+  time, so 8 to 18 minutes, and the phase 12 to 28 minutes. The proofs
+  (about 12 minutes) run beside it. The mutants need about 35 minutes of CPU
+  time, which the five or more cores left idle by the test tail give them in
+  about 7 minutes, so they end with the tests if that tail lasts as long.
 - 2 cores (``taskset -c 0,1``): about 70 minutes. Here the sum of the work
-  sets the time. The tests need about 80 minutes of CPU time (the last run's
-  62 minutes at a load of about 1.5, less the two coroutine files of the
-  reduced and wrap builds), the proofs about 12 and the mutants about 35,
-  with lint and elaboration 3, so about 130 minutes of CPU on two cores.
-  Summed from the loaded-machine figures instead, the same work comes to
-  about 110 minutes, which bounds it from above.
+  sets the time: the tests about 80 minutes of CPU time, the mutants about
+  35, lint and elaboration 3, with the proofs (about 12 minutes) after them.
+  The wrap build at ``-O2`` adds about 3 minutes of CPU time and its tests
+  save about 6. Running the mutants beside the tests only fills the core
+  that the last long test leaves idle.
 
 Measured CI runs
 ~~~~~~~~~~~~~~~~
