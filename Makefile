@@ -26,16 +26,19 @@ TESTS :=
 all: lint elab test
 
 # The continuous integration run. Lint and elaboration are short
-# single-threaded runs and go side by side. The mutants run beside the tests,
-# whose last part is a few long simulations, at a lower priority, so that
-# their jobs take the cores that the tests leave idle. With four cores or
-# more, the proofs run beside them too. On fewer cores the proofs wait for
-# both, because the proof engines have wall-clock time limits.
+# single-threaded runs and go side by side. The simulator builds of the tests
+# come next, alone, because the top-level builds take most of the memory.
+# The mutants then run beside the tests, whose last part is a few long
+# simulations, at a lower priority, so that their jobs take the cores that
+# the tests leave idle. With four cores or more, the proofs run beside them
+# too. On fewer cores the proofs wait for both, because the proof engines
+# have wall-clock time limits.
 CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
 CI_MUTANT_NICE := 10
 
 ci:
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
+	scripts/run_tests --builds-only $(TESTS)
 ifeq ($(CI_WIDE),yes)
 	$(MAKE) --no-print-directory -j 3 ci-test ci-formal ci-mutants
 else

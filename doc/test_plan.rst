@@ -1023,6 +1023,10 @@ CI run time
 through ``JOBS``, whose default it is:
 
 - ``make lint`` and ``make elab`` side by side.
+- The simulator builds that the tests need, by ``scripts/run_tests
+  --builds-only``, alone, because the three top-level builds at once take
+  most of the memory. A build that fails here is tried again, and reported,
+  by the test that needs it.
 - ``make test`` and ``make mutants`` side by side, and with four cores or
   more ``make formal`` beside them. The last part of the tests is a few long
   simulations that leave cores idle, and the mutant pool fills them. It runs

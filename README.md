@@ -47,10 +47,10 @@ make, and SymbiYosys for the proofs. The test command is
 make ci
 ```
 
-which runs `make lint` and `make elab` side by side, then `make test`,
-`make formal` and `make mutants`, with as many jobs as `nproc` gives. The
-mutants run beside the tests at a lower priority, and with four cores or
-more the proofs run beside them too. `.ci/run` installs what
+which runs `make lint` and `make elab` side by side, then the simulator
+builds of the tests, then `make test`, `make formal` and `make mutants`, with
+as many jobs as `nproc` gives. The mutants run beside the tests at a lower
+priority, and with four cores or more the proofs run beside them too. `.ci/run` installs what
 is missing and calls it. While working, `make lint elab test` runs the faster
 checks. The CI run time and how the tests are scheduled are described in
 `doc/test_plan.rst`.
