@@ -440,6 +440,20 @@ Verification
   time). The default build still spends about 17 minutes of CPU time in its
   other generated files at ``-Os``, and which file sets that time was not
   found.
+- The CI time with the mutants beside the tests and the wrap build at
+  ``-O2`` is estimated, not measured (``doc/test_plan.rst``, CI run time).
+  The per-cycle time of ``top_rate_slow_jumbo`` goes to the DUT logic, the
+  class heaps and the sampled values of the bound checkers. The test
+  coroutine and the model take under 1 % of it, so the test stays about as
+  long as its gap of 23.6 million cycles costs in the RTL. A default-build
+  test was not profiled.
+- A mutant row beside the tests runs under ``nice -n 10`` and can wait long
+  for a core. Its time-out counts CPU time, but its 80-minute wall-clock
+  limit can still end a row on a machine kept busy by other work, which
+  fails the mutant run.
+- Tests without a row in ``dv/test_times.tsv`` count as the longest in the
+  scheduler and start ahead of measured long tests (see the measurements in
+  ``doc/test_plan.rst`` for which ones).
 
 Timing
 ~~~~~~
