@@ -7,10 +7,13 @@ CALC_INCLUDES := dv/calc/cbtm_calc_ref_imports.svh
 CALC_SIM := $(BUILD)/calc/Vcbtm_calc_tb
 CALC_RUN := +verilator+rand+reset+2 +verilator+seed+1 +seed=1
 
-$(CALC_SIM): $(CALC_SOURCES) $(CALC_INCLUDES)
+# The bench's initial block becomes an 11 MB coroutine file, which
+# dv/top/coroutine.mk builds at -O0 while the other files stay at -O2.
+$(CALC_SIM): $(CALC_SOURCES) $(CALC_INCLUDES) dv/top/coroutine.mk
 	@mkdir -p $(BUILD)/calc
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --top-module cbtm_calc_tb --Mdir $(BUILD)/calc -Idv/calc \
-		-o Vcbtm_calc_tb -CFLAGS -O2 $(CALC_SOURCES)
+		-o Vcbtm_calc_tb -MAKEFLAGS --file=$(abspath dv/top/coroutine.mk) -MAKEFLAGS CBTM_OPT_FAST=-O2 \
+		$(CALC_SOURCES)
 
 test-calc: $(CALC_SIM)
 	$(CALC_SIM) $(CALC_RUN) +scenario=main
