@@ -1209,18 +1209,32 @@ faster.
 Measurements
 ~~~~~~~~~~~~
 
-The table holds every row of ``dv/test_times.tsv`` at the time of writing,
-measured by ``scripts/time_tests --jobs 1`` (three runs side by side, for the
-wrap and reduced tests, the default tests and the unit tests) with one job per
-simulator build, on the same shared machine. Wall time is that of the step
-alone. The tests whose make run ended in a failure are the known failures of
-``dv/known_failures.txt``, and every other test passed,
-``top_rate_slow_jumbo`` included, with the coroutine file at ``-O0``. The runs
-were stopped before they reached the unit tests, twelve default-build tests
-(``top_r8_one_class``, ``top_utilization``, ``top_r7_wheel_level1``,
-``top_one_slot``, the six ``top_scale`` tests, ``top_rate_r2`` and
-``top_rate_s2``) and the builds other than ``calc``. These have no row yet, so
-the scheduler counts each of them as long as the longest measured test.
+The table holds every row of ``dv/test_times.tsv`` at the time of writing
+(``scripts/time_tests --table`` prints it). CPU time is user plus system time
+of the make run and everything it waited for, and it is the figure to
+compare, because every run was made on the shared 8-core machine at load
+averages of 15 to 40, where wall time mostly measures the wait for a core.
+The rows come from three measurements:
+
+- The earlier rows (load 13 to 24), by ``scripts/time_tests --jobs 1`` with
+  one job per simulator build, before the wrap build moved to ``-O2``. The
+  tests whose make run ended in a failure are the known failures of
+  ``dv/known_failures.txt``, and every other test passed.
+- The rows at load 21 and above, by ``scripts/time_tests --jobs 2
+  --build-jobs 2``, among them the wrap build at ``-O2``,
+  ``top_rate_slow_jumbo`` from that build, and the unit builds that finished
+  before the run was stopped. The calc bench build and its four tests were
+  measured again after its coroutine file moved to ``-O0``.
+- No row yet for ``top_r8_one_class``, ``top_utilization``,
+  ``top_r7_wheel_level1``, ``top_one_slot``, the six ``top_scale`` tests,
+  ``top_rate_r2``, ``top_rate_s2`` (default build), ``top_counter_load``,
+  ``top_pause_limits``, ``top_group_commit_traffic`` (reduced build),
+  ``top_model_selftest`` and the unit tests other than calc. A default build
+  would have taken over an hour of wall time at that load and was stopped,
+  and the unit builds were not all done when the run had to end. The
+  scheduler counts each of these tests as long as the longest measured one.
+  The rows of 0 s for ``top_commit_latency`` and ``top_rejects`` come from
+  the earlier run and were not checked.
 
 .. list-table::
    :header-rows: 1
@@ -1450,9 +1464,280 @@ on an idle machine the three sby files took about 12 minutes one after
 another, and by the step times in ``doc/formal.rst`` the wheel proof is
 most of that.
 
-The mutant rows that moved to a reduced build were measured by
-``scripts/run_mutants`` (``doc/mutants.rst``). They took 23 to 150 s of CPU
-time each, nearly all of it the build. The other rows were not run again.
+Every mutant row and every unchanged run was measured by
+``scripts/run_mutants --jobs 2`` on the committed table, with the wall-clock
+time-out of the script before its change to CPU time. Every unchanged run
+passed, 31 rows were killed and the two waived rows (m08, m35) survived, so
+the run passed. The 43 runs took 6,563 s of CPU time in all, 1,538 s of it
+the unchanged runs. The five calc runs alone took 2,521 s, nearly all of it
+the bench build, whose 11 MB coroutine file was compiled at ``-O2``. That
+file is now built at ``-O0`` through ``dv/top/coroutine.mk``: a calc build
+took 92 s of CPU time against 463 s (``JOBS=2``, by ``time``), and the output
+of ``make test-calc`` was the same line for line as in the unchanged run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 20 12 12 12
+
+   * - Row
+     - Test
+     - Result
+     - Wall (s)
+     - CPU (s)
+     - Unit
+   * - unchanged
+     - ``calc``
+     - passed
+     - 780
+     - 492
+     - -
+   * - unchanged
+     - ``desc_store``
+     - passed
+     - 190
+     - 126
+     - -
+   * - unchanged
+     - ``desc_store_reduced``
+     - passed
+     - 139
+     - 80
+     - -
+   * - unchanged
+     - ``dispatch``
+     - passed
+     - 200
+     - 118
+     - -
+   * - unchanged
+     - ``qstate``
+     - passed
+     - 118
+     - 75
+     - -
+   * - unchanged
+     - ``regs_reduced``
+     - passed
+     - 71
+     - 42
+     - -
+   * - unchanged
+     - ``sched``
+     - passed
+     - 548
+     - 361
+     - -
+   * - unchanged
+     - ``sched_reduced``
+     - passed
+     - 279
+     - 173
+     - -
+   * - unchanged
+     - ``wheel_reduced``
+     - passed
+     - 105
+     - 71
+     - -
+   * - m01
+     - ``regs_reduced``
+     - killed
+     - 53
+     - 41
+     - regs
+   * - m02
+     - ``regs_reduced``
+     - killed
+     - 53
+     - 38
+     - regs
+   * - m03
+     - ``regs_reduced``
+     - killed
+     - 57
+     - 37
+     - regs
+   * - m04
+     - ``regs_reduced``
+     - killed
+     - 50
+     - 33
+     - regs
+   * - m06
+     - ``desc_store_reduced``
+     - killed
+     - 137
+     - 84
+     - desc_store
+   * - m08
+     - ``desc_store``
+     - waived
+     - 209
+     - 130
+     - desc_store
+   * - m09
+     - ``desc_store_reduced``
+     - killed
+     - 119
+     - 76
+     - desc_store
+   * - m10
+     - ``desc_store_reduced``
+     - killed
+     - 119
+     - 77
+     - desc_store
+   * - m11
+     - ``qstate``
+     - killed
+     - 104
+     - 67
+     - qstate
+   * - m13
+     - ``qstate``
+     - killed
+     - 95
+     - 61
+     - qstate
+   * - m14
+     - ``qstate``
+     - killed
+     - 95
+     - 62
+     - qstate
+   * - m15
+     - ``qstate``
+     - killed
+     - 83
+     - 55
+     - qstate
+   * - m16
+     - ``calc``
+     - killed
+     - 759
+     - 501
+     - calc
+   * - m18
+     - ``calc``
+     - killed
+     - 719
+     - 475
+     - calc
+   * - m19
+     - ``calc``
+     - killed
+     - 872
+     - 523
+     - calc
+   * - m20
+     - ``calc``
+     - killed
+     - 875
+     - 530
+     - calc
+   * - m21
+     - ``wheel_reduced``
+     - killed
+     - 92
+     - 71
+     - wheel
+   * - m23
+     - ``wheel_reduced``
+     - killed
+     - 92
+     - 72
+     - wheel
+   * - m25
+     - ``wheel_reduced``
+     - killed
+     - 93
+     - 73
+     - wheel
+   * - m26
+     - ``dispatch``
+     - killed
+     - 137
+     - 107
+     - dispatch
+   * - m28
+     - ``dispatch``
+     - killed
+     - 143
+     - 103
+     - dispatch
+   * - m29
+     - ``dispatch``
+     - killed
+     - 141
+     - 101
+     - dispatch
+   * - m30
+     - ``dispatch``
+     - killed
+     - 156
+     - 109
+     - dispatch
+   * - m31
+     - ``sched_reduced``
+     - killed
+     - 240
+     - 170
+     - sched
+   * - m32
+     - ``sched_reduced``
+     - killed
+     - 228
+     - 161
+     - sched
+   * - m33
+     - ``sched_reduced``
+     - killed
+     - 236
+     - 166
+     - sched
+   * - m34
+     - ``sched_reduced``
+     - killed
+     - 233
+     - 166
+     - sched
+   * - m35
+     - ``sched``
+     - waived
+     - 549
+     - 385
+     - sched
+   * - m36
+     - ``dispatch``
+     - killed
+     - 139
+     - 107
+     - dispatch
+   * - m37
+     - ``dispatch``
+     - killed
+     - 172
+     - 119
+     - dispatch
+   * - m38
+     - ``dispatch``
+     - killed
+     - 184
+     - 117
+     - dispatch
+   * - m39
+     - ``dispatch``
+     - killed
+     - 164
+     - 104
+     - dispatch
+   * - m40
+     - ``dispatch``
+     - killed
+     - 162
+     - 104
+     - dispatch
+
 
 Estimates
 ~~~~~~~~~
@@ -1463,21 +1748,24 @@ start from the six-core preflight below and from the last CI run on an idle
 8-core machine (``make test`` 62 minutes at four jobs, formal about 12
 minutes, mutants about 27 minutes).
 
-- 6 or 8 cores: 15 to 32 minutes. Lint and elaboration took 122 s in the
+- 6 or 8 cores: 15 to 35 minutes. Lint and elaboration took 122 s in the
   preflight. The test phase is then bounded by the wrap build and
   ``top_rate_slow_jumbo`` after it. In the preflight that test started about
   615 s into the phase and took 1,452 s at ``-Os``, and on the idle machine
   it took 10 to 12 minutes. At ``-O2`` it needs about a quarter less CPU
   time, so 8 to 18 minutes, and the phase 12 to 28 minutes. The proofs
-  (about 12 minutes) run beside it. The mutants need about 35 minutes of CPU
-  time, which the five or more cores left idle by the test tail give them in
-  about 7 minutes, so they end with the tests if that tail lasts as long.
-- 2 cores (``taskset -c 0,1``): about 70 minutes. Here the sum of the work
-  sets the time: the tests about 80 minutes of CPU time, the mutants about
-  35, lint and elaboration 3, with the proofs (about 12 minutes) after them.
-  The wrap build at ``-O2`` adds about 3 minutes of CPU time and its tests
-  save about 6. Running the mutants beside the tests only fills the core
-  that the last long test leaves idle.
+  (about 12 minutes) run beside it. The mutants took 109 minutes of CPU time
+  on the loaded machine, about 78 without the calc build at ``-O2``, which
+  five or more cores left idle by the test tail give them in 13 to 16
+  minutes. They end with the tests if that tail lasts as long, and otherwise
+  add up to a few minutes.
+- 2 cores (``taskset -c 0,1``): 70 to 95 minutes. Here the sum of the work
+  sets the time: the tests about 80 minutes of CPU time, the mutants 35 (the
+  earlier estimate for an idle machine) to 78 (measured on the loaded
+  machine, less the saving of the calc build), lint and elaboration 3, with
+  the proofs (about 12 minutes) after them. The wrap build at ``-O2`` adds about 3 minutes of
+  CPU time and its tests save about 6. Running the mutants beside the tests
+  only fills the core that the last long test leaves idle.
 
 Measured CI runs
 ~~~~~~~~~~~~~~~~
