@@ -1471,9 +1471,10 @@ passed, 31 rows were killed and the two waived rows (m08, m35) survived, so
 the run passed. The 43 runs took 6,563 s of CPU time in all, 1,538 s of it
 the unchanged runs. The five calc runs alone took 2,521 s, nearly all of it
 the bench build, whose 11 MB coroutine file was compiled at ``-O2``. That
-file is now built at ``-O0`` through ``dv/top/coroutine.mk``: a calc build
-took 92 s of CPU time against 463 s (``JOBS=2``, by ``time``), and the output
-of ``make test-calc`` was the same line for line as in the unchanged run.
+file is now built at ``-O0`` through ``dv/top/coroutine.mk``. The calc
+build took 87 s of CPU time against 464 s with the file at ``-O2``, both by
+``scripts/time_tests --build-jobs 2``, and the output of ``make test-calc``
+was the same line for line as in the unchanged run.
 
 .. list-table::
    :header-rows: 1
