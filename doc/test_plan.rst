@@ -1238,23 +1238,23 @@ The rows come from three measurements:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 12 12 24
+   :widths: 44 10 10 10 26
 
    * - Step
      - Wall (s)
      - CPU (s)
      - Load
      - Needs
-   * - ``build calc/Vcbtm_calc_tb``
-     - 629
-     - 463
-     - 16.6
-     - -
    * - ``top_rate_slow_jumbo``
      - 2337
      - 1119
      - 17.6
      - top/wrap/Vcbtm_tb
+   * - ``build top/wrap/Vcbtm_tb``
+     - 1162
+     - 424
+     - 21.0
+     - -
    * - ``top_park_s3``
      - 866
      - 392
@@ -1275,16 +1275,41 @@ The rows come from three measurements:
      - 210
      - 16.1
      - top/default/Vcbtm_tb
+   * - ``build group/Vcbtm_group_tb``
+     - 648
+     - 187
+     - 29.9
+     - -
+   * - ``build group/Vcbtm_group_model_tb``
+     - 326
+     - 160
+     - 36.9
+     - -
    * - ``top_park_over``
      - 247
      - 140
      - 13.1
      - top/default/Vcbtm_tb
+   * - ``build calc/Vcbtm_calc_tb``
+     - 166
+     - 87
+     - 32.4
+     - -
+   * - ``build desc_store/default/Vcbtm_desc_store_tb``
+     - 170
+     - 77
+     - 35.1
+     - -
    * - ``top_rate_10g``
      - 149
      - 64
      - 15.6
      - top/reduced/Vcbtm_tb
+   * - ``build desc_store/reduced/Vcbtm_desc_store_tb``
+     - 130
+     - 61
+     - 30.2
+     - -
    * - ``top_rate_fast_long``
      - 103
      - 49
@@ -1360,6 +1385,11 @@ The rows come from three measurements:
      - 7
      - 17.0
      - top/default/Vcbtm_tb
+   * - ``calc``
+     - 15
+     - 6
+     - 29.2
+     - calc/Vcbtm_calc_tb
    * - ``top_r9_debt_clamp``
      - 14
      - 5
@@ -1370,6 +1400,11 @@ The rows come from three measurements:
      - 4
      - 16.2
      - top/wrap/Vcbtm_tb
+   * - ``build top/model/cbtm_model_test``
+     - 17
+     - 3
+     - 36.9
+     - -
    * - ``top_counters_live``
      - 7
      - 3
@@ -1395,6 +1430,16 @@ The rows come from three measurements:
      - 3
      - 22.2
      - top/reduced/Vcbtm_tb
+   * - ``build top/model/libcbtm_model.a``
+     - 5
+     - 2
+     - 21.0
+     - -
+   * - ``calc_full_bucket``
+     - 8
+     - 2
+     - 29.2
+     - calc/Vcbtm_calc_tb
    * - ``top_paused_pick``
      - 6
      - 2
@@ -1420,6 +1465,11 @@ The rows come from three measurements:
      - 2
      - 20.4
      - top/reduced/Vcbtm_tb
+   * - ``calc_random_chain``
+     - 4
+     - 1
+     - 29.1
+     - calc/Vcbtm_calc_tb
    * - ``top_eligible_flag``
      - 2
      - 1
@@ -1445,6 +1495,11 @@ The rows come from three measurements:
      - 1
      - 17.6
      - top/reduced/Vcbtm_tb
+   * - ``calc_debt_window``
+     - 1
+     - 0
+     - 29.1
+     - calc/Vcbtm_calc_tb
    * - ``top_commit_latency``
      - 0
      - 0
