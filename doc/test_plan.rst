@@ -1246,9 +1246,9 @@ The rows come from three measurements:
      - Load
      - Needs
    * - ``top_rate_slow_jumbo``
-     - 2337
-     - 1119
-     - 17.6
+     - 3801
+     - 944
+     - 32.5
      - top/wrap/Vcbtm_tb
    * - ``build top/wrap/Vcbtm_tb``
      - 1162
@@ -1808,8 +1808,10 @@ minutes, mutants about 27 minutes).
   preflight. The test phase is then bounded by the wrap build and
   ``top_rate_slow_jumbo`` after it. In the preflight that test started about
   615 s into the phase and took 1,452 s at ``-Os``, and on the idle machine
-  it took 10 to 12 minutes. At ``-O2`` it needs about a quarter less CPU
-  time, so 8 to 18 minutes, and the phase 12 to 28 minutes. The proofs
+  it took 10 to 12 minutes. From the wrap build at ``-O2`` it took 944 s of
+  CPU time at a load of 32.5, against 1,119 s at ``-Os`` and a load of 17.6,
+  and ``top_burst_wrap`` took a quarter less run side by side. That gives 8
+  to 18 minutes, and the phase 12 to 28 minutes. The proofs
   (about 12 minutes) run beside it. The mutants took 109 minutes of CPU time
   on the loaded machine, about 78 without the calc build at ``-O2``, which
   five or more cores left idle by the test tail give them in 13 to 16
