@@ -444,9 +444,9 @@ Verification
   ``-O2`` is estimated, not measured (``doc/test_plan.rst``, CI run time).
   The per-cycle time of ``top_rate_slow_jumbo`` goes to the DUT logic, the
   class heaps and the sampled values of the bound checkers. The test
-  coroutine and the model take under 1 % of it, so the test stays about as
-  long as its gap of 23.6 million cycles costs in the RTL. A default-build
-  test was not profiled.
+  coroutine and the model take under 1 % of it, so its run time is set by
+  the DUT and its checkers over the 23.6 million cycles of its gap. A
+  default-build test was not profiled.
 - A mutant row beside the tests runs under ``nice -n 10`` and can wait long
   for a core. Its time-out counts CPU time, but its 80-minute wall-clock
   limit can still end a row on a machine kept busy by other work, which
