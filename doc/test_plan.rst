@@ -1214,7 +1214,7 @@ The table holds every row of ``dv/test_times.tsv`` at the time of writing
 of the make run and everything it waited for, and it is the figure to
 compare, because every run was made on the shared 8-core machine at load
 averages of 15 to 40, where wall time mostly measures the wait for a core.
-The rows come from three measurements:
+The rows come from two measurements, and some tests have none yet:
 
 - The earlier rows (load 13 to 24), by ``scripts/time_tests --jobs 1`` with
   one job per simulator build, before the wrap build moved to ``-O2``. The
