@@ -1220,19 +1220,19 @@ The rows come from two measurements, and some tests have none yet:
   one job per simulator build, before the wrap build moved to ``-O2``. The
   tests whose make run ended in a failure are the known failures of
   ``dv/known_failures.txt``, and every other test passed.
-- The rows at load 21 and above, by ``scripts/time_tests --jobs 2
-  --build-jobs 2``, among them the wrap build at ``-O2``,
-  ``top_rate_slow_jumbo`` from that build, and the unit builds that finished
-  before the run was stopped. The calc bench build and its four tests were
-  measured again after its coroutine file moved to ``-O0``.
+- The newer rows (load 16 to 37), by ``scripts/time_tests --jobs 2
+  --build-jobs 2``: the wrap build at ``-O2`` and ``top_rate_slow_jumbo``
+  from it, the reduced build and the reduced tests that had no row, and the
+  unit builds that finished before the run was stopped. The calc bench build
+  and its four tests were measured after its coroutine file moved to
+  ``-O0``. ``top_group_commit_traffic`` is a known failure.
 - No row yet for ``top_r8_one_class``, ``top_utilization``,
   ``top_r7_wheel_level1``, ``top_one_slot``, the six ``top_scale`` tests,
-  ``top_rate_r2``, ``top_rate_s2`` (default build), ``top_counter_load``,
-  ``top_pause_limits``, ``top_group_commit_traffic`` (reduced build),
-  ``top_model_selftest`` and the unit tests other than calc. A default build
-  would have taken over an hour of wall time at that load and was stopped,
-  and the unit builds were not all done when the run had to end. The
-  scheduler counts each of these tests as long as the longest measured one.
+  ``top_rate_r2``, ``top_rate_s2`` (default build) and the unit tests other
+  than calc. A default build would have taken over an hour of wall time at
+  that load and was stopped, and the unit builds were not all done when the
+  run had to end. The scheduler counts each of these tests as long as the
+  longest measured one.
   The rows of 0 s for ``top_commit_latency`` and ``top_rejects`` come from
   the earlier run and were not checked.
 
@@ -1270,6 +1270,11 @@ The rows come from two measurements, and some tests have none yet:
      - 307
      - 16.2
      - top/default/Vcbtm_tb
+   * - ``build top/reduced/Vcbtm_tb``
+     - 314
+     - 286
+     - 28.3
+     - -
    * - ``top_random_default``
      - 444
      - 210
@@ -1440,6 +1445,16 @@ The rows come from two measurements, and some tests have none yet:
      - 2
      - 29.2
      - calc/Vcbtm_calc_tb
+   * - ``top_counter_load``
+     - 4
+     - 2
+     - 16.5
+     - top/reduced/Vcbtm_tb
+   * - ``top_group_commit_traffic``
+     - 3
+     - 2
+     - 16.5
+     - top/reduced/Vcbtm_tb
    * - ``top_paused_pick``
      - 6
      - 2
@@ -1480,6 +1495,11 @@ The rows come from two measurements, and some tests have none yet:
      - 1
      - 23.5
      - top/reduced/Vcbtm_tb
+   * - ``top_pause_limits``
+     - 1
+     - 1
+     - 16.5
+     - top/reduced/Vcbtm_tb
    * - ``top_r4_inflight``
      - 5
      - 1
@@ -1505,6 +1525,11 @@ The rows come from two measurements, and some tests have none yet:
      - 0
      - 16.2
      - top/reduced/Vcbtm_tb
+   * - ``top_model_selftest``
+     - 0
+     - 0
+     - 16.5
+     - top/model/cbtm_model_test
    * - ``top_rejects``
      - 0
      - 0
