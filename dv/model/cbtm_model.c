@@ -45,6 +45,12 @@ typedef unsigned __int128 u128;
 #define ORDER_WALK_LIMIT 1024
 #define BAD_FOREVER INT64_MAX
 
+/* Same-queue runs: the due date of a run packet is bounded by a replay of
+   the last 32 departures, and a commit offered during a run leaves at most
+   nine packets under the old generation. */
+#define RUN_WINDOW 32
+#define RUN_OLD_GEN_LIMIT 9
+
 /* Cycles a maximum-size frame occupies on the wire, rounded up */
 #define MAX_FRAME_CYCLES 119
 
@@ -107,6 +113,31 @@ typedef struct {
   uint64_t response;
 } clear_t;
 
+/* Queue state just before one departure update, and the departed entry */
+typedef struct {
+  i128 s_point;
+  i128 e_stored;
+  i128 d_slack;
+  i128 prod_sustain;
+  i128 prod_peak;
+  i128 tau;
+  i128 eligible;
+  int own_eligible; /* departed at its own E */
+} run_slot_t;
+
+/* State to restore when a packet picked before a commit shows that the
+   commit applied at a departure is still waiting behind it */
+typedef struct {
+  contract_t act;
+  int gen;
+  i128 s_point;
+  i128 e_stored;
+  i128 d_slack;
+  uint64_t commit_departures;
+  contract_t pend;
+  uint64_t pend_cycle;
+} run_undo_t;
+
 typedef struct {
   contract_t act;
   int gen;
@@ -167,6 +198,14 @@ typedef struct {
   clear_t *clears;
   int n_clears;
   int cap_clears;
+
+  /* Same-queue runs */
+  run_slot_t *run_slots;      /* indexed by departure number modulo RUN_WINDOW */
+  uint64_t commit_departures; /* departures counted when the last commit applied */
+  int undo_valid;
+  run_undo_t undo;
+  int old_gen_presented;      /* old-generation packets since the commit's response */
+  uint64_t pend_issued;       /* write handshake of the pending commit */
 } queue_t;
 
 typedef struct {
@@ -450,6 +489,7 @@ static void apply_queue_contract(int qn, const contract_t *c, uint64_t cycle, ui
   q->clamp_used = cycle;
   q->act = *c;
   q->gen = (q->gen + 1) & 0xFF;
+  q->commit_departures = q->n_hs;
   cbtm_policer_queue_contract(qn, q->gen, c->sustain, c->peak, c->burst, (int64_t)now_abs(lo_cycle));
 }
 
@@ -699,6 +739,7 @@ static void free_queue(queue_t *q) {
   free(q->late.events);
   free(q->records);
   free(q->clears);
+  free(q->run_slots);
 }
 
 void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_descriptors,
@@ -834,6 +875,11 @@ void cbtm_model_queue_commit(int qn, uint64_t sustain, uint64_t peak, uint32_t b
   /* An entry is out, so it keeps its own contract and the commit waits for
      its departure. */
   g_commit_issued_valid = 0;
+  if (!q->pending) q->old_gen_presented = q->presented ? 1 : 0;
+  if (q->undo_valid) {
+    q->undo.pend = c;
+    q->undo.pend_cycle = cycle;
+  }
   q->pend = c;
   q->pend_cycle = cycle;
   q->pend_ambiguous = !q->presented && cycle <= q->last_event_cycle + FORMATION_CYCLES;
@@ -1238,6 +1284,118 @@ void cbtm_model_reject(uint64_t tdata, uint64_t cycle) {
 }
 
 
+/* SAME-QUEUE RUNS */
+#define RUN_SPACING_TICKS 80000 /* 16 cycles */
+
+static int64_t time_diff48(uint64_t x, uint64_t y) { return (int64_t)((x - y) << 16) >> 16; }
+
+/* A run packet was linked behind the packet before it when that one was
+   popped, which the ports show as an enqueue up to that one's presentation.
+   A run also needs the peak term of the packet before to fall within 16
+   cycles. */
+static int may_be_run(const queue_t *q, const packet_t *p) {
+  const run_slot_t *slot;
+  if (!q->had_hs || p->cycle > q->present_cycle || !q->run_slots) return 0;
+  slot = &q->run_slots[q->n_hs % RUN_WINDOW];
+  return ceil_ticks(slot->prod_peak) < RUN_SPACING_TICKS;
+}
+
+static void run_record_departure(int qn, i128 a) {
+  queue_t *q = &g_queues[qn];
+  const entry_t *e = &q->entry;
+  run_slot_t *slot;
+  if (!q->run_slots) q->run_slots = calloc(RUN_WINDOW, sizeof(run_slot_t));
+  slot = &q->run_slots[(q->n_hs + 1) % RUN_WINDOW];
+  slot->s_point = q->s_point;
+  slot->e_stored = q->e_stored;
+  slot->d_slack = q->d_slack;
+  slot->prod_sustain = e->prod_sustain;
+  slot->prod_peak = e->prod_peak;
+  slot->tau = e->tau;
+  slot->eligible = e->eligible;
+  slot->own_eligible = a == e->eligible;
+}
+
+/* D^lo of the next packet: the recurrence from the state after the departure
+   32 packets back, or after the departure at which the last commit applied,
+   with every later packet departing at its own E and taking no arrival
+   terms. exact is cleared only when one of those packets departed after its
+   own E. A full bucket has no stored E, so the replay takes the packet's own. */
+static i128 run_due_low(int qn, int *exact) {
+  const queue_t *q = &g_queues[qn];
+  const run_slot_t *slot;
+  uint64_t last = q->n_hs, start = last >= RUN_WINDOW - 1 ? last - (RUN_WINDOW - 1) : 0, j;
+  i128 s_point, e_stored, d_slack, slack;
+  *exact = 1;
+  if (q->commit_departures > start) start = q->commit_departures;
+  if (start >= last || !q->run_slots) return 0;
+  slot = &q->run_slots[(start + 1) % RUN_WINDOW];
+  s_point = slot->s_point;
+  e_stored = slot->e_stored;
+  d_slack = slot->d_slack;
+  for (j = start + 1; j <= last; j++) {
+    i128 a;
+    slot = &q->run_slots[j % RUN_WINDOW];
+    a = is_minus_inf(s_point) ? slot->eligible : e_stored;
+    if (!slot->own_eligible) *exact = 0;
+    s_point = max_time(whole(a - slot->tau), s_point) + slot->prod_sustain;
+    e_stored = max_time(a + ceil_ticks(slot->prod_peak), ceil_ticks(s_point));
+    d_slack = min_time(ceil_ticks(slot->prod_sustain - slot->prod_peak), slot->tau);
+  }
+  slack = max_time(ceil_ticks(s_point) + (i128)q->act.tau - e_stored, d_slack);
+  if (slack > (i128)HORIZON) slack = HORIZON;
+  return e_stored + slack;
+}
+
+static int run_entry_matches(const entry_t *e, uint64_t eligible, uint64_t due, int exact, i128 due_low) {
+  i128 seen;
+  if (eligible != port_time(e->eligible)) return 0;
+  if (exact) return due == port_time(e->due);
+  seen = e->due + time_diff48(due, port_time(e->due));
+  return seen >= due_low && seen <= e->due;
+}
+
+/* The commit applied at the departure before is taken back to pending when
+   the next packet still carries the old generation, because it was picked
+   before the commit was offered and the commit waits behind it. */
+static void run_save_undo(queue_t *q) {
+  q->undo.act = q->act;
+  q->undo.gen = q->gen;
+  q->undo.s_point = q->s_point;
+  q->undo.e_stored = q->e_stored;
+  q->undo.d_slack = q->d_slack;
+  q->undo.commit_departures = q->commit_departures;
+  q->undo.pend = q->pend;
+  q->undo.pend_cycle = q->pend_cycle;
+  q->undo_valid = 1;
+}
+
+static void run_generation(int qn, int gen, uint32_t handle, const packet_t *p) {
+  queue_t *q = &g_queues[qn];
+  if (q->undo_valid && gen == q->undo.gen && gen != q->gen) {
+    q->act = q->undo.act;
+    q->gen = q->undo.gen;
+    q->s_point = q->undo.s_point;
+    q->e_stored = q->undo.e_stored;
+    q->d_slack = q->undo.d_slack;
+    q->commit_departures = q->undo.commit_departures;
+    q->pend = q->undo.pend;
+    q->pend_cycle = q->undo.pend_cycle;
+    q->pend_ambiguous = 0;
+    q->pending = 1;
+    q->clamp_open = 0;
+  }
+  q->undo_valid = 0;
+  if (!q->pending || gen != q->gen) return;
+  q->old_gen_presented++;
+  if (q->old_gen_presented > RUN_OLD_GEN_LIMIT)
+    model_error("queue %d handle %08x: packet %d under the old generation %d after the commit's write response in cycle %llu, at most %d allowed",
+                qn, handle, q->old_gen_presented, gen, (unsigned long long)q->pend_cycle, RUN_OLD_GEN_LIMIT);
+  if (p->cycle > q->pend_cycle)
+    model_error("queue %d handle %08x: enqueued in cycle %llu after the commit's write response in cycle %llu, but presented under the old generation %d",
+                qn, handle, (unsigned long long)p->cycle, (unsigned long long)q->pend_cycle, gen);
+}
+
 /* ORDER CHECKS */
 static int class_masked_recently(int c, uint64_t cycle, uint64_t window) {
   if (g_stop_ever && g_stop_cycle + window >= cycle) return 1;
@@ -1308,7 +1466,11 @@ static void note_group(int qn, uint64_t cycle) {
              (long long)cycle_at(q->entry.eligible - (i128)g_release_lead));
 }
 
-static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, uint64_t cycle) {
+/* A run packet competes with the heap roots by class and due date, a heap
+   entry wins a tie, and two run packets of one class may tie in any order.
+   The due date of a waiting entry is its recurrence D, never below the
+   D^r it may report, so an earlier one still proves a wrong order. */
+static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, int run, uint64_t cycle) {
   int64_t threshold = adjusted(cycle);
   uint64_t window = (uint64_t)order_window();
   static heap_item_t *held;
@@ -1337,7 +1499,7 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
         continue;
       }
       if (k == cls && (i128)top->key > due) break;
-      if (k == cls && !judgeable(top, cycle) && same_list_judgeable(top, group, earliest, cycle)) {
+      if (k == cls && !run && !judgeable(top, cycle) && same_list_judgeable(top, group, earliest, cycle)) {
         if ((i128)top->key < due)
           model_error("group list: queue %d of group %d with due %012llx presented while queue %d of the same group and class with due %012llx reached the limiter first",
                       qn, group, (unsigned long long)port_time(due), top->queue,
@@ -1367,7 +1529,8 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
           heap_pop(&g_due_heap[k]);
           continue;
         }
-        if (top->ready + (int64_t)g_stall_cycles < earliest) {
+        if (top->ready + (int64_t)g_stall_cycles < earliest &&
+            !(run && other->count > 0 && may_be_run(other, &g_packets[other->head]))) {
           model_error("FIFO: queue %d presented ahead of queue %d with the same due %012llx, which joined its heap first",
                       qn, top->queue, (unsigned long long)port_time(due));
           heap_pop(&g_due_heap[k]);
@@ -1600,9 +1763,9 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   queue_t *q;
   group_t *g;
   entry_t *e;
-  int pk, was_unpres;
+  int pk, was_unpres, linked, run, due_exact;
   int64_t earliest;
-  i128 expect_stamp, formed, seen_eligible;
+  i128 expect_stamp, formed, seen_eligible, due_low, due_reported;
 
   g_cycle = cycle;
   if (tracing())
@@ -1643,6 +1806,8 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   }
   if (g_packets[pk].maybe) resolve_accepted(g_packets[pk].record);
 
+  run_generation(qn, gen, handle, &g_packets[pk]);
+
   /* An ambiguous pending commit is resolved by the generation */
   if (q->pending && q->pend_ambiguous && gen == ((q->gen + 1) & 0xFF) && gen != q->gen) {
     apply_queue_contract(qn, &q->pend, q->pend_cycle, q->pend_cycle, UINT64_MAX);
@@ -1656,12 +1821,15 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
 
   /* The pop of the previous packet happens at its pick, before its
      presentation, so a packet enqueued up to that presentation may have been
-     linked behind it. */
-  if ((eligible != port_time(e->eligible) || due != port_time(e->due)) && q->had_hs &&
-      g_packets[pk].cycle <= q->present_cycle) {
+     linked behind it. A run packet reports a due date from D^lo to D. */
+  linked = q->had_hs && g_packets[pk].cycle <= q->present_cycle;
+  run = may_be_run(q, &g_packets[pk]);
+  due_low = run_due_low(qn, &due_exact);
+  if (!run) due_exact = 1;
+  if (!run_entry_matches(e, eligible, due, due_exact, due_low) && linked) {
     entry_t with_arrival = *e;
     form_entry_with(qn, 0);
-    if (eligible != port_time(e->eligible) || due != port_time(e->due)) *e = with_arrival;
+    if (!run_entry_matches(e, eligible, due, due_exact, due_low)) *e = with_arrival;
   }
 
   /* Entry fields */
@@ -1673,9 +1841,19 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   if (eligible != port_time(e->eligible))
     model_error("queue %d handle %08x: E %012llx, expected %012llx", qn, handle, (unsigned long long)eligible,
                 (unsigned long long)port_time(e->eligible));
-  if (due != port_time(e->due))
+  due_reported = e->due;
+  if (due_exact && due != port_time(e->due))
     model_error("queue %d handle %08x: D %012llx, expected %012llx", qn, handle, (unsigned long long)due,
                 (unsigned long long)port_time(e->due));
+  if (!due_exact) {
+    i128 seen = e->due + time_diff48(due, port_time(e->due));
+    if (seen < due_low || seen > e->due)
+      model_error("queue %d handle %08x: run due date %012llx outside D^lo %012llx to D %012llx", qn, handle,
+                  (unsigned long long)due, (unsigned long long)port_time(due_low),
+                  (unsigned long long)port_time(e->due));
+    else
+      due_reported = seen;
+  }
 
   /* 2 L bound from formation */
   seen_eligible = eligible == port_time(e->eligible) ? e->eligible : unwrap(eligible, cycle);
@@ -1722,7 +1900,7 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
   q->seq++;
   g_presented_queue = qn;
   g_last_activity_adj = adjusted(cycle);
-  check_order(qn, cls, e->group, e->due, earliest, cycle);
+  check_order(qn, cls, e->group, due_reported, earliest, run, cycle);
 }
 
 void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
@@ -1763,6 +1941,7 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   }
 
   /* Queue recurrence */
+  run_record_departure(qn, a);
   q->charged_debt = e->own_debt;
   q->s_point = max_time(whole(a - e->tau), q->s_point) + e->prod_sustain;
   q->e_stored = max_time(a + ceil_ticks(e->prod_peak), ceil_ticks(q->s_point));
@@ -1808,6 +1987,7 @@ void cbtm_model_departure(int qn, uint64_t dep_time, uint64_t cycle) {
   /* A pending commit shapes the next entry only */
   q->clamp_open = 0;
   if (q->pending) {
+    run_save_undo(q);
     apply_queue_contract(qn, &q->pend, cycle, cycle, UINT64_MAX);
     q->pending = 0;
   }

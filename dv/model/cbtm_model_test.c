@@ -756,6 +756,95 @@ static void test_wait_bound(void) {
   expect_u64("entry waiting under a pause", idle_case(1), 0);
 }
 
+/* RUN DUE DATES
+   Queue 95 runs 64-byte frames (w = 84) at I_s = 640.0, I_p = 64.0 and
+   B = 3,000, so tau = 1,920,000, P_s = 53,760 and P_p = 5,376, a peak term
+   well inside 16 cycles. Three packets are linked from cycle 12 on. The
+   first departs at its own E = A = 145,000, which leaves S = -1,721,240,
+   E_st = 150,376 and delta = 48,384. The second gets E = 150,376 and
+   D = 198,760, and departs late at 200,000 (cycle 40). The recurrence then
+   gives the third E = 205,376 and D = 253,760, and the replay with the
+   second departing at its own E gives D^lo = 252,520. Any reported due date
+   from D^lo to D passes.
+   Queue 96 sends 1,500-byte frames (w = 1,520, P_s = 972,800, P_p = 97,280)
+   under the same contract. Its peak term exceeds 16 cycles, so it never
+   runs and keeps the exact check. Its second packet (E = 242,280,
+   D = 1,117,800) departs at 1,200,000, and the third must report exactly
+   D = 2,172,800 with E = 1,297,280, although D^lo would be 2,090,600. */
+static uint64_t run_due_case(int queue, uint64_t due) {
+  int jumbo = queue == 96;
+  int len = jumbo ? 1500 : 64;
+  uint32_t h = (uint32_t)queue << 8;
+  uint64_t before;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(queue, RATE(640), RATE(64), 3000, 0x1, 16, 1);
+  cbtm_model_enqueue(queue, len, h, 10);
+  cbtm_model_enqueue(queue, len, h + 1, 11);
+  cbtm_model_enqueue(queue, len, h + 2, 12);
+  present(queue, h, len, 0, 145000, 145000, 145000, 1, 0, 0, 25);
+  cbtm_model_departure(queue, 145000, 25);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  if (jumbo) {
+    present(queue, h + 1, len, 0, 242280, 242280, 1117800, 1, 0, 0, 26);
+    cbtm_model_departure(queue, 1200000, 240);
+    present(queue, h + 2, len, 0, 1297280, 1297280, due, 1, 0, 0, 241);
+    cbtm_model_departure(queue, 1297280, 241);
+  } else {
+    present(queue, h + 1, len, 0, 150376, 150376, 198760, 1, 0, 0, 26);
+    cbtm_model_departure(queue, 200000, 40);
+    present(queue, h + 2, len, 0, 205376, 205376, due, 1, 0, 0, 41);
+    cbtm_model_departure(queue, 205376, 41);
+  }
+  cbtm_model_final(300);
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
+/* RUN GENERATIONS
+   Queue 97 at 64.0 (B = 0, so E = D) holds packets linked from cycle 10 on.
+   A commit to 128.0 returns in cycle 29 while the first packet is presented.
+   Packets picked before the commit keep generation 1, at most nine of them,
+   and the commit then applies at the departure of the last one. Each packet
+   departs at its own E, 5,376 ticks after the one before. With old_count =
+   10 the tenth old-generation packet breaks the bound. A packet enqueued
+   after the write response (late = 1) cannot have been picked before the
+   commit, so it must not carry the old generation. */
+static uint64_t run_generation_case(int old_count, int late) {
+  uint64_t before, e = 145000;
+  int k;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(97, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  for (k = 0; k < 11; k++) cbtm_model_enqueue(97, 64, 0x9700 + (uint32_t)k, late && k == 2 ? 30 : 10 + (uint64_t)k);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  for (k = 0; k < 11; k++) {
+    uint64_t cycle = 29 + (uint64_t)k;
+    int gen = k < old_count ? 1 : 2;
+    if (late && k == 2) e = e > 245000 ? e : 245000;
+    present(97, 0x9700 + (uint32_t)k, 64, 0, e, e, e, gen, 0, 0, cycle);
+    if (k == 0) cbtm_model_queue_commit(97, RATE(128), RATE(128), 0, 0x1, 16, 29);
+    cbtm_model_departure(97, e, cycle);
+    e += gen == 1 ? 5376 : 10752;
+  }
+  cbtm_model_final(100);
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
+static void test_runs(void) {
+  expect_u64("run due date at D^lo", run_due_case(95, 252520), 0);
+  expect_u64("run due date at D", run_due_case(95, 253760), 0);
+  expect_u64("run due date below D^lo", run_due_case(95, 252519), 1);
+  expect_u64("run due date above D", run_due_case(95, 253761), 1);
+  expect_u64("exact due date of a queue that cannot run", run_due_case(96, 2172800), 0);
+  expect_u64("D^lo on a queue that cannot run", run_due_case(96, 2090600), 1);
+  expect_u64("nine old-generation packets", run_generation_case(9, 0), 0);
+  expect_u64("one old-generation packet", run_generation_case(1, 0), 0);
+  expect_u64("ten old-generation packets", run_generation_case(10, 0), 1);
+  expect_u64("old generation on a packet enqueued after the commit", run_generation_case(3, 1), 1);
+}
+
 /* RANDOM TRAFFIC THROUGH AN IDEAL BLOCK
    A second, plain implementation of the recurrences drives the model as an
    ideal block would: entries join the heap of their class when now reaches
@@ -981,6 +1070,7 @@ int main(void) {
   test_list_order();
   test_group_status();
   test_wait_bound();
+  test_runs();
   test_ideal_block();
   if (failures) {
     printf("FAIL cbtm_model self-test: %d checks failed\n", failures);
