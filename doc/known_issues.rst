@@ -84,6 +84,22 @@ Failing tests
        no parked entry for 576 cycles, and with seeds 4 and 9 a disabled
        group keeps parked entries longer than the bench allows.
 
+   * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
+       ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
+       ``top_run_group``
+     - These tests judge same-queue runs at the ports, and no run starts
+       because the run registers are not built. Every rate window of a fast
+       queue of 64-byte frames sees one packet per turnaround and no packet
+       presented within 16 cycles of the handshake before it. At 200 Gb/s
+       (``top_run_line_rate``) 3,749 of 10,000 packets depart within the
+       60,000 cycles of the window (−93.28 %). At 100 Gb/s every window of
+       the pause, stop, reset and idle tests misses by −86.56 %, and the
+       commit test misses by −73.12 % at 50 Gb/s and −83.20 % at 80 Gb/s.
+       The queue alone in a 50 Gb/s group reaches 19.55 % of the group rate,
+       and −90.23 % of its own rate once the group is raised to 150 Gb/s.
+       The pause, stop, commit, reset and group checks of these tests pass on
+       the RTL as it stands.
+
 Missed targets
 --------------
 
@@ -330,6 +346,22 @@ Verification
   the specification requires, and the edge frame then misses the edge. The
   main line passes with seeds 1 to 7. A trial of changed group admission
   RTL failed seeds 1 and 4 this way.
+- The model cannot see which packets are run packets, so it treats a packet
+  as a possible run packet when it was enqueued by the presentation of the
+  packet before it and that packet's peak term lies within 16 cycles. Such a
+  packet has its due date judged from *D*\ :sup:`lo` to *D* unless every
+  packet of the window departed at its own *E*. A FIFO tie between two
+  possible run packets is not judged, and the parked-list order of a group
+  is not judged against a possible run packet.
+- After a commit of a running queue the model accepts up to nine packets
+  under the old generation, each enqueued by the cycle of the write
+  response. It cannot see the pick of a packet, so a packet picked after the
+  commit was offered, but enqueued before its response, passes. A second
+  commit offered while the first still waits behind run packets is handled
+  by the replacement rule in the model, and no test drives it.
+- A replay for *D*\ :sup:`lo` that starts from a full bucket (the first
+  packet after reset) takes that packet's own *E* for its first step,
+  because the specification's rule needs a stored eligible time there.
 - The model does not simulate the scrubber. Under the full-bucket rule the
   scrubber has no visible effect, except for an entry that waits more than
   2^46 ticks, which is neither modelled nor tested.

@@ -166,6 +166,95 @@ of the sustained group rate over the window) show that the group is not
 held back. They are no accuracy measurement, because the requirements set
 the 0.01 % figure for queues only.
 
+Same-queue runs
+~~~~~~~~~~~~~~~
+
+A packet may be a run packet when it was enqueued no later than the
+presentation of the packet before it, so that it was linked at that
+packet's pop, and the peak term of the packet before lies within 16 cycles
+(⌈\ *P_p*\ ⌉ below 80,000 ticks). Every other packet keeps the exact check of
+*E* and *D*. For a packet that may be a run packet the model applies the
+rules of the specification ("Same-queue runs"):
+
+- TUSER *E* is checked exactly against the recurrence from the real
+  departure before.
+- The reported due date must lie from *D*\ :sup:`lo` to *D*. The model keeps
+  the queue state before each of the last 32 departures of a queue, with the
+  products and *E* of the departed entry, and replays the departures after
+  the window start (32 packets back, or the departure at which the last
+  commit applied) at their own *E* without arrival terms. A replay that
+  starts from a full bucket takes the packet's own *E* for its first step.
+  When every replayed packet did depart at its own *E*, the check stays
+  exact.
+- The order checks take the reported due date of the presented packet and
+  the recurrence's due date of each waiting entry. The latter is never below
+  the *D*\ :sup:`r` the entry may report, so an earlier waiting due date still
+  proves a wrong order. A FIFO tie is not judged when both packets may be run
+  packets, and the parked-list order of a group is not judged against a
+  packet that may be a run packet, because the specification does not order
+  run packets against parked entries.
+- After a commit of a running queue, packets under the old generation are
+  accepted while the commit waits behind them, at most nine of them from the
+  write response on, and each must have been enqueued by the cycle of that
+  response. The model applies the commit at a departure and takes it back
+  when the next packet still carries the old generation.
+
+The run tests in ``dv/top/cbtm_tb_run.svh`` use the reduced build. Each
+drives one fast queue of 64-byte frames, alone on the link during its rate
+windows and backlogged throughout, so the gap between two departures is its
+bucket interval. A window is 2,000 packets unless the table says otherwise.
+Every window fails when its rate misses the target, and also when no packet
+of the queue is presented within 16 cycles of the handshake before it, which
+only a run can do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Test
+     - Traffic
+     - Checks beyond the common ones
+   * - ``top_run_line_rate``
+     - 200 Gb/s, *I_p* = *I_s* = 64.0, *B* = 0
+     - rate within 0.01 % over 10,000 packets, and at least one packet
+       presented in the cycle after the handshake before it
+   * - ``top_run_pause``
+     - 100 Gb/s in class 0 with depth limit 16, six pauses of 40 to 400
+       cycles on inputs 0 and 1, a class 3 queue loaded during each pause
+     - rate within 0.01 % before and after every pause, two descriptors
+       beyond the depth limit rejected during each pause, the class 3 queue
+       departs during the pause
+   * - ``top_run_stop``
+     - 100 Gb/s in class 0 beside a second 100 Gb/s queue of class 1, four
+       stops of 40 to 400 cycles
+     - ``DESC_IN_USE`` read under the stop equals the descriptors outstanding
+       at the ports, rate within 0.01 % after every stop
+   * - ``top_run_commit``
+     - 100 Gb/s with 48 descriptors queued, committed to 50, 80 and
+       100 Gb/s while it runs
+     - ``QUEUE_STATUS`` polled from the write response: pending with the old
+       generation only before the first entry of the new one is presented,
+       applied with the new generation, and no old-generation handshake
+       after that read. At most nine old-generation departures after the
+       write response, none after a new-generation one, rate within 0.01 %
+       under every contract
+   * - ``top_run_reset``
+     - 100 Gb/s, reset three times at a random point of the run with TREADY
+       high 70 to 90 % of cycles
+     - ``DESC_IN_USE`` 0 and ``QUEUE_STATUS`` 0 after the sweep, the queue
+       backlogged at the reset, rate within 0.01 % before every reset and
+       after the last one
+   * - ``top_run_idle``
+     - 100 Gb/s in class 1, three rounds of eight jumbo frames of class 0
+     - the queue waits more than 16 cycles between two presentations in every
+       round, rate within 0.01 % after every round
+   * - ``top_run_group``
+     - 100 Gb/s alone in group 1 at 50 Gb/s, then the group at 150 Gb/s,
+       then back at 50 Gb/s
+     - 99 % of the group's sustained rate while the group binds (the share
+       used by the parking tests), rate within 0.01 % of the queue's own
+       setting while the group is at 150 Gb/s
+
 Unit tests
 ----------
 

@@ -862,6 +862,7 @@ module cbtm_tb #(
       tb_error($sformatf("queue %0d presented %0d cycles after global_stop rose", q, cycle - stop_rise));
     park_presented();
     review_presented();
+    if (q < NQ) run_presented(q);
   endfunction
 
   function automatic void dispatch_handshake();
@@ -1404,6 +1405,7 @@ module cbtm_tb #(
 `include "cbtm_tb_park.svh"
 `include "cbtm_tb_rate.svh"
 `include "cbtm_tb_latency.svh"
+`include "cbtm_tb_run.svh"
 `include "cbtm_tb_review.svh"
 `include "cbtm_tb_tests.svh"
 
@@ -1435,6 +1437,7 @@ module cbtm_tb #(
     begin
       bit found;
       run_latency_test(test_name, found);
+      if (!found) run_same_queue_test(test_name, found);
       if (!found) run_test(test_name);
     end
     finish_test();

@@ -1,0 +1,480 @@
+// SAME-QUEUE RUNS
+
+localparam int RUN_TURNAROUND = 16;  // normal-path turnaround target, cycles
+localparam int RUN_OLD_GEN_LIMIT = 9;  // old-generation packets at a commit's write response
+localparam int RUN_IDLE_CYCLES = 16;
+localparam int RUN_WARMUP = 8;  // departures left out after a change, while the bucket settles
+localparam int RUN_WINDOW = 2000;  // packets per rate window
+
+// presentations of the watched queue
+int run_queue = -1;
+longint unsigned run_presentations = 0;
+longint unsigned run_close = 0;  // within the turnaround of the handshake before
+longint unsigned run_consecutive = 0;  // in the cycle after the handshake before
+longint unsigned run_gap_max = 0;
+longint unsigned run_last_seen = 0;
+
+// first presentation under a new generation
+int run_gen_queue = -1;
+int run_gen_old = 0;
+longint unsigned run_gen_first_new = 0;
+
+function automatic void run_presented(int q);
+  longint unsigned gap;
+  if (q == run_gen_queue && present_gen[q] != run_gen_old && run_gen_first_new == 0) run_gen_first_new = cycle;
+  if (q != run_queue) return;
+  if (cycle - run_last_seen > run_gap_max) run_gap_max = cycle - run_last_seen;
+  run_last_seen = cycle;
+  if (dep_count[q] == 0) return;
+  gap = cycle - last_hs_cycle[q];
+  run_presentations++;
+  if (gap < RUN_TURNAROUND) run_close++;
+  if (gap == 1) run_consecutive++;
+endfunction
+
+function automatic void run_watch(int q);
+  run_queue = q;
+  run_presentations = 0;
+  run_close = 0;
+  run_consecutive = 0;
+  run_gap_max = 0;
+  run_last_seen = cycle;
+endfunction
+
+// RATE WINDOW
+// The queue must be alone on the link and backlogged for the whole window,
+// so the gap between two departures is its bucket interval and the window
+// may be shorter than 10,000 packets. The 0.01 % figure is set for queues,
+// so a window bound by a group is judged by its share of the group rate, as
+// the parking tests do.
+task automatic run_rate(int q, int packets, longint unsigned sustain, longint unsigned limit_cycles, string name,
+                        bit group_bound = 0);
+  longint unsigned start = cycle;
+  real delivered, expected, error_pct, mpps;
+  int measured;
+
+  run_watch(q);
+  rate_on[q] = 1;
+  rate_count[q] = 0;
+  rate_bytes[q] = 0;
+  while (rate_count[q] < longint'(packets + 1) && cycle - start < limit_cycles) @(posedge clk);
+  rate_on[q] = 0;
+  run_queue = -1;
+
+  measured = rate_count[q] > 0 ? int'(rate_count[q]) - 1 : 0;
+  if (measured < packets)
+    tb_error($sformatf("%s: %0d of %0d packets of queue %0d departed within %0d cycles", name, measured, packets, q,
+                       limit_cycles));
+  if (measured < 1 || rate_last_abs[q] <= rate_first_abs[q]) begin
+    tb_error($sformatf("%s: no departure interval of queue %0d measured", name, q));
+    return;
+  end
+  delivered = real'(rate_bytes[q]) / real'(rate_last_abs[q] - rate_first_abs[q]);
+  expected = 65536.0 / real'(sustain);
+  error_pct = 100.0 * (delivered - expected) / expected;
+  mpps = real'(measured) / real'(rate_last_abs[q] - rate_first_abs[q]) * real'(TICKS_PER_CYCLE) * 320.0;
+  $display("MEASURE %s packets %0d over %0d cycles delivered %0.9f expected %0.9f bytes per tick error %0.6f %% %0.2f Mpps",
+           name, measured, cycle - start, delivered, expected, error_pct, mpps);
+  $display("MEASURE %s presentations %0d within %0d cycles of the handshake before %0d in the next cycle %0d",
+           name, run_presentations, RUN_TURNAROUND, run_close, run_consecutive);
+  if (group_bound) report({name, "_group_rate_share"}, delivered / expected, "", ">=", 0.99);
+  else report({name, "_rate_error"}, error_pct < 0.0 ? -error_pct : error_pct, "%", "<=", 0.01);
+  if (run_close == 0)
+    tb_error($sformatf("%s: no packet of queue %0d presented within %0d cycles of the handshake before it", name, q,
+                       RUN_TURNAROUND));
+endtask
+
+task automatic run_settle(int q, int departures, int limit_cycles, string what);
+  wait_departures(q, dep_count[q] + longint'(departures), limit_cycles, what);
+endtask
+
+// One fast queue of 64-byte frames at 100 Gb/s, peak at the line rate and
+// one frame of burst
+task automatic run_fast_queue(int q, int cls, int group, int unsigned limit);
+  commit_queue(q, interval_for_mbps(100000.0), RATE_FASTEST, wire_of(64), cls, group, 1'b1, limit);
+endtask
+
+// LINE RATE
+// A lone 200 Gb/s queue of 64-byte frames needs a command in almost every
+// cycle, 297.6 Mpps, so most of its packets must be presented in the cycle
+// after the handshake of the packet before.
+task automatic test_run_line_rate();
+  localparam int Q = 1;
+  bring_up();
+  commit_queue(Q, RATE_FASTEST, RATE_FASTEST, 0, 0, 0, 1'b1, 32);
+  wait_writes();
+  fork
+    feed_backlog(Q, 1, 24, 64, cycle + 100000);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_line_rate");
+  run_rate(Q, 10000, RATE_FASTEST, 60000, "run_line_rate");
+  if (run_consecutive == 0)
+    tb_error("run_line_rate: no two packets of the run presented in consecutive cycles");
+  end_of_test();
+endtask
+
+// PAUSE
+// Class 0 is paused through inputs 0 and 1 while its fast queue holds its
+// depth limit. A queue of the lowest class is loaded only during the pause,
+// so it must keep departing then and the rate windows see the fast queue
+// alone. Two descriptors pushed beyond the limit during the pause must be
+// rejected, because the run's popped descriptors still count.
+task automatic test_run_pause();
+  localparam int Q = 2;
+  localparam int OTHER = 3;
+  localparam int LIMIT = 16;
+  longint unsigned fast = interval_for_mbps(100000.0);
+  longint unsigned stop_at;
+  bring_up();
+  run_fast_queue(Q, 0, 0, LIMIT);
+  setup_queue(OTHER, 20000.0, 200000.0, 20000, NC - 1, 0, 8);
+  wait_writes();
+  stop_at = cycle + 200000;
+  fork
+    feed_backlog(Q, 1, LIMIT, 64, stop_at);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_pause");
+  run_rate(Q, RUN_WINDOW, fast, 20000, "run_pause_before");
+
+  for (int round = 0; round < 6; round++) begin
+    int pause_input = round % 2;
+    int hold = 40 + int'($urandom_range(360));
+    longint unsigned other_before;
+    longint unsigned rejected_before;
+    longint unsigned rise;
+
+    wait_cycles(int'($urandom_range(30)));
+    @(negedge clk);
+    pfc_pause[pause_input] <= 1'b1;
+    rise = cycle + 1;
+    other_before = dep_count[OTHER];
+    for (int i = 0; i < 4; i++) push_desc(OTHER, 64 + int'($urandom_range(1454)));
+    wait_cycles(PAUSE_REACTION + 4);
+
+    // limits during the pause
+    while (outstanding[Q] + in_list[Q] < LIMIT) @(posedge clk);
+    rejected_before = total_rejected;
+    push_desc(Q, 64);
+    push_desc(Q, 64);
+    while (total_rejected - rejected_before < 2 && cycle < rise + longint'(hold) + 400) @(posedge clk);
+    while (cycle < rise + longint'(hold)) @(posedge clk);
+    if (total_rejected - rejected_before < 2)
+      tb_error($sformatf("run_pause round %0d: %0d of 2 descriptors beyond the depth limit rejected", round,
+                         total_rejected - rejected_before));
+    if (dep_count[OTHER] == other_before)
+      tb_error($sformatf("run_pause round %0d: queue %0d of class %0d made no departure during a pause of class 0",
+                         round, OTHER, NC - 1));
+
+    @(negedge clk);
+    pfc_pause[pause_input] <= 1'b0;
+    wait_queue_empty(OTHER, 20000);
+    run_settle(Q, RUN_WARMUP, 4000, "run_pause");
+    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_pause_after_%0d", round));
+  end
+  end_of_test();
+endtask
+
+// GLOBAL STOP
+// Two fast queues of different classes run when global_stop rises. While it
+// is high every accepted descriptor stays in use, so DESC_IN_USE must equal
+// the descriptors outstanding at the ports.
+task automatic test_run_stop();
+  localparam int Q = 4;
+  localparam int SECOND = 5;
+  longint unsigned fast = interval_for_mbps(100000.0);
+  longint unsigned stop_at;
+  bring_up();
+  run_fast_queue(Q, 0, 0, 32);
+  run_fast_queue(SECOND, 1, 0, 32);
+  wait_writes();
+  stop_at = cycle + 200000;
+  fork
+    feed_backlog(Q, 1, 20, 64, stop_at);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_stop");
+  run_rate(Q, RUN_WINDOW, fast, 20000, "run_stop_before");
+
+  for (int round = 0; round < 4; round++) begin
+    int hold = 40 + int'($urandom_range(360));
+    longint unsigned rise;
+    logic [31:0] data;
+    logic [1:0] resp;
+
+    for (int i = 0; i < 12; i++) push_desc(SECOND, 64);
+    wait_cycles(10 + int'($urandom_range(20)));
+    @(negedge clk);
+    global_stop <= 1'b1;
+    rise = cycle + 1;
+    wait_cycles(PAUSE_REACTION + 4);
+    while (cycle < rise + longint'(hold) && (enq_list.size() > 0 || s_axis_enq_tvalid || m_axis_rej_tvalid))
+      @(posedge clk);
+    wait_cycles(4);
+    reg_read(REG_DESC_IN_USE, data, resp);
+    if (resp !== RESP_OKAY || int'(data) != outstanding_total())
+      tb_error($sformatf("run_stop round %0d: DESC_IN_USE reads %0d resp %0d under global_stop, %0d outstanding",
+                         round, data, resp, outstanding_total()));
+    while (cycle < rise + longint'(hold)) @(posedge clk);
+
+    @(negedge clk);
+    global_stop <= 1'b0;
+    wait_queue_empty(SECOND, 20000);
+    run_settle(Q, RUN_WARMUP, 4000, "run_stop");
+    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_stop_after_%0d", round));
+  end
+  end_of_test();
+endtask
+
+// COMMIT ON THE RUNNING QUEUE
+// The queue is committed to a new rate while it runs with a deep backlog.
+// QUEUE_STATUS is polled from the write response on. A read that shows the
+// commit pending must carry the old generation and come before any entry of
+// the new one is presented, and a read that shows it applied must carry the
+// new generation with no old-generation handshake from then on.
+task automatic run_commit_case(int q, longint unsigned sustain, int index);
+  string name = $sformatf("run_commit_%0d", index);
+  int old_gen = present_gen[q];
+  int new_gen = (old_gen + 1) & 255;
+  longint unsigned issued = 0;
+  longint unsigned response = 0;
+  longint unsigned applied_read = 0;
+  longint unsigned polls = 0;
+  longint unsigned read_latency_max = 0;
+  int old_after = 0;
+  bit new_seen = 0;
+
+  traced[q] = 1;
+  trace_log.delete();
+  run_gen_queue = q;
+  run_gen_old = old_gen;
+  run_gen_first_new = 0;
+  commit_queue(q, sustain, RATE_FASTEST, wire_of(64), 0, 0, 1'b1, 64);
+
+  // Signals are read just after the edge, so the handshake seen is at the next one.
+  forever begin
+    @(posedge clk);
+    #1;
+    if (s_axil_bvalid && s_axil_bready && wr_issued.size() > 0 && wr_issued[0].action == ACT_QUEUE_COMMIT &&
+        wr_issued[0].target == q) begin
+      issued = wr_issued[0].issued;
+      break;
+    end
+  end
+  response = cycle + 1;
+  if (s_axil_bresp !== RESP_OKAY) tb_error($sformatf("%s: commit of queue %0d refused", name, q));
+  @(posedge clk);
+
+  // QUEUE_STATUS polls
+  while (applied_read == 0 && cycle < response + 4000) begin
+    logic [31:0] data;
+    logic [1:0] resp;
+    reg_read(REG_QUEUE_STATUS, data, resp);
+    polls++;
+    if (rd_r_cycle - rd_ar_cycle > read_latency_max) read_latency_max = rd_r_cycle - rd_ar_cycle;
+    if (resp !== RESP_OKAY) tb_error($sformatf("%s: QUEUE_STATUS read answered %0d", name, resp));
+    else if (data[0]) begin
+      if (int'(data[15:8]) != old_gen)
+        tb_error($sformatf("%s: QUEUE_STATUS reads pending with generation %0d, the old one is %0d", name,
+                           data[15:8], old_gen));
+      if (run_gen_first_new != 0 && run_gen_first_new < rd_ar_cycle)
+        tb_error($sformatf("%s: QUEUE_STATUS reads pending in cycle %0d, after an entry of generation %0d was presented in cycle %0d",
+                           name, rd_ar_cycle, new_gen, run_gen_first_new));
+    end else begin
+      if (int'(data[15:8]) != new_gen)
+        tb_error($sformatf("%s: QUEUE_STATUS reads applied with generation %0d, expected %0d", name, data[15:8],
+                           new_gen));
+      applied_read = rd_r_cycle;
+    end
+  end
+  if (applied_read == 0)
+    tb_error($sformatf("%s: the commit of queue %0d still reads pending %0d cycles after its write response", name,
+                       q, cycle - response));
+  while (run_gen_first_new == 0 && cycle < response + 4000) @(posedge clk);
+  run_settle(q, RUN_WARMUP, 4000, name);
+  traced[q] = 0;
+  run_gen_queue = -1;
+
+  // departures around the commit
+  foreach (trace_log[i]) begin
+    if (trace_log[i].gen == old_gen) begin
+      if (new_seen)
+        tb_error($sformatf("%s: queue %0d departs under generation %0d after generation %0d", name, q, old_gen,
+                           new_gen));
+      if (trace_log[i].cycle >= response) old_after++;
+      if (applied_read != 0 && trace_log[i].cycle >= applied_read)
+        tb_error($sformatf("%s: queue %0d departs under generation %0d in cycle %0d, after QUEUE_STATUS read the commit applied",
+                           name, q, old_gen, trace_log[i].cycle));
+    end else if (trace_log[i].gen == new_gen) new_seen = 1;
+    else tb_error($sformatf("%s: queue %0d departs under generation %0d", name, q, trace_log[i].gen));
+  end
+  if (!new_seen) tb_error($sformatf("%s: no departure of queue %0d under generation %0d", name, q, new_gen));
+  if (old_after > RUN_OLD_GEN_LIMIT)
+    tb_error($sformatf("%s: %0d packets of queue %0d depart under the old generation after the write response, at most %0d",
+                       name, old_after, q, RUN_OLD_GEN_LIMIT));
+  $display("MEASURE %s write response %0d cycles after the write handshake, %0d old-generation departures after it, first new-generation presentation %0d cycles after it",
+           name, response - issued, old_after, run_gen_first_new > response ? run_gen_first_new - response : 0);
+  $display("MEASURE %s QUEUE_STATUS polls %0d, longest read %0d cycles, applied read %0d cycles after the write response",
+           name, polls, read_latency_max, applied_read > response ? applied_read - response : 0);
+endtask
+
+task automatic test_run_commit();
+  localparam int Q = 6;
+  real mbps[4] = '{100000.0, 50000.0, 80000.0, 100000.0};
+  bring_up();
+  run_fast_queue(Q, 0, 0, 64);
+  wait_writes();
+  fork
+    feed_backlog(Q, 1, 48, 64, cycle + 300000);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_commit");
+  run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), 20000, "run_commit_0");
+  for (int i = 1; i < 4; i++) begin
+    run_commit_case(Q, interval_for_mbps(mbps[i]), i);
+    run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[i]), 20000, $sformatf("run_commit_%0d", i));
+  end
+  end_of_test();
+endtask
+
+// RESET IN MID-RUN
+// TREADY is random, so commands wait at the port, and the reset comes at a
+// random point of the run. The block must come back empty and run again.
+task automatic test_run_reset();
+  localparam int Q = 7;
+  longint unsigned fast = interval_for_mbps(100000.0);
+  bring_up();
+  for (int round = 0; round < 3; round++) begin
+    longint unsigned since;
+    run_fast_queue(Q, 0, 0, 32);
+    wait_writes();
+    feed_stop = 0;
+    fork
+      feed_backlog(Q, 1, 24, 64, cycle + 100000);
+    join_none
+    run_settle(Q, RUN_WARMUP, 4000, "run_reset");
+    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_reset_%0d", round));
+
+    set_backpressure(70 + 10 * round, 100);
+    wait_cycles(20 + int'($urandom_range(60)));
+    since = cycle - last_present_cycle[Q];
+    $display("INFO run_reset round %0d: reset with %0d descriptors of queue %0d outstanding, %0d cycles after its last presentation",
+             round, outstanding[Q], Q, since);
+    if (outstanding[Q] < 2)
+      tb_error($sformatf("run_reset round %0d: queue %0d was not backlogged at the reset", round, Q));
+    feed_stop = 1;
+    apply_reset(6, 1);
+    set_backpressure(100, 100);
+    wait_ready();
+    expect_read(REG_DESC_IN_USE, 32'h0, "DESC_IN_USE after a reset in mid-run");
+    expect_queue_status(Q, 0, 0, "run_reset");
+    drain(2000);
+  end
+
+  // the last round runs to the end
+  run_fast_queue(Q, 0, 0, 32);
+  wait_writes();
+  feed_stop = 0;
+  fork
+    feed_backlog(Q, 1, 24, 64, cycle + 100000);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_reset");
+  run_rate(Q, RUN_WINDOW, fast, 20000, "run_reset_after");
+  end_of_test();
+endtask
+
+// RUN WITHOUT A PICK FOR 16 CYCLES
+// The fast queue runs in class 1 when eight jumbo frames of class 0 arrive.
+// Class 0 keeps the picks for about a thousand cycles, so the run makes no
+// pick for far more than 16 cycles and ends, and the queue must come back to
+// its rate afterwards.
+task automatic test_run_idle();
+  localparam int Q = 8;
+  localparam int FIRST_JUMBO = 16;
+  longint unsigned fast = interval_for_mbps(100000.0);
+  longint unsigned stop_at;
+  bring_up();
+  run_fast_queue(Q, 1, 0, 32);
+  for (int j = 0; j < 8; j++) commit_queue(FIRST_JUMBO + j, RATE_FASTEST, RATE_FASTEST, 9236, 0, 0, 1'b1, 4);
+  wait_writes();
+  stop_at = cycle + 200000;
+  fork
+    feed_backlog(Q, 1, 24, 64, stop_at);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_idle");
+  run_rate(Q, RUN_WINDOW, fast, 20000, "run_idle_before");
+
+  for (int round = 0; round < 3; round++) begin
+    wait_cycles(int'($urandom_range(40)));
+    run_watch(Q);
+    for (int j = 0; j < 8; j++) push_desc(FIRST_JUMBO + j, 9216);
+    for (int j = 0; j < 8; j++) wait_departures(FIRST_JUMBO + j, longint'(round + 1), 20000, "run_idle");
+    begin
+      longint unsigned jumbos_done = cycle;
+      while (last_present_cycle[Q] < jumbos_done && cycle - jumbos_done < 4000) @(posedge clk);
+    end
+    $display("MEASURE run_idle_%0d longest gap between presentations of queue %0d: %0d cycles", round, Q,
+             run_gap_max);
+    if (run_gap_max <= RUN_IDLE_CYCLES)
+      tb_error($sformatf("run_idle round %0d: queue %0d was never idle for %0d cycles", round, Q, RUN_IDLE_CYCLES));
+    run_settle(Q, RUN_WARMUP, 4000, "run_idle");
+    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_idle_after_%0d", round));
+  end
+  end_of_test();
+endtask
+
+// GROUP LIMIT
+// Waits for the first command presented under the new group generation
+task automatic run_group_commit(int g, longint unsigned sustain);
+  int old_gen = group_gen_last[g];
+  longint unsigned start;
+  commit_group(g, sustain, RATE_FASTEST, wire_of(64), 1'b1);
+  wait_writes();
+  start = cycle;
+  while (group_gen_last[g] == old_gen && cycle - start < 20000) @(posedge clk);
+  if (group_gen_last[g] == old_gen)
+    tb_error($sformatf("run_group: no command of group %0d under a new generation %0d cycles after the commit", g,
+                       cycle - start));
+  else
+    $display("MEASURE run_group commit of group %0d seen at presentation %0d cycles after its write response", g,
+             cycle - start);
+endtask
+
+// The fast queue is alone in group 1 at 50 Gb/s, so the group binds and the
+// queue must deliver 99 % of the group's sustained rate. A group commit to
+// 150 Gb/s ends the run, and the queue must then reach its own 100 Gb/s.
+task automatic test_run_group();
+  localparam int Q = 9;
+  localparam int G = 1;
+  longint unsigned group_rate = interval_for_mbps(50000.0);
+  longint unsigned fast = interval_for_mbps(100000.0);
+  bring_up();
+  commit_group(G, group_rate, RATE_FASTEST, wire_of(64), 1'b1);
+  run_fast_queue(Q, 0, G, 32);
+  wait_writes();
+  fork
+    feed_backlog(Q, 1, 24, 64, cycle + 200000);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_group");
+  run_rate(Q, RUN_WINDOW, group_rate, 20000, "run_group_limit", 1'b1);
+
+  run_group_commit(G, interval_for_mbps(150000.0));
+  run_settle(Q, RUN_WARMUP, 4000, "run_group");
+  run_rate(Q, RUN_WINDOW, fast, 20000, "run_group_raised");
+
+  run_group_commit(G, group_rate);
+  run_settle(Q, RUN_WARMUP, 4000, "run_group");
+  run_rate(Q, RUN_WINDOW, group_rate, 20000, "run_group_cut", 1'b1);
+  end_of_test();
+endtask
+
+task automatic run_same_queue_test(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "top_run_line_rate": test_run_line_rate();
+    "top_run_pause": test_run_pause();
+    "top_run_stop": test_run_stop();
+    "top_run_commit": test_run_commit();
+    "top_run_reset": test_run_reset();
+    "top_run_idle": test_run_idle();
+    "top_run_group": test_run_group();
+    default: found = 1'b0;
+  endcase
+endtask

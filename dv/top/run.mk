@@ -1,0 +1,11 @@
+# Same-queue run tests
+TOP_TESTS_reduced += top_run_line_rate top_run_pause top_run_stop top_run_commit top_run_reset top_run_idle \
+	top_run_group
+
+TOP_SEED_top_run_line_rate := 233
+TOP_SEED_top_run_pause := 239
+TOP_SEED_top_run_stop := 241
+TOP_SEED_top_run_commit := 251
+TOP_SEED_top_run_reset := 257
+TOP_SEED_top_run_idle := 263
+TOP_SEED_top_run_group := 269
