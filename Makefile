@@ -21,27 +21,36 @@ VERILATOR_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial
 
 TESTS :=
 
-.PHONY: all ci ci-test ci-formal lint elab test synth list-tests clean
+.PHONY: all ci ci-test ci-formal ci-mutants lint elab test synth list-tests clean
 
 all: lint elab test
 
 # The continuous integration run. Lint and elaboration are short
-# single-threaded runs and go side by side. With four cores or more, the
-# proofs run beside the tests, whose last part is a few long simulations. On
-# fewer cores they wait for the tests, because the proof engines have
-# wall-clock time limits.
-CI_SIDE_BY_SIDE := $(shell [ $(JOBS) -ge 4 ] && echo 2 || echo 1)
+# single-threaded runs and go side by side. The mutants run beside the tests,
+# whose last part is a few long simulations, at a lower priority, so that
+# their jobs take the cores that the tests leave idle. With four cores or
+# more, the proofs run beside them too. On fewer cores the proofs wait for
+# both, because the proof engines have wall-clock time limits.
+CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
+CI_MUTANT_NICE := 10
 
 ci:
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
-	$(MAKE) --no-print-directory -j $(CI_SIDE_BY_SIDE) ci-test ci-formal
-	$(MAKE) mutants
+ifeq ($(CI_WIDE),yes)
+	$(MAKE) --no-print-directory -j 3 ci-test ci-formal ci-mutants
+else
+	$(MAKE) --no-print-directory -j 2 ci-test ci-mutants
+	$(MAKE) --no-print-directory ci-formal
+endif
 
 ci-test:
 	$(MAKE) test
 
 ci-formal:
 	$(MAKE) formal
+
+ci-mutants:
+	nice -n $(CI_MUTANT_NICE) scripts/run_mutants --jobs $(JOBS)
 
 # LINT
 # Units that no build instantiates yet are linted and elaborated through
