@@ -275,6 +275,13 @@ static int tracing(void) {
 }
 static int g_error_print_limit = 50;
 
+/* CBTM_MODEL_TRACE_GROUP=N prints the open-group state of group N at every
+   change of its eligible time or charges */
+static int g_trace_group = -2;
+
+static void trace_group(int gn);
+
+
 static void model_error(const char *fmt, ...) {
   va_list ap;
   g_errors++;
@@ -498,6 +505,23 @@ static void group_touch(int gn, uint64_t cycle) {
   if (clear > g->clear_adj) g->clear_adj = clear;
 }
 
+static void trace_group(int gn) {
+  const group_t *g = &g_groups[gn];
+  int c;
+  if (g_trace_group == -2) {
+    const char *v = getenv("CBTM_MODEL_TRACE_GROUP");
+    g_trace_group = v ? atoi(v) : -1;
+  }
+  if (gn != g_trace_group) return;
+  printf("TRACE %llu group %d E_g %lld from now, enable %d, queued commits %d, clear %lld, bounce %lld",
+         (unsigned long long)g_cycle, gn, (long long)(g->eligible - now_abs(g_cycle)), g->act.enable, g->n_queued,
+         (long long)(g->clear_adj + (int64_t)g_stall_cycles), (long long)(g->bounce_adj + (int64_t)g_stall_cycles));
+  for (c = 0; c < g_num_classes; c++)
+    printf(" | c%d charge %lld open after %lld", c, (long long)g->charges[c],
+           g->bad_adj[c] == BAD_FOREVER ? -1LL : (long long)(g->bad_adj[c] + (int64_t)g_stall_cycles));
+  printf("\n");
+}
+
 /* Entries of class c of a group may park while max(E_g, now) plus the
    charges of the group's entries of classes 0 to c that can have reached the
    limiter lies beyond now + R. Between two events E_g and the charges stay
@@ -520,6 +544,7 @@ static void group_eval(int gn) {
     fits = cycle_at(g->eligible + sum - (i128)g_release_lead);
     if (fits > (int64_t)g_cycle && fits - stall > g->bad_adj[c]) g->bad_adj[c] = fits - stall;
   }
+  trace_group(gn);
 }
 
 /* A command of the group bounces at the load while E_g lies beyond now + the
