@@ -408,8 +408,10 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - Each decision takes *E_g*, the full flag and the charge sums from one
        cycle (``doc/interface.rst``, "Group parking"). Not built on the
        main line.
-     - directed cases of ``group``. They pass on the main line's RTL, so no
-       test shows this fault yet
+     - directed cases of ``group`` around one departure update, two
+       updates in consecutive cycles and the update that clears the full
+       flag after reset. They pass on the main line's RTL, so no test shows
+       this fault yet
    * - L4
      - A scrub write made between a commit's read and its write is
        overwritten by the commit, which can put back a time the scrub

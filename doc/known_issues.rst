@@ -31,15 +31,20 @@ Failing tests
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_random_default``
-     - The C model now judges whether a group is open per class, so it
-       judges order among more entries than before. It reports an
-       earliest-due-date error at cycle 196,045 (queue 920 presented while
-       queue 540, with an earlier due date, had waited too long) and a
-       priority error at cycle 282,213 (queue 646 of class 4 ahead of
-       queue 966 of class 3). The same RTL passes with the model before
-       that change. Whether the RTL breaks the order rules of the
-       specification here, or the model reads them too strictly, has not
-       been decided.
+     - A parked head waits for a group timer armed from an older, larger
+       projection. Groups 1 to 4 have a burst tolerance of 30,000 bytes, so
+       a departure that retires a large charge raises *E_g* by its peak term
+       only, and the group can send its parked head within *R* long before
+       the timer. The departure asks for no return pass. Queue 540 (group 1,
+       class 1) could be sent from cycle 195,886 and was presented in cycle
+       196,323, so the model reports queue 920 with a later due date
+       presented at cycle 196,045. Queue 966 (group 2, class 3) is held the
+       same way, and queue 646 of class 4 is presented ahead of it at cycle
+       282,213. The model follows the parking rule of the specification
+       here. The model before the per-class judgment never judged these
+       entries, because it counted the charges of the group's lower
+       classes, which stayed far beyond *R*. The directed case "return
+       after a burst" of ``group`` shows the same fault.
    * - ``top_latency_group``
      - An entry of an enabled group takes the five-stage admission pipeline
        of the group limiter, so it is presented 25 cycles after its enqueue
@@ -75,7 +80,12 @@ Failing tests
        two groups that do not read full a scrub sweep after their buckets
        fell behind ``now``, while their commits went on; and commits that
        stay pending for up to 38,457 cycles while fifteen other groups keep
-       committing and nothing of the group is picked.
+       committing and nothing of the group is picked. In the directed case
+       "return after a burst", a class 1 entry parked behind the charge of
+       a class 0 jumbo frame stays parked 11,869 cycles after its *E_p* came
+       within *R* (bound 576), because the jumbo's departure leaves *E_g*
+       ahead of ``now`` + *R* and asks for no return pass, so the entry
+       waits for the timer armed from the jumbo's charge.
    * - ``group_seeds``
      - The same bench with seeds 2 to 11 fails for the reasons of
        ``group``. With seeds 3 and 7 the insert handshake of the group timer
@@ -215,7 +225,8 @@ Design
   for the later timer or for the group's next admission. A trial of changed
   admission RTL showed it as an earliest-due-date order error of the model in
   ``top_random_rejects`` (group 2, *E_g* 1,286,256 ticks ahead, timer at
-  2,703,680). On the main line the same rule stands, and no test shows it.
+  2,703,680). On the main line it is the cause of the two order errors of
+  ``top_random_default``.
 - Tracing the dispatch bench with the group limiter of the main line shows
   an entry sent to its heap with its projection beyond *R* (cycle 37,633,
   queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
@@ -240,7 +251,11 @@ Design
   during its four-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
 - The admission and return copies of the group state are read without
-  forwarding, so they can miss one write.
+  forwarding, so they can miss one write. No test shows it at the ports of
+  the limiter. The directed cases of ``group`` offer an entry, or resume a
+  class with a parked head, around one departure update, around two updates
+  in consecutive cycles, and around the first update after reset that
+  clears the full flag, and the limiter parks correctly in each.
 - A scrub write of the group state made between a commit's read and its
   write is overwritten by the commit.
 - Dispatch checks a waiting command in every cycle, not only at its load, so

@@ -212,6 +212,13 @@ Unit tests
        head from eight cycles before to six cycles after, a departure update
        that raises *E_g* as it retires the departed
        charge, so the entry must stay parked whatever state the limiter reads.
+       The same cases run after a reset, so that the update also clears the
+       full flag, and an entry is offered around two updates in consecutive
+       cycles, a small charge and then a large one. A class 1 entry parked
+       behind the charge of a class 0 jumbo frame of a group with a burst
+       tolerance must come back within 64 + 8 · ``NUM_GROUPS`` cycles of its
+       *E_p* coming within *R*, although the jumbo's departure raises *E_g*
+       by its peak term only.
        An entry offered once ``GROUP_STATUS`` shows applied a commit that
        takes the burst tolerance away from a group in debt must stay parked,
        and entries parked under one contract and sent after a commit must
@@ -233,7 +240,7 @@ Unit tests
        written from the specification, which shows that the bench passes a
        limiter that follows the rules
    * - ``group_model_faults``
-     - fifteen deliberate test faults in that behavioural limiter (listed in
+     - nineteen deliberate test faults in that behavioural limiter (listed in
        ``dv/group/test.mk``), each of which the bench must fail
    * - ``qstate``, ``qstate_calc``, ``qstate_default``
      - queue state table: arrival against a packet in flight with the hold
@@ -298,8 +305,10 @@ checked through bounds and some not at all:
   before them is counted without the retired charges.
 - The upper bound counts the charges of paused classes, so a paused class
   above the waiting one can hide a missed return.
-- The return bound is applied only to groups with τ = 0. With a burst
-  tolerance, *E_p* can fall faster than the timer armed from it.
+- The return bound is applied only to groups with τ = 0 in random traffic,
+  because with a burst tolerance *E_p* can fall faster than the timer armed
+  from it. The directed case of a bursty group applies it after one such
+  fall.
 - An entry already taken from its list may still wait at the output, so the
   order, pause and pending checks allow it 16 cycles.
 - The charge of an entry sent within 8 cycles of a commit may follow either

@@ -49,6 +49,7 @@ module cbtm_group_model
   time_t                 eligible_before [NUM_GROUPS];  // for the stale read faults
   bit                    full_before     [NUM_GROUPS];
   int                    update_cycle    [NUM_GROUPS];
+  int                    prior_update    [NUM_GROUPS];  // cycle of the write before the last one
   int                    scrub_cycle     [NUM_GROUPS];
   int                    apply_cycle     [NUM_GROUPS];
   longint unsigned       charges         [NUM_GROUPS]            [NUM_CLASSES];
@@ -89,8 +90,11 @@ module cbtm_group_model
   endfunction
 
   // Faults 10 and 11 read E_g as it was before a write of this or the last
-  // cycle, with the charges already retired by that write.
-  function automatic time_t projected(group_t g, class_t cls, time_t now, bit stale = 1'b0);
+  // cycle, with the charges already retired by that write. Faults 16 and 17
+  // do so for the full flag alone, and fault 18 only for the second of two
+  // writes in consecutive cycles.
+  function automatic time_t projected(group_t g, class_t cls, time_t now, bit stale = 1'b0,
+                                      bit stale_full = 1'b0, bit stale_second = 1'b0);
     longint unsigned q;
     bit f;
     time_t e;
@@ -107,16 +111,20 @@ module cbtm_group_model
     end
     f = full[g];
     e = eligible[g];
-    if (stale && (cycle - update_cycle[g] <= 1 || FAULT == 14 && cycle - apply_cycle[g] <= 8)) begin
+    if (stale && (cycle - update_cycle[g] <= 1 || FAULT == 14 && cycle - apply_cycle[g] <= 8) ||
+        stale_second && cycle - update_cycle[g] <= 1 && update_cycle[g] - prior_update[g] == 1) begin
       f = full_before[g];
       e = eligible_before[g];
     end
+    if (stale_full && cycle - update_cycle[g] <= 1) f = full_before[g];
     return time_max(f ? now : e, now) + time_t'(q);
   endfunction
 
-  function automatic bit can_send(group_t g, class_t cls, time_t now, bit stale = 1'b0);
+  function automatic bit can_send(group_t g, class_t cls, time_t now, bit stale = 1'b0,
+                                  bit stale_full = 1'b0, bit stale_second = 1'b0);
     if (FAULT == 1) return 1'b1;
-    return ahead(projected(g, cls, now, stale), now) <= longint'(cfg.global_cfg.release_lead);
+    return ahead(projected(g, cls, now, stale, stale_full, stale_second), now) <=
+        longint'(cfg.global_cfg.release_lead);
   endfunction
 
   function automatic bit list_empty(group_t g);
@@ -147,7 +155,7 @@ module cbtm_group_model
     list = g * NUM_CLASSES + e.cls;
     item = '{entry: e, tie: now, charge: '0, desc: '0};
     if (pending[g] || active[g].enable &&
-        (lists[list].size() != 0 || !can_send(g, e.cls, now, FAULT == 10 || FAULT == 14))) begin
+        (lists[list].size() != 0 || !can_send(g, e.cls, now, FAULT == 10 || FAULT == 14, FAULT == 16, FAULT == 18))) begin
       if (FAULT == 12) item.charge = charge_of(g, e.wire_len);
       lists[list].push_back(item);
       if (!pending[g]) arm(g, projected(g, e.cls, now) - time_t'(cfg.global_cfg.release_lead));
@@ -207,7 +215,7 @@ module cbtm_group_model
       end
       if (!active[g].enable) begin
         send(lists[g*NUM_CLASSES+chosen].pop_front(), 1'b1);
-      end else if (can_send(g, class_t'(chosen), now, FAULT == 11)) begin
+      end else if (can_send(g, class_t'(chosen), now, FAULT == 11, FAULT == 17)) begin
         if (FAULT == 2 && lists[g*NUM_CLASSES+chosen].size() > 1)
           send(lists[g*NUM_CLASSES+chosen].pop_back(), 1'b1);
         else send(lists[g*NUM_CLASSES+chosen].pop_front(), 1'b1);
@@ -246,6 +254,7 @@ module cbtm_group_model
         eligible_before[g] = '0;
         full_before[g] = 1'b1;
         update_cycle[g] = -1_000_000;
+        prior_update[g] = -1_000_000;
         scrub_cycle[g] = -1_000_000;
         apply_cycle[g] = -1_000_000;
         timer_armed[g] = 1'b0;
@@ -281,12 +290,13 @@ module cbtm_group_model
         charges[g][grp.upd_class] -= grp.upd_charge;
         eligible_before[g] = eligible[g];
         full_before[g] = full[g];
+        prior_update[g] = update_cycle[g];
         update_cycle[g] = cycle;
         s_point[g] = grp.upd_s_point;
         eligible[g] = grp.upd_eligible;
         full[g] = 1'b0;
         outstanding[g]--;
-        if (!list_empty(g) && !timer_armed[g]) request[g] = 1'b1;
+        if (!list_empty(g) && (!timer_armed[g] || FAULT != 19)) request[g] = 1'b1;
       end
 
       // RETURNS

@@ -3,7 +3,7 @@ module cbtm_group_tb;
 
   // CONSTANTS
   localparam time_t START = 48'hFFFF_FFFF_FFFF - 48'd49_999_999;  // wraps after 10,000 cycles
-  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int WATCHDOG_CYCLES = 300_000;
   localparam int STALL_CYCLES = 20_000;
   localparam int PICK_DEPTH = 8;
   localparam int UPD_DELAY = 2;
@@ -1939,9 +1939,11 @@ module cbtm_group_tb;
   // An entry that reaches the limiter around a departure update of its group.
   // The departed entry's charge leaves the sums as E_g rises, so only a read
   // of the state that misses the write sends the new entry at once.
-  task automatic phase_stale_admission();
+  task automatic phase_stale_admission(bit from_full = 1'b0);
     group_t g;
+    string what;
     g = group_t'(5 % NUM_GROUPS);
+    what = from_full ? "stale full flag at admission" : "stale admission";
     for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
     for (int k = 0; k < 2; k++) begin
       queue_group[k] = g;
@@ -1955,13 +1957,14 @@ module cbtm_group_tb;
       int written;
       int measured;
       time_t e_new;
+      if (from_full) restart_group(g, contract(1'b1, 400, 0, 1'b0));
       wait_group_eligible(g);
       upd_hold = 1'b1;
       start = cycle;
       inject(0, cycle);
       while (upd_line.size() == 0 && cycle - start < 300) @(posedge clk);
       if (upd_line.size() == 0) begin
-        fail("stale admission: the first entry did not depart");
+        fail({what, ": the first entry did not depart"});
         upd_hold = 1'b0;
         break;
       end
@@ -1975,9 +1978,9 @@ module cbtm_group_tb;
       measured = held[1].valid ? held[1].admit_edge - written - 1 : offset;
       start = cycle;
       while (held[1].valid && cycle - start < 1000) @(posedge clk);
-      judge_hazard("stale admission", 1, g, e_new, measured);
-      if (held[1].valid) fail("stale admission: the parked entry did not come back within 1,000 cycles");
-      drain("stale admission", 5000);
+      judge_hazard(what, 1, g, e_new, measured);
+      if (held[1].valid) fail({what, ": the parked entry did not come back within 1,000 cycles"});
+      drain(what, 5000);
     end
     frame_override = 0;
     commit_group(g, '0);
@@ -1987,9 +1990,11 @@ module cbtm_group_tb;
 
   // A class 1 entry parked behind a class 0 charge while class 1 is paused,
   // and the class resumed around the departure update of the class 0 entry
-  task automatic phase_stale_return();
+  task automatic phase_stale_return(bit from_full = 1'b0);
     group_t g;
+    string what;
     g = group_t'(6 % NUM_GROUPS);
+    what = from_full ? "stale full flag at return" : "stale return";
     for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
     for (int k = 0; k < 2; k++) begin
       queue_group[k] = g;
@@ -2002,6 +2007,7 @@ module cbtm_group_tb;
       int start;
       int written;
       time_t e_new;
+      if (from_full) restart_group(g, contract(1'b1, 400, 0, 1'b0));
       wait_group_eligible(g);
       pause_request[1] = 1'b1;
       repeat (PAUSE_SETTLE + 4) @(posedge clk);
@@ -2014,12 +2020,12 @@ module cbtm_group_tb;
       inject(1, cycle);
       wait_held_or_left(1, start, 100);
       repeat (DECIDE + 4) @(posedge clk);
-      if (!held[1].valid) fail("stale return: the class 1 entry was not parked behind the class 0 charge");
+      if (!held[1].valid) fail({what, ": the class 1 entry was not parked behind the class 0 charge"});
       freeze_picks = 1'b0;
       start = cycle;
       while (upd_line.size() == 0 && cycle - start < 300) @(posedge clk);
       if (upd_line.size() == 0) begin
-        fail("stale return: the class 0 entry did not depart");
+        fail({what, ": the class 0 entry did not depart"});
         upd_hold = 1'b0;
         pause_request = '0;
         break;
@@ -2033,11 +2039,132 @@ module cbtm_group_tb;
       e_new = lim_e[g];
       start = cycle;
       while (held[1].valid && cycle - start < 1000) @(posedge clk);
-      judge_hazard("stale return", 1, g, e_new, offset);
-      if (held[1].valid) fail("stale return: the parked entry did not come back within 1,000 cycles");
+      judge_hazard(what, 1, g, e_new, offset);
+      if (held[1].valid) fail({what, ": the parked entry did not come back within 1,000 cycles"});
       pause_request = '0;
-      drain("stale return", 5000);
+      drain(what, 5000);
     end
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Reset the limiter and enable one group again, so that the group is full
+  // when its first departure update is written
+  task automatic restart_group(group_t g, group_cfg_t c);
+    do_reset(4);
+    resets_done++;
+    commit_group(g, c);
+    settle_commits();
+  endtask
+
+  // Two departure updates of a group in consecutive cycles: a small charge of
+  // class 1, then a large one of class 0. Every state that the limiter holds
+  // in one cycle puts the class 1 entry offered around them beyond now + R,
+  // and only a read that takes the first write and misses the second, or
+  // misses both, with their charges retired, sends it at once.
+  task automatic phase_back_to_back_updates();
+    group_t g;
+    g = group_t'(10 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k == 1 ? 0 : 1);
+    end
+    restart_group(g, contract(1'b1, 8, 0, 1'b0));
+    for (int offset = -8; offset <= 4; offset++) begin
+      int start;
+      time_t e_new;
+      wait_group_eligible(g);
+      upd_hold = 1'b1;
+
+      // small charge departs first, large one second, both updates held
+      start = cycle;
+      frame_override = 84;
+      inject(0, cycle);
+      while (upd_line.size() < 1 && cycle - start < 300) @(posedge clk);
+      frame_override = 1538;
+      inject(1, cycle);
+      while (upd_line.size() < 2 && cycle - start < 600) @(posedge clk);
+      if (upd_line.size() < 2) begin
+        fail("back-to-back updates: the two entries did not depart");
+        upd_hold = 1'b0;
+        break;
+      end
+
+      // release both writes and offer the class 1 entry around them
+      start = cycle;
+      frame_override = 84;
+      upd_release_cycle = cycle + 10;
+      inject(2, cycle + 10 + offset);
+      while ((upd_hold || upd_line.size() != 0 || inject_cycle >= 0) && cycle - start < 100) @(posedge clk);
+      e_new = lim_e[g];
+      wait_held_or_left(2, start, 100);
+      start = cycle;
+      while (held[2].valid && cycle - start < 1000) @(posedge clk);
+      judge_hazard("back-to-back updates", 2, g, e_new, offset);
+      if (held[2].valid) fail("back-to-back updates: the parked entry did not come back within 1,000 cycles");
+      drain("back-to-back updates", 5000);
+    end
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // A group with a large burst tolerance and a fast peak rate: a class 1
+  // entry parks behind the charge of a class 0 jumbo frame, which puts E_p
+  // about 12,000 cycles ahead. The departure of the jumbo retires that charge
+  // and leaves E_g only its peak term ahead, so the group can send the class 1
+  // entry some 90 cycles later, long before a timer armed from the old E_p.
+  task automatic phase_burst_return();
+    group_t g;
+    group_cfg_t bursty;
+    int start;
+    int open_cycle;
+    int waited;
+    g = group_t'(11 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k);
+    end
+    bursty = contract(1'b1, 109, 20_000, 1'b0);
+    bursty.peak = INTERVAL_MIN;
+    restart_group(g, bursty);
+
+    // jumbo of class 0 in the heap, class 1 entry parked behind its charge
+    freeze_picks = 1'b1;
+    start = cycle;
+    frame_override = 9236;
+    inject(0, cycle);
+    while (leave_cycle[0] < start && cycle - start < 100) @(posedge clk);
+    frame_override = 84;
+    inject(1, cycle);
+    wait_held_or_left(1, start, 100);
+    repeat (DECIDE + 8) @(posedge clk);
+    if (!held[1].valid) begin
+      fail("burst return: the class 1 entry was not parked behind the jumbo charge");
+      freeze_picks = 1'b0;
+      drain("burst return", 30_000);
+      frame_override = 0;
+      return;
+    end
+
+    // departure of the jumbo, then the first cycle in which class 1 fits
+    freeze_picks = 1'b0;
+    while (write_edge[g] < start && cycle - start < 2000) @(posedge clk);
+    if (write_edge[g] < start) fail("burst return: the jumbo did not depart");
+    while (held[1].valid && live_excess(g, class_t'(1), tm.now) > -LIVE_MARGIN) @(posedge clk);
+    open_cycle = cycle;
+    while (held[1].valid && cycle - open_cycle < 16_000) @(posedge clk);
+    waited = cycle - open_cycle;
+    $display("INFO burst return: the parked class 1 entry left %0d cycles after its group could send it", waited);
+    if (waited > LIVE_BOUND)
+      fail($sformatf("burst return: group %0d class 1 queue 1 stayed parked %0d cycles after E_p came within R (bound %0d)",
+                     g, waited, LIVE_BOUND));
+    drain("burst return", 30_000);
     frame_override = 0;
     commit_group(g, '0);
     settle_commits();
@@ -2240,6 +2367,14 @@ module cbtm_group_tb;
     phase_overload();
     $display("cycle %0d: reset in traffic", cycle);
     phase_reset();
+    $display("cycle %0d: back-to-back updates", cycle);
+    phase_back_to_back_updates();
+    $display("cycle %0d: stale full flag at admission", cycle);
+    phase_stale_admission(1'b1);
+    $display("cycle %0d: stale full flag at return", cycle);
+    phase_stale_return(1'b1);
+    $display("cycle %0d: return after a burst", cycle);
+    phase_burst_return();
 
     $display(
         "SUMMARY cycles %0d admitted %0d to_sched %0d departures %0d bounces %0d paused returns %0d lookups %0d status reads %0d commits applied %0d longest eligible wait %0d",

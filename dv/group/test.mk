@@ -66,7 +66,11 @@ test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 #   13 a commit clears the full flag that the scrubber set up to 16 cycles before it
 #   14 admission reads E_g from before a commit applied up to 8 cycles earlier
 #   15 the projection misses the charges of entries sent in the last four cycles
-GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
+#   16 admission reads the full flag without a departure write of this or the last cycle
+#   17 a return pass reads the full flag without a departure write of this or the last cycle
+#   18 admission misses the second of two departure writes in consecutive cycles
+#   19 a departure update asks for no return pass while a group timer is armed
+GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19
 
 test-group_model_faults: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	@missed=0; for fault in $(GROUP_MODEL_FAULTS); do \
