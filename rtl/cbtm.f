@@ -18,6 +18,7 @@ rtl/if/cbtm_run_if.sv
 rtl/cbtm_ram_1r1w.sv
 rtl/cbtm_ram_1rw.sv
 rtl/cbtm_fifo.sv
+rtl/cbtm_fifo_ram.sv
 rtl/cbtm_skid.sv
 rtl/cbtm_regs.sv
 rtl/cbtm_regs_mult.sv

@@ -1,5 +1,6 @@
 rtl/chk/cbtm_handshake_checker.sv
 rtl/chk/cbtm_fifo_checker.sv
+rtl/chk/cbtm_fifo_ram_checker.sv
 rtl/chk/cbtm_prim_bind.sv
 rtl/chk/cbtm_wheel_checker.sv
 rtl/chk/cbtm_wheel_bind.sv

@@ -85,54 +85,46 @@ module cbtm_qstate
   endfunction
 
   // WRITE-BACK
-  logic      wb_valid;
-  logic      wb_clear_out;
-  logic      wb_late;
-  queue_t    wb_queue;
-  contract_t wb_contract;
-  class_t    wb_cls;
-  group_t    wb_group;
-  gen_t      wb_gen;
+  logic                     wb_valid;
+  logic                     wb_clear_out;
+  logic                     wb_late;
+  queue_t                   wb_queue;
+  contract_t                wb_contract;
+  class_t                   wb_cls;
+  group_t                   wb_group;
+  gen_t                     wb_gen;
 
   // FEEDBACK FIFO
-  // Dispatch sends feedback only against credit, so this FIFO has no ready.
-  localparam int FB_PTR_W = $clog2(FEEDBACK_DEPTH);
-  localparam logic [FB_PTR_W-1:0] FB_LAST_SLOT = FB_PTR_W'(FEEDBACK_DEPTH - 1);
-
-  feedback_t                fb_slots      [FEEDBACK_DEPTH];
-  logic      [FB_PTR_W-1:0] fb_wr_ptr;
-  logic      [FB_PTR_W-1:0] fb_rd_ptr;
+  // Dispatch sends feedback only against credit, so the FIFO always has room
+  // when feedback arrives. An empty FIFO hands the arriving feedback to the
+  // arbiter in its own cycle, and stores it only when it is not granted.
   logic      [FB_CNT_W-1:0] fb_count;
+  logic                     fb_push;
+  logic                     fb_space;
+  logic                     fb_stored_valid;
+  feedback_t                fb_stored;
   logic                     fb_head_valid;
   feedback_t                fb_head;
   logic                     fb_grant;
 
-  // An empty FIFO hands the arriving feedback to the arbiter in its own
-  // cycle. It is written all the same, and the grant moves both pointers.
-  assign fb_head_valid = (fb_count != '0) || fb.valid;
-  assign fb_head = (fb_count != '0) ? fb_slots[fb_rd_ptr] : fb.data;
+  assign fb_push = fb.valid && fb_space && ((fb_count != '0) || !fb_grant);
+  assign fb_head_valid = fb_stored_valid || fb.valid;
+  assign fb_head = fb_stored_valid ? fb_stored : fb.data;
 
-  always_ff @(posedge clk) begin
-    if (fb.valid) begin
-      fb_slots[fb_wr_ptr] <= fb.data;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fb_wr_ptr <= '0;
-      fb_rd_ptr <= '0;
-      fb_count  <= '0;
-    end else begin
-      if (fb.valid) begin
-        fb_wr_ptr <= (fb_wr_ptr == FB_LAST_SLOT) ? '0 : fb_wr_ptr + 1'b1;
-      end
-      if (fb_grant) begin
-        fb_rd_ptr <= (fb_rd_ptr == FB_LAST_SLOT) ? '0 : fb_rd_ptr + 1'b1;
-      end
-      fb_count <= fb_count + FB_CNT_W'(fb.valid) - FB_CNT_W'(fb_grant);
-    end
-  end
+  cbtm_fifo #(
+      .WIDTH($bits(feedback_t)),
+      .DEPTH(FEEDBACK_DEPTH)
+  ) u_fb_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fb_push),
+      .in_ready (fb_space),
+      .in_data  (fb.data),
+      .out_valid(fb_stored_valid),
+      .out_ready(fb_grant),
+      .out_data (fb_stored),
+      .count    (fb_count)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

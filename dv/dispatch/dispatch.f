@@ -12,6 +12,7 @@ rtl/if/cbtm_group_if.sv
 rtl/if/cbtm_wire_if.sv
 rtl/cbtm_ram_1r1w.sv
 rtl/cbtm_fifo.sv
+rtl/cbtm_fifo_ram.sv
 rtl/cbtm_skid.sv
 rtl/cbtm_wire.sv
 rtl/cbtm_group.sv

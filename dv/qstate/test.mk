@@ -14,6 +14,7 @@ QSTATE_SOURCES := \
 	rtl/if/cbtm_seed_if.sv \
 	rtl/cbtm_ram_1r1w.sv \
 	rtl/cbtm_fifo.sv \
+	rtl/cbtm_fifo_ram.sv \
 	rtl/cbtm_qstate.sv \
 	rtl/cbtm_qstate_route.sv \
 	rtl/cbtm_qstate_scrub.sv \
@@ -21,6 +22,7 @@ QSTATE_SOURCES := \
 	rtl/cbtm_qstate_entry_fifo.sv \
 	rtl/cbtm_qstate_issue.sv \
 	rtl/chk/cbtm_fifo_checker.sv \
+	rtl/chk/cbtm_fifo_ram_checker.sv \
 	rtl/chk/cbtm_handshake_checker.sv \
 	rtl/chk/cbtm_prim_bind.sv \
 	rtl/chk/cbtm_qstate_checker.sv \

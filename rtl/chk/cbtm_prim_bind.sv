@@ -32,3 +32,21 @@ bind cbtm_skid cbtm_handshake_checker #(
     .ready(out_ready),
     .data(out_data)
 );
+
+bind cbtm_fifo_ram cbtm_fifo_ram_checker #(
+    .DEPTH(DEPTH)
+) u_fifo_ram_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .held(held),
+    .kept(kept),
+    .read_pending(read_pending),
+    .bypass(bypass),
+    .ram_write(ram_write),
+    .ram_read(ram_read),
+    .wr_addr(wr_addr),
+    .rd_addr(rd_addr),
+    .ram_count(ram_count),
+    .out_valid(out_valid),
+    .count(count)
+);

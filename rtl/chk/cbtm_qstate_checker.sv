@@ -221,7 +221,8 @@ module cbtm_qstate_checker
   else $error("write-path op of kind %s forms an entry", op_kind.name());
 
   // CREDITS
-  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_count != FB_FULL || fb_grant)
+  // The feedback FIFO takes no push while full, even beside a grant
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_count != FB_FULL)
   else $error("feedback beyond its credit");
 
   assert property (@(posedge clk) disable iff (!rst_n)

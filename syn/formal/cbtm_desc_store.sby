@@ -12,7 +12,7 @@ abc bmc3
 [script]
 read_slang -U SYNTHESIS -D FORMAL -D CBTM_FORMAL --top cbtm_desc_store_formal \
   cbtm_pkg.sv cbtm_axis_if.sv cbtm_cfg_if.sv cbtm_time_if.sv cbtm_act_if.sv cbtm_pop_if.sv \
-  cbtm_count_if.sv cbtm_ram_1r1w.sv cbtm_fifo.sv cbtm_desc_free.sv cbtm_desc_store.sv cbtm_desc_store_shadow.sv \
+  cbtm_count_if.sv cbtm_ram_1r1w.sv cbtm_fifo.sv cbtm_fifo_ram.sv cbtm_desc_free.sv cbtm_desc_store.sv cbtm_desc_store_shadow.sv \
   cbtm_desc_store_formal.sv
 prep -top cbtm_desc_store_formal
 
@@ -26,6 +26,7 @@ rtl/if/cbtm_pop_if.sv
 rtl/if/cbtm_count_if.sv
 rtl/cbtm_ram_1r1w.sv
 rtl/cbtm_fifo.sv
+rtl/cbtm_fifo_ram.sv
 rtl/cbtm_desc_free.sv
 rtl/cbtm_desc_store.sv
 rtl/chk/cbtm_desc_store_shadow.sv
