@@ -1,4 +1,4 @@
-// Show-ahead FIFO kept in a 1R1W RAM behind two output registers.
+// Show-ahead FIFO kept in a 1R1W RAM behind three output registers.
 module cbtm_fifo_ram #(
     parameter  int WIDTH = 32,
     parameter  int DEPTH = 8,
@@ -15,44 +15,54 @@ module cbtm_fifo_ram #(
     output logic [CNT_W-1:0] count
 );
 
-  // While the RAM holds a word, the two output registers and the read in
-  // flight hold two more, so the RAM needs two words less than the FIFO.
+  // While the RAM holds a word, the output registers and the read in flight
+  // hold at least two more, so the RAM needs two words less than the FIFO.
+  localparam int SLOTS = 3;
+  localparam logic [2:0] SLOT_COUNT = 3'(unsigned'(SLOTS));
   localparam int RAM_DEPTH = DEPTH - 2;
   localparam int ADDR_W = (RAM_DEPTH > 1) ? $clog2(RAM_DEPTH) : 1;
   localparam int RAM_CNT_W = $clog2(RAM_DEPTH + 1);
   localparam logic [CNT_W-1:0] FULL = CNT_W'(unsigned'(DEPTH));
   localparam logic [ADDR_W-1:0] LAST = ADDR_W'(unsigned'(RAM_DEPTH - 1));
 
-  logic                 push;
-  logic                 pop;
-  logic [          1:0] held;  // words in the output registers
-  logic [          1:0] kept;  // of those, words left after this cycle's pop
-  logic                 read_pending;  // RAM read of last cycle, its word on ram_data
-  logic                 room;
-  logic                 bypass;
-  logic                 ram_write;
-  logic                 ram_read;
-  logic [RAM_CNT_W-1:0] ram_count;
-  logic [   ADDR_W-1:0] wr_addr;
-  logic [   ADDR_W-1:0] rd_addr;
-  logic [    WIDTH-1:0] ram_data;
-  logic [    WIDTH-1:0] head_data;
-  logic [    WIDTH-1:0] next_data;
-  logic [    WIDTH-1:0] first_in;
-  logic [    WIDTH-1:0] head_load;
-  logic [    WIDTH-1:0] next_load;
+  typedef logic [1:0] slot_t;
+
+  function automatic slot_t slot_after(slot_t slot, logic [1:0] step);
+    logic [2:0] sum;
+    sum = 3'(slot) + 3'(step);
+    return (sum >= SLOT_COUNT) ? slot_t'(sum - SLOT_COUNT) : slot_t'(sum);
+  endfunction
+
+  logic                  push;
+  logic                  pop;
+  logic  [          1:0] held;  // words in the output registers
+  logic                  read_pending;  // RAM read of last cycle, its word on ram_data
+  logic  [          1:0] booked;
+  logic                  room;
+  logic                  bypass;
+  logic                  ram_write;
+  logic                  ram_read;
+  logic  [RAM_CNT_W-1:0] ram_count;
+  logic  [   ADDR_W-1:0] wr_addr;
+  logic  [   ADDR_W-1:0] rd_addr;
+  logic  [    WIDTH-1:0] ram_data;
+  logic  [    WIDTH-1:0] slot_data                                                     [SLOTS];
+  slot_t                 head_slot;
+  slot_t                 land_slot;
+  slot_t                 bypass_slot;
 
   assign in_ready = (count != FULL);
   assign out_valid = (held != '0);
-  assign out_data = head_data;
+  assign out_data = slot_data[head_slot];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
   // ROUTING
-  // A push goes straight to the output registers only while the RAM is
-  // empty, so every word in the RAM is younger than those in front of it.
-  assign kept = held - 2'(pop);
-  assign room = (kept + 2'(read_pending)) < 2'd2;
+  // Room is judged without this cycle's pop, so out_ready steers no data.
+  // A push goes straight to an output register only while the RAM is empty,
+  // so every word in the RAM is younger than those in front of it.
+  assign booked = held + 2'(read_pending);
+  assign room = (3'(held) + 3'(read_pending)) < SLOT_COUNT;
   assign bypass = push && (ram_count == '0) && room;
   assign ram_write = push && !bypass;
   assign ram_read = (ram_count != '0) && room;
@@ -73,37 +83,36 @@ module cbtm_fifo_ram #(
   // OUTPUT REGISTERS
   // The word read from the RAM is older than a bypassed push of the same
   // cycle, so it takes the first free register.
-  assign first_in = read_pending ? ram_data : in_data;
-
-  always_comb begin
-    head_load = pop ? next_data : head_data;
-    next_load = next_data;
-    if (kept == 2'd0) begin
-      head_load = first_in;
-      next_load = in_data;
-    end else if (kept == 2'd1) begin
-      next_load = first_in;
-    end
-  end
+  assign land_slot   = slot_after(head_slot, held);
+  assign bypass_slot = slot_after(head_slot, booked);
 
   always_ff @(posedge clk) begin
-    head_data <= head_load;
-    next_data <= next_load;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (read_pending && land_slot == slot_t'(slot)) begin
+        slot_data[slot] <= ram_data;
+      end else if (bypass && bypass_slot == slot_t'(slot)) begin
+        slot_data[slot] <= in_data;
+      end
+    end
   end
 
   // POINTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held         <= '0;
+      head_slot    <= '0;
       read_pending <= 1'b0;
       ram_count    <= '0;
       wr_addr      <= '0;
       rd_addr      <= '0;
       count        <= '0;
     end else begin
-      held         <= kept + 2'(read_pending) + 2'(bypass);
+      held         <= held - 2'(pop) + 2'(read_pending) + 2'(bypass);
       read_pending <= ram_read;
       ram_count    <= ram_count + RAM_CNT_W'(ram_write) - RAM_CNT_W'(ram_read);
+      if (pop) begin
+        head_slot <= slot_after(head_slot, 2'd1);
+      end
       if (ram_write) begin
         wr_addr <= (wr_addr == LAST) ? '0 : wr_addr + 1'b1;
       end

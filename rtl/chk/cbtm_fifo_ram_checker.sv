@@ -9,7 +9,6 @@ module cbtm_fifo_ram_checker #(
     input logic                 clk,
     input logic                 rst_n,
     input logic [          1:0] held,
-    input logic [          1:0] kept,
     input logic                 read_pending,
     input logic                 bypass,
     input logic                 ram_write,
@@ -23,21 +22,20 @@ module cbtm_fifo_ram_checker #(
 
   localparam logic [RAM_CNT_W-1:0] RAM_FULL = RAM_CNT_W'(unsigned'(RAM_DEPTH));
 
+  logic [2:0] booked;
+
+  assign booked = 3'(held) + 3'(read_pending);
+
   assert property (@(posedge clk) disable iff (!rst_n) ram_count <= RAM_FULL)
   else $error("FIFO RAM count past its depth");
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_write |-> ram_count != RAM_FULL || ram_read)
   else $error("FIFO RAM written while full");
-  assert property (@(posedge clk) disable iff (!rst_n) 3'(held) + 3'(read_pending) <= 3'd2)
+  assert property (@(posedge clk) disable iff (!rst_n) booked + 3'(bypass) <= 3'd3)
   else $error("FIFO output registers overbooked");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      3'(kept) + 3'(read_pending) + 3'(bypass) <= 3'd2)
-  else $error("FIFO output registers overwritten");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ram_count != '0 |-> 3'(held) + 3'(read_pending) == 3'd2)
-  else $error("FIFO RAM holds a word while an output register is free");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      CNT_W'(ram_count) + CNT_W'(held) + CNT_W'(read_pending) == count)
+  assert property (@(posedge clk) disable iff (!rst_n) ram_count != '0 |-> booked >= 3'd2)
+  else $error("FIFO RAM holds a word while the output registers run low");
+  assert property (@(posedge clk) disable iff (!rst_n) CNT_W'(ram_count) + CNT_W'(booked) == count)
   else $error("FIFO count differs from the words held");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0))
   else $error("FIFO output valid differs from a non-zero count");

@@ -39,7 +39,6 @@ bind cbtm_fifo_ram cbtm_fifo_ram_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .held(held),
-    .kept(kept),
     .read_pending(read_pending),
     .bypass(bypass),
     .ram_write(ram_write),
