@@ -1,8 +1,9 @@
-// Tracked-token harness for the flop FIFO and the skid buffer.
+// Tracked-token harness for the FIFO in either form and the skid buffer.
 module cbtm_stream_formal #(
     parameter bit SKID = 1'b0,
     parameter int DEPTH = 4,
     parameter int WIDTH = 2,
+    parameter int RAM_MIN_BITS = 2048,
     localparam int CAPACITY = SKID ? 2 : DEPTH,
     localparam int CNT_W = $clog2(CAPACITY + 1)
 ) (
@@ -54,7 +55,8 @@ module cbtm_stream_formal #(
   end else begin : g_fifo
     cbtm_fifo #(
         .WIDTH(WIDTH),
-        .DEPTH(DEPTH)
+        .DEPTH(DEPTH),
+        .RAM_MIN_BITS(RAM_MIN_BITS)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),

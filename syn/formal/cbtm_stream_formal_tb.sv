@@ -6,11 +6,11 @@ module cbtm_stream_formal_tb;
 
   logic clk = 1'b0;
   logic rst_n;
-  logic [2:0] in_valid;
-  logic [2:0] out_ready;
-  logic [2:0] mark;
-  logic [WIDTH-1:0] other_data[3];
-  int unsigned second_pops[3];
+  logic [3:0] in_valid;
+  logic [3:0] out_ready;
+  logic [3:0] mark;
+  logic [WIDTH-1:0] other_data[4];
+  int unsigned second_pops[4];
 
   always #5 clk = ~clk;
 
@@ -59,6 +59,22 @@ module cbtm_stream_formal_tb;
       .second_value(2'd1)
   );
 
+  cbtm_stream_formal #(
+      .SKID        (1'b0),
+      .DEPTH       (5),
+      .WIDTH       (WIDTH),
+      .RAM_MIN_BITS(0)
+  ) u_fifo_ram5 (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (in_valid[3]),
+      .other_data  (other_data[3]),
+      .out_ready   (out_ready[3]),
+      .mark        (mark[3]),
+      .first_value (2'd0),
+      .second_value(2'd1)
+  );
+
   // STIMULUS
   initial begin
     void'($urandom(32'd7));
@@ -66,7 +82,7 @@ module cbtm_stream_formal_tb;
     in_valid = '0;
     out_ready = '0;
     mark = '0;
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 4; i++) begin
       other_data[i]  = 2'd2;
       second_pops[i] = 0;
     end
@@ -75,7 +91,7 @@ module cbtm_stream_formal_tb;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       rst_n = ($urandom_range(4999) != 0);
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < 4; i++) begin
         in_valid[i] = ($urandom_range(3) != 0);
         out_ready[i] = ($urandom_range(3) != 0);
         mark[i] = ($urandom_range(7) == 0);
@@ -83,11 +99,12 @@ module cbtm_stream_formal_tb;
       end
     end
 
-    if (second_pops[0] == 0 || second_pops[1] == 0 || second_pops[2] == 0) begin
+    if (second_pops[0] == 0 || second_pops[1] == 0 || second_pops[2] == 0 || second_pops[3] == 0)
+    begin
       $error("a tracked token pair never completed");
     end
-    $display("stream harness: %0d cycles, second-token pops %0d %0d %0d", CYCLES,
-             second_pops[0], second_pops[1], second_pops[2]);
+    $display("stream harness: %0d cycles, second-token pops %0d %0d %0d %0d", CYCLES,
+             second_pops[0], second_pops[1], second_pops[2], second_pops[3]);
     $finish;
   end
 
@@ -95,6 +112,7 @@ module cbtm_stream_formal_tb;
     if (u_fifo4.second_pop) second_pops[0] <= second_pops[0] + 1;
     if (u_fifo3.second_pop) second_pops[1] <= second_pops[1] + 1;
     if (u_skid.second_pop) second_pops[2] <= second_pops[2] + 1;
+    if (u_fifo_ram5.second_pop) second_pops[3] <= second_pops[3] + 1;
   end
 
 endmodule

@@ -10,6 +10,8 @@ missed=0
 faults=(
   "fifo_read_ptr|rtl/cbtm_fifo.sv|assign out_data = mem[rd_ptr];|assign out_data = mem[wr_ptr];|syn/formal/cbtm_stream.sby|fifo4"
   "fifo_overflow|rtl/cbtm_fifo.sv|assign in_ready = (count != FULL);|assign in_ready = 1'b1;|syn/formal/cbtm_stream.sby|fifo3"
+  "fiforam_bypass_order|rtl/cbtm_fifo_ram.sv|assign bypass = push && (ram_count == '0) && room;|assign bypass = push && room;|syn/formal/cbtm_stream.sby|fiforam4"
+  "fiforam_pending_ignored|rtl/cbtm_fifo_ram.sv|assign room = (3'(held) + 3'(read_pending)) < SLOT_COUNT;|assign room = 3'(held) < SLOT_COUNT;|syn/formal/cbtm_stream.sby|equiv4"
   "skid_spare_lost|rtl/cbtm_skid.sv|out_data <= spare_valid ? spare_data : in_data;|out_data <= in_data;|syn/formal/cbtm_stream.sby|skid"
   "free_direct_kept|rtl/cbtm_desc_free.sv|assign keep = free_valid && !take_direct;|assign keep = free_valid;|syn/formal/cbtm_desc_store.sby|bmc"
   "pop_head_forward|rtl/cbtm_desc_store.sv|if (p2_valid && (p2_queue == p1_queue)) begin|if (1'b0) begin|syn/formal/cbtm_desc_store.sby|bmc"
@@ -55,7 +57,7 @@ PY
   # concurrent forms in simulation
   if [ "$sby" = "syn/formal/cbtm_stream.sby" ]; then
     if ! (cd "$copy" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-        --Mdir sim --top-module cbtm_stream_formal_tb rtl/cbtm_fifo.sv rtl/cbtm_skid.sv \
+        --Mdir sim --top-module cbtm_stream_formal_tb rtl/cbtm_ram_1r1w.sv rtl/cbtm_fifo_ram.sv rtl/cbtm_fifo.sv rtl/cbtm_skid.sv \
         syn/formal/cbtm_stream_formal.sv syn/formal/cbtm_stream_token_checker.sv \
         syn/formal/cbtm_stream_bind.sv syn/formal/cbtm_stream_formal_tb.sv > sim.log 2>&1); then
       echo "fault $name: simulation build failed"
