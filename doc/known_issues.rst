@@ -107,16 +107,19 @@ Missed targets
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
-     - -613.1 ps at 149 endpoints, all in the group limiter's projection
-       (commit ``cdf2550``, ``doc/synthesis.rst``)
+     - -538.5 ps at 157 endpoints, all in the group limiter's projection
+       (commit ``3033987``, ``doc/synthesis.rst``)
      - ``make synth``
    * - Cells per layout block of the reduced build
      - under 60,000
-     - group limiter remainder 74,862 (its timer wheel 52,381 is under),
-       queue state table 64,603 as one unit with no sub-block (commit
-       ``7c40092``, ``doc/synthesis.rst``). The scheduler's blocks are under:
-       class heaps 53,814 to 53,925, remainder 2,190
-     - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
+     - every block measured at commit ``2129b43`` is under: group limiter
+       remainder 59,617, queue state table 42,323, dispatch 39,928, class
+       heaps 53,814 to 53,925. That run was cut short, so the wheel, the
+       group timer wheel (52,381) and the other units were last measured at
+       ``7c40092``, all under, and no single run has measured every block of
+       the present RTL (``doc/synthesis.rst``)
+     - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, its ``synth-parts``
+       rule for the queue state table and dispatch
    * - Worst slack at 320 MHz, slow corner, reduced build
      - 0 ps or more
      - -10.7 ps at 1 endpoint, ``u_return.u_project.owed`` bit 3 of the group
@@ -221,10 +224,6 @@ Design
   queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
   group parking rule of the specification forbids. The group bench reports
   the same kind of send (row ``group`` above).
-- The feedback FIFO of the queue state table is a flop array of 16 × 400
-  bits in the reduced build and 16 × 405 at full size, above the 4,096 bits
-  that the layout flow accepts outside a RAM wrapper
-  (``build/synth/flop_arrays.txt`` of ``make synth``).
 - One group returns at most one parked head per six cycles, which caps a
   single over-rate group of 64-byte frames (``top_park_r2``).
 - A heap entry that EDD keeps from being picked holds back its group's parked
@@ -445,11 +444,19 @@ Timing
 ~~~~~~
 
 - The group limiter fails timing at full size. ``make synth`` on commit
-  ``cdf2550`` measured -613.1 ps (total -35,363.7 ps) at 149 endpoints, the
+  ``3033987`` measured -538.5 ps (total -31,983.0 ps) at 157 endpoints, the
   ``owed`` registers of the admission and return projections, on a path from
-  the group commit's ready flop through a 27-load net and the charge adder
-  chain. Every other unit meets timing. The group limiter is 285,570 cells
-  at full size and 125,330 in the reduced build.
+  the group commit's ready flop through the charge selection and adder
+  chain. Every other unit meets timing, the scheduler with the least
+  margin (+65.3 ps, from the group limiter's admission group register into a
+  heap root). The group limiter was 285,570 cells at full size in the last
+  run that kept the unit table (``cdf2550``).
+- The reduced build of commit ``2129b43`` has no timing figures, because
+  its ``make synth`` run was cut short (``doc/synthesis.rst``, "Reduced
+  build with the FIFOs in RAM"). The RAM-backed FIFOs add the RAM's
+  clock-to-output (218 ps in the stand-in model) ahead of their output
+  registers, and in the group limiter's remainder the margin to the
+  60,000-cell limit is 383 cells.
 
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them

@@ -144,6 +144,41 @@ Note the following limits of the stand-in:
 - The model gives the 1R1W shapes two ports, while the platform's fakeram
   macros have one port and its fakeregfile macros cover only small shapes.
 
+FIFOs in RAM
+~~~~~~~~~~~~
+
+``rtl/cbtm_fifo.sv`` chooses the form of a FIFO by its size. A FIFO of
+depth 4 or more whose depth times width is at least 2,048 bits
+(``RAM_MIN_BITS``) is kept in a ``cbtm_ram_1r1w`` of depth − 2 words behind
+three output registers (``rtl/cbtm_fifo_ram.sv``). Smaller FIFOs stay in
+flops. In the RAM form:
+
+- A push goes straight into a free output register while the RAM is empty,
+  so a word is presented in the cycle after its push, as in flops.
+- Any other push is written into the RAM. A read is issued while the
+  registers and the read in flight hold fewer than three words, and the word
+  read takes the next free register one cycle later, ahead of a push of
+  the same cycle.
+- While the RAM holds a word, the registers and the read in flight hold at
+  least two, which covers the read latency when a word is popped in every
+  cycle.
+
+The count, ``in_ready``, ``out_valid`` and the output order are those of
+the flop form in every cycle, so no unit needs to know which form it got.
+Free registers are judged before the pop of the cycle, so ``out_ready``
+moves only the head pointer and the counts, as in the flop form, and
+``out_data`` is a three-way mux of registers with a registered select.
+``make formal`` proves the equivalence of the two forms at depths 5 and 6
+(tasks ``stream_equiv5`` and ``stream_equiv6``) and the token properties of
+the RAM form (``stream_fiforam5``, ``stream_fiforam6``).
+``cbtm_fifo_ram_checker`` asserts the occupancy rules in simulation.
+
+The FIFOs kept in RAM are the output FIFOs of the group limiter's admission
+and return pipelines (8 words each) and the feedback FIFO of the queue state
+table (16 words). The feedback FIFO hands an arriving feedback to the
+arbiter in its own cycle when it is empty, so that path bypasses the FIFO
+and is unchanged.
+
 Constraints
 -----------
 
@@ -191,11 +226,45 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth`` on commit ``cdf2550`` of the main line (the commit search of
-the group limiter rebuilt as a select tree, and the run interfaces declared
-but not used), with three parts at a time on a loaded machine, took about
-100 minutes. The worst slack is -613.1 ps and the total -35,363.7 ps, at 149
-endpoints, all in the group limiter. Every other unit meets timing.
+``make synth`` on commit ``3033987`` of the main line, with group parking
+and the run interfaces declared but not used, measured a worst slack of
+-538.5 ps and a total of -31,983.0 ps, at 157 endpoints, all in the group
+limiter. Every other unit meets timing. Only the timing summary of this run
+was kept, so its cells, flops and RAM bits per unit are not known.
+
+=============  ==========  ==========  ==============  ===============================================================
+Unit           Slack (ps)  Failing     TNS (ps)        Worst path
+=============  ==========  ==========  ==============  ===============================================================
+calc           530.5       0           0.0             inside ``calc``
+calc_activate  530.5       0           0.0             inside ``calc_activate``
+desc_store     1,137.4     0           0.0             inside ``desc_store``
+dispatch       537.2       0           0.0             inside ``dispatch``
+group          -538.5      157         -31,983.0       ``cfg.group_commit_ready`` to ``u_admit.u_project.owed[404]``
+qstate         470.0       0           0.0             inside ``qstate``
+regs           1,229.2     0           0.0             inside ``regs``
+sched          65.3        0           0.0             ``u_group/admit_rd_group[7]`` to a root item of heap 6
+wheel          1,297.5     0           0.0             inside ``wheel``
+wire           342.9       0           0.0             ``u_group/admit_rd_group[7]`` to ``u_wire/pending``
+outputs        1,554.5     0           0.0             ``desc_store`` to ``s_axis_enq_tready``
+=============  ==========  ==========  ==============  ===============================================================
+
+The failing endpoints are again the ``owed`` registers of the projection
+copies, on the path from the group commit's ready flop through the charge
+selection and adder chain. The scheduler's margin comes from a path that
+starts at the admission group register of the group limiter and crosses the
+scheduler's insert mux into a heap root, and the wire unit's from the same
+register.
+
+A full-size ``make synth`` of commit ``06607c0`` was started after that
+and was terminated from outside after about 90 minutes, while the group
+limiter, the wheel and the group timer wheel parts were still being
+synthesized. Only the eight class heaps had finished (128,693 to 130,179
+cells each), so that run gives no slack and no unit table.
+
+The cells, flops and RAM bits per unit at full size were last recorded by
+``make synth`` on commit ``cdf2550``, with three parts at a time on a loaded
+machine (about 100 minutes). That run measured -613.1 ps at 149 endpoints,
+all in the group limiter's projection.
 
 =============  ==========  =======  ======  ============  ==========
 Unit           Cells       Flops    Macros  RAM bits      Slack (ps)
@@ -213,10 +282,45 @@ wire           1,772       150      0       0             171.4
 total          1,759,078   207,593  226     38,146,288    -613.1
 =============  ==========  =======  ======  ============  ==========
 
-The failing endpoints are the ``owed`` registers of the two projection copies
-(98 in admission, 51 in return). The path starts at the group commit's ready
-flop, whose inverted copy drives 27 loads (798 ps), and then runs through the
-selection of the charges to count and an adder chain into ``owed``.
+In that run the group commit's ready flop drove 27 loads through its
+inverted copy (798 ps) ahead of the charge selection.
+
+Reduced build with the FIFOs in RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` was started on
+commit ``2129b43`` (main at ``06607c0`` with the FIFOs of 2,048 bits or more
+in RAM), on a machine with a load average above 30. The group limiter's
+remainder and the four class heaps were synthesized by the target before
+the run was terminated from outside during the two wheel parts. We then ran
+the queue state table and dispatch parts with the target's ``synth-parts``
+rule on the same read step, and left out the wheel parts, which would not
+have finished in the time we had. The other parts, the stitched netlist and
+the timing report were not made, so this run has no slack for the whole
+design. The figures below come from the parts' statistics, counted as
+``syn/unit_table.py`` counts them.
+
+=================  ===============  ======  ======  ======  ========  ============
+Block              Laid out as      Cells   Flops   Macros  RAM bits  Under 60,000
+=================  ===============  ======  ======  ======  ========  ============
+group              remainder        59,617  10,309  42      238,452   yes
+qstate             unit             42,323  6,626   9       258,624   yes
+dispatch           unit             39,928  6,347   1       4,464     yes
+sched_heap0        block of sched   53,925  3,777   10      27,528    yes
+sched_heap1        block of sched   53,925  3,777   10      27,528    yes
+sched_heap2        block of sched   53,925  3,777   10      27,528    yes
+sched_heap3        block of sched   53,814  3,777   10      27,528    yes
+=================  ===============  ======  ======  ======  ========  ============
+
+Against the run of ``7c40092`` (which lacks the later changes of main as
+well), the group limiter's remainder went from 74,862 to 59,617 cells, 383
+under the limit, and its flops from 14,228 to 10,309. The queue state table
+went from 64,603 to 42,323 cells and its flops from 11,713 to 6,626. No flop
+array of these parts is above 4,096 bits any more. The largest are the
+admission stage operation of the group limiter (one word of 3,584 bits), the
+issue stage metadata of the queue state table (1,600 bits) and the three
+output registers of each RAM-backed FIFO, which ``flop_arrays.txt`` lists as
+four words (1,596 and 1,600 bits) because the slot index has two bits.
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -294,10 +398,11 @@ add. The worst leaving path runs
 from the timer wheel's release slot register through its release logic to
 the admission count of the group timer.
 
-The largest arrays built from flops are the feedback FIFO of the queue state
-table (16 × 400 = 6,400 bits, above the layout flow's 4,096-bit limit), the
-admission stage operation of the group limiter (3,584 bits) and its two
-output FIFOs (8 × 399 bits each).
+In this run the largest arrays built from flops were the feedback FIFO of
+the queue state table (16 × 400 = 6,400 bits, above the layout flow's
+4,096-bit limit), the admission stage operation of the group limiter
+(3,584 bits) and its two output FIFOs (8 × 399 bits each). The FIFOs are in
+RAM from ``2129b43`` on.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -322,14 +427,14 @@ sits in RAM macros:
   level registers the node of its stage and its last write (see below).
 - ``qstate`` has the three per-queue flag vectors (``entry_out``,
   ``arrival_mark`` and ``commit_pending``, 24,576 flops at full size), the
-  feedback FIFO (16 × 400 bits), the ten-entry activation park and the
-  operation shadow of the calculator pipeline.
+  three output registers of the feedback FIFO, the ten-entry activation
+  park and the operation shadow of the calculator pipeline.
 - ``wheel`` and the group timer wheel have three occupancy bitmaps of one bit
   per slot (12,288 flops at full size, 6,144 in the reduced build), each with
   its own set and clear logic.
-- The group limiter's remainder has two output FIFOs of 8 × 399 bits, the
-  stage registers of its admission and return pipelines and the two
-  projection copies.
+- The group limiter's remainder has the three output registers of each of
+  its two output FIFOs, the stage registers of its admission and return
+  pipelines and the two projection copies.
 - ``calc`` and ``calc_activate`` keep no per-queue state. Their flops are the
   registers of the six pipeline stages, which carry the whole operation from
   stage to stage.
