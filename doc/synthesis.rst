@@ -322,6 +322,14 @@ issue stage metadata of the queue state table (1,600 bits) and the three
 output registers of each RAM-backed FIFO, which ``flop_arrays.txt`` lists as
 four words (1,596 and 1,600 bits) because the slot index has two bits.
 
+We timed the queue state table part alone by hand with ``syn/sta_unit.tcl``
+(the libraries and macro models of the run, the SDC of ``make synth-unit``,
+so its inputs are driven by flops). It has +951.0 ps between registers, on
+a path from the feedback FIFO's ``held`` register to ``arrival_mark``,
++1,071.3 ps from the inputs and +603.6 ps to the outputs. The stitched run
+of ``7c40092`` had +831.7 ps for the unit, on a path from the old FIFO's read
+pointer to the same flags.
+
 Reduced build
 ~~~~~~~~~~~~~
 
