@@ -458,6 +458,9 @@ Timing
   registers, and in the group limiter's remainder the margin to the
   60,000-cell limit is 383 cells.
 
+- ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
+  run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads
+  no macro black boxes and the unit flow writes no macro models.
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
   from flops. The run ranking fails by 977.5 ps with the top-level input
