@@ -1129,7 +1129,10 @@ through ``JOBS``, whose default it is:
   more ``make formal`` beside them. The last part of the tests is a few long
   simulations that leave cores idle, and the mutant pool fills them. It runs
   under ``nice -n 10``, so while the tests and proofs keep every core busy its
-  jobs get about a tenth of a core each. The three sby files run side by
+  jobs get about a tenth of a core each. Each mutant row runs in a process
+  group of its own inside the session of ``make ci``. A new session would
+  get a scheduler autogroup of its own at nice 0 on Linux, and the rows would
+  then take an equal share of the cores from the tests. The three sby files run side by
   side, and sby runs the tasks of one file side by side itself.
 - On fewer than four cores, ``make formal`` after the other two, because the
   proof engines have wall-clock time limits.
