@@ -163,9 +163,9 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -613.1 ps at 149 endpoints, all in the group limiter's projection (missed) | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -538.5 ps at 157 endpoints, all in the group limiter's projection, on commit 3033987 (missed) | `make synth` |
 | Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -10.7 ps at 1 endpoint in the group limiter's projection (missed) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| Cells per layout block of the reduced build | under 60,000 | group remainder 74,862 and queue state table 64,603 (missed), every other block under | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Cells per layout block of the reduced build | under 60,000 | group remainder 59,617, queue state table 42,323, dispatch 39,928, class heaps 53,814 to 53,925, with the FIFOs of 2,048 bits or more in RAM; the wheel parts were not made in that run | parts of `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | `.ci/run` on a clean clone, 6 of the 8 cores | half an hour (aim) | tests and proofs 2,067 s, with `top_rate_slow_jumbo` alone 1,452 s (missed, mutants not reached, see `doc/test_plan.rst`) | `.ci/run` |
