@@ -163,11 +163,12 @@ Missed targets
        the run of ``doc/test_plan.rst``, register block 67.6 % of lines,
        not in CI
      - ``make coverage``
-   * - Run time of ``make test``
-     - about 10 minutes
-     - above it: the 8,192-queue default-build tests take 1.5 to 2.5 minutes
-       each and ``top_slow_wheel_wrap`` about 5 minutes
-     - ``make test``
+   * - Run time of ``.ci/run``
+     - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
+       on 2 cores
+     - 2,327 s (38.8 minutes) on 6 of the 8 cores, on 2 cores unfinished after 5,651 s (94 minutes) with the proofs not yet started, no
+       8-core run (``doc/test_plan.rst``, Measured CI runs)
+     - ``.ci/run``
 
 Not built yet
 -------------
@@ -487,8 +488,9 @@ Verification
   other generated files at ``-Os``, and which file sets that time was not
   found.
 - The CI time with the mutants beside the tests and the wrap build at
-  ``-O2`` is estimated, not measured (``doc/test_plan.rst``, CI run time).
-  The per-cycle time of ``top_rate_slow_jumbo`` goes to the DUT logic, the
+  ``-O2`` is measured on six and on two cores of the 8-core machine, in two
+  runs that overlapped, and not on all eight (``doc/test_plan.rst``,
+  Measured CI runs). The per-cycle time of ``top_rate_slow_jumbo`` goes to the DUT logic, the
   class heaps and the sampled values of the bound checkers. The test
   coroutine and the model take under 1 % of it, so its run time is set by
   the DUT and its checkers over the 23.6 million cycles of its gap. A

@@ -1954,38 +1954,44 @@ minutes, mutants about 27 minutes).
 Measured CI runs
 ~~~~~~~~~~~~~~~~
 
-We ran ``.ci/run`` on clean clones of one commit with an empty ``HOME``,
-twice at once on the 8-core machine: once limited to six cores
-(``taskset -c 0-5``) and once to the other two (``taskset -c 6,7``).
+We ran ``.ci/run`` on clean clones with an empty ``HOME``, on the 8-core
+machine, once limited to six cores (``taskset -c 0-5``, commit ``037dc79``)
+and once to the other two (``taskset -c 6,7``, commit ``7a006f5``, which has
+the same scripts and a shorter test list). The two runs overlapped, so each
+shared the memory and the caches of the machine with the other.
 
 .. list-table::
    :header-rows: 1
 
    * - Machine
      - Lint and elab
-     - Tests and proofs
-     - Mutants
+     - Simulator builds
+     - Tests, proofs and mutants
      - Total
    * - 6 of the 8 cores
-     - 122 s
-     - 2,067 s (``top_rate_slow_jumbo`` alone 1,452 s)
-     - not run, because ``top_random_default`` failed and ``make ci`` stopped
-     - 2,189 s without the mutants
+     - 96 s
+     - 278 s
+     - 1,953 s (tests end after 1,522 s, mutants 431 s later)
+     - 2,327 s, passed
    * - 2 cores
-     - not read
-     - not finished when the measurement had to stop
-       (``top_rate_slow_jumbo`` alone 1,224 s)
-     - not reached
-     - not measured
+     - 146 s
+     - 609 s
+     - tests 3,512 s after the builds (75 passed, 11 listed known failures, on that commit's shorter list); at 5,651 s from the start the mutant pool had started 27 of its 33 rows and the proofs had not started, and the run was stopped there
+     - not measured, more than 5,651 s
 
-The six-core run misses the 35-minute aim before its mutants start. Its
-critical path is ``top_rate_slow_jumbo``, which took 1,452 s against 10 to
-12 minutes in earlier CI runs, because the test coroutine is now compiled at
-``-O0`` and the bench's per-cycle work runs in it. A trial compile of the
-wrap build's coroutine at ``-O1`` took 1,352 s of one core (by
-``/usr/bin/time``), so it is no quick way out. The unmeasured default-build tests, which the scheduler
-counts as the longest, also ran ahead of the measured parking tests and
-delayed them to the end of the run. The two-core figure is not measured.
+In the six-core run ``top_rate_slow_jumbo`` took 1,126 s from the end of the
+builds, against 1,452 s in the previous preflight at ``-Os``. The test phase
+is no longer set by it. The tests that have no row in ``dv/test_times.tsv``
+count as the longest and went first, so ``top_park_s3`` and ``top_r6_empty``
+started 18 and 20 minutes into the phase and ended it. The phase is close to
+the CPU time of the tests divided by six. The 35-minute aim is missed by
+3.8 minutes on six cores. An 8-core run was not made.
+
+The two-core run passed every test in 71 minutes from its start. What was
+left when it was stopped, six mutant rows and the proofs, which run after
+the tests and mutants on fewer than four cores, would by our estimate from
+the six-core run take another 15 to 25 minutes, so a two-core machine ends
+near the 120-minute limit of CI and not well inside it.
 
 Not checked
 -----------
