@@ -17,11 +17,28 @@ JOBS ?= $(shell nproc)
 
 # Options for every Verilator test build
 VERILATOR_TEST_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS) rtl/lint/verilator.vlt
+	-Wno-fatal -Wno-lint -Wno-style -O2 -j $(JOBS) --output-groups 0 rtl/lint/verilator.vlt
+
+# COMPILER CACHE
+# Every Verilator C++ compile goes through ccache when it is installed. The
+# output groups are turned off above because Verilator otherwise joins its
+# files into as many units as there are jobs, and a mutant row, built with
+# one job, would then share no object with the unchanged bench. The cache
+# and its base folder are those of the first make, so that a mutant copy
+# under build/mutants finds the objects of the bench built here. Paths below
+# the base folder are hashed relative to the compile folder, which is the
+# same in a copy.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE ?= 6G
+endif
 
 TESTS :=
 
-.PHONY: all ci ci-test ci-formal ci-mutants lint elab test synth list-tests clean
+.PHONY: all ci ci-test ci-formal ci-test-formal ci-mutants lint elab test synth list-tests clean
 
 all: lint elab test
 
@@ -31,8 +48,8 @@ all: lint elab test
 # The mutants then run beside the tests, whose last part is a few long
 # simulations, at a lower priority, so that their jobs take the cores that
 # the tests leave idle. With four cores or more, the proofs run beside them
-# too. On fewer cores the proofs wait for both, because the proof engines
-# have wall-clock time limits.
+# too. On fewer cores the proofs start when the tests end, beside the niced
+# mutant rows only, because the proof engines have wall-clock time limits.
 CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
 CI_MUTANT_NICE := 10
 
@@ -42,12 +59,16 @@ ci:
 ifeq ($(CI_WIDE),yes)
 	$(MAKE) --no-print-directory -j 3 ci-test ci-formal ci-mutants
 else
-	$(MAKE) --no-print-directory -j 2 ci-test ci-mutants
-	$(MAKE) --no-print-directory ci-formal
+	$(MAKE) --no-print-directory -j 2 ci-test-formal ci-mutants
 endif
+	@command -v ccache >/dev/null && ccache --show-stats || true
 
 ci-test:
 	$(MAKE) test
+
+# The proofs run even when a test failed, and the failure is kept.
+ci-test-formal:
+	$(MAKE) test; status=$$?; $(MAKE) formal && exit $$status
 
 ci-formal:
 	$(MAKE) formal
