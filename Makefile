@@ -38,7 +38,7 @@ endif
 
 TESTS :=
 
-.PHONY: all ci ci-test ci-formal ci-test-formal ci-mutants lint elab test synth list-tests clean
+.PHONY: all ci ci-test ci-formal ci-mutants lint elab test synth list-tests clean
 
 all: lint elab test
 
@@ -48,27 +48,31 @@ all: lint elab test
 # The mutants then run beside the tests, whose last part is a few long
 # simulations, at a lower priority, so that their jobs take the cores that
 # the tests leave idle. With four cores or more, the proofs run beside them
-# too. On fewer cores the proofs start when the tests end, beside the niced
-# mutant rows only, because the proof engines have wall-clock time limits.
+# too. On fewer cores the proofs run alone, right after lint, because the
+# proof engines have wall-clock time limits. The descriptor store proof ran
+# past its 300 s limit on a shared, loaded core. A failure of the proofs
+# there is kept and reported at the end, after the tests have run.
 CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
 CI_MUTANT_NICE := 10
+CI_FORMAL_FAILED := $(BUILD)/ci-formal-failed
 
 ci:
+	rm -f $(CI_FORMAL_FAILED)
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
+ifneq ($(CI_WIDE),yes)
+	$(MAKE) --no-print-directory ci-formal || touch $(CI_FORMAL_FAILED)
+endif
 	scripts/run_tests --builds-only $(TESTS)
 ifeq ($(CI_WIDE),yes)
 	$(MAKE) --no-print-directory -j 3 ci-test ci-formal ci-mutants
 else
-	$(MAKE) --no-print-directory -j 2 ci-test-formal ci-mutants
+	$(MAKE) --no-print-directory -j 2 ci-test ci-mutants
 endif
 	@command -v ccache >/dev/null && ccache --show-stats || true
+	@if [ -e $(CI_FORMAL_FAILED) ]; then echo "ci: the proofs failed, see above"; exit 1; fi
 
 ci-test:
 	$(MAKE) test
-
-# The proofs run even when a test failed, and the failure is kept.
-ci-test-formal:
-	$(MAKE) test; status=$$?; $(MAKE) formal && exit $$status
 
 ci-formal:
 	$(MAKE) formal
