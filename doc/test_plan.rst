@@ -1117,10 +1117,15 @@ Limits of the measurement
 CI run time
 -----------
 
-``make ci`` runs in three steps, and every job count comes from ``nproc``
-through ``JOBS``, whose default it is:
+``make ci`` runs in the steps below, and every job count comes from
+``nproc`` through ``JOBS``, whose default it is:
 
 - ``make lint`` and ``make elab`` side by side.
+- With fewer than four cores, ``make formal`` alone. The proof engines have
+  wall-clock time limits, and with the tests beside them on two cores the
+  descriptor store proof could run past its limit (it did on a shared,
+  loaded core of this machine). A failure here is kept, and ``make ci``
+  reports it and fails after the tests have run.
 - The simulator builds that the tests need, by ``scripts/run_tests
   --builds-only``, alone, because the three top-level builds at once take
   most of the memory. A build that fails here is tried again, and reported,
@@ -1132,10 +1137,9 @@ through ``JOBS``, whose default it is:
   jobs get about a tenth of a core each. Each mutant row runs in a process
   group of its own inside the session of ``make ci``. A new session would
   get a scheduler autogroup of its own at nice 0 on Linux, and the rows would
-  then take an equal share of the cores from the tests. The three sby files run side by
-  side, and sby runs the tasks of one file side by side itself.
-- On fewer than four cores, ``make formal`` after the other two, because the
-  proof engines have wall-clock time limits.
+  then take an equal share of the cores from the tests. The three sby files
+  run side by side, and sby runs the tasks of one file side by side itself.
+- The statistics of the compiler cache, for the record.
 
 Each of the three is a make goal of its own (``ci-test``, ``ci-formal``,
 ``ci-mutants``), so a failure of any one fails ``make ci`` once the others
@@ -1143,6 +1147,47 @@ have finished. ``make test``, ``make formal`` and ``make mutants`` alone run
 as before, with every core.
 
 CI stops after 120 minutes, and machines have 2 to 8 cores.
+
+Compiler cache
+~~~~~~~~~~~~~~
+
+Every Verilator C++ compile goes through ccache when it is installed, and
+``.ci/run`` installs it. The Makefile sets ``OBJCACHE`` for the Verilator
+makefiles and keeps the cache in ``build/ccache`` (``CCACHE_DIR``), so it
+works with an empty ``HOME`` and starts empty on a clean clone. The base
+folder (``CCACHE_BASEDIR``) is the top of the tree, and paths below it are
+hashed relative to the compile folder. A mutant copy under
+``build/mutants/<id>`` compiles in a folder of the same shape as the bench
+built by ``make test``, so the two share every object whose source is the
+same. ``scripts/run_mutants`` sets the same two variables when it is started
+without make.
+
+Every test build runs Verilator with ``--output-groups 0``. By default
+Verilator joins its output files into as many compile units as there are
+jobs, so a mutant row, built with one job, had one unit that always
+differed from the unchanged bench. With the groups turned off each output
+file is compiled on its own. The ``dispatch`` bench took 82 s of CPU time
+to build with one job and the groups off, its Verilator runtime objects
+coming from the cache, against 96 s with the groups on and an empty cache.
+A build with two jobs then took every object from the cache of the build
+with one job (``make build/dispatch/Vcbtm_dispatch_tb``, on the loaded
+shared machine).
+
+A row still compiles every file that its fault changes. Verilator places
+the logic of every module of a unit bench in the one root class, and its
+scheduler orders the statements of that class anew, so a one-line fault
+changes one or more of the root files. In a trial with the default split
+(``scripts/run_mutants --ids m28,m36``), ``m28`` changed one of the six root
+files and took 19 s of CPU time, and ``m36`` changed five and took 103 s,
+against 103 and 107 s before. 68 % of the compiles of the trial, the
+unchanged run among them, came from the cache, and both rows were killed as
+before. With ``--output-split 4000`` the cold build took 107 s instead of
+82 s, and ``m36`` changed eleven files and took 115 s, so the split was left
+at its default.
+
+In the two-core CI run below, 1,144 of the 2,480 compiles came from the
+cache. Nearly all of the misses are the first build of each bench on the
+clean clone, which no cache can avoid.
 
 Scheduling
 ~~~~~~~~~~
@@ -1160,8 +1205,13 @@ the wrap build, and so ``top_rate_slow_jumbo``, behind every unit build. The
 script therefore runs make three times into one log: the shared
 prerequisites of the builds (``test-prerequisites``, the model library),
 then the simulator builds that the ordered tests need, in the tests' order,
-and then the tests. The top-level builds start at once, the unit builds fill
-the other cores, and the longest test starts as soon as its build is done.
+and then the tests. The builds of a test are the prerequisites of its goal
+under the build folder, taken from make's own database (``make -pq``), so a
+test with no row in the times file has its build made early too. The
+top-level builds start at once, the unit builds fill the other cores, and
+the longest test starts as soon as its build is done. Tests whose bench is
+built inside their own recipe (``regs`` and the ``qstate`` tests) build it
+when they run.
 
 ``dv/test_times.tsv`` is generated by ``scripts/time_tests``. It builds every
 simulator with a make run of its own, then runs every test target alone, and
@@ -1171,12 +1221,16 @@ waited for) and the load average of each step. It is refreshed with
 ``--merge`` takes in the rows of a run written to another file.
 
 ``scripts/run_mutants`` puts the unchanged runs of each test and the mutant
-rows in one pool of ``nproc`` jobs, longest first by the same file, and
-judges the rows once all have run. Each row builds only the test named in
-its row, on one reduced configuration where that test kills it (see
-``doc/mutants.rst``). Because a row beside the tests can wait a long time for
-a core, its 20-minute time-out counts the CPU time of its processes, with an
-80-minute wall-clock limit behind it.
+rows in one pool of ``nproc`` cores and judges the rows once all have run.
+The unchanged runs come first, longest first by the same file, and then the
+rows in the same order. A row waits until the unchanged run of its test has
+ended, so that its build finds the objects of the unchanged bench in the
+cache, and a free core goes to the waiting job that comes first in this
+order. Each row builds only the test named in its row, on one reduced
+configuration where that test kills it (see ``doc/mutants.rst``). Because a
+row beside the tests can wait a long time for a core, its 20-minute time-out
+counts the CPU time of its processes, with an 80-minute wall-clock limit
+behind it.
 
 ``scripts/time_tests`` builds at most one top-level configuration at a time,
 because each takes several GB, and lets the unit builds run beside it. It
@@ -1197,7 +1251,8 @@ coroutine cannot be split by task without rewriting the bench.
 ``-O0``, without the precompiled header, which is made at ``-Os`` and is
 refused at any other level. The coroutine only sequences the stimulus. Each
 configuration is still built once, and ``-j`` from ``JOBS`` lets Verilator
-compile its output groups in parallel. In the wrap build, which runs the
+compile its output files in parallel (the output groups are off, see
+"Compiler cache"). In the wrap build, which runs the
 longest tests, the other generated files and the Verilator runtime are
 compiled at ``-O2`` instead of the Verilator default of ``-Os``, and the
 precompiled header is made at the same level (``TOP_OPT_wrap`` in
@@ -1290,9 +1345,11 @@ an idle machine and wall times much higher.
 
 The reduced and wrap builds went from well over 15 minutes of CPU time to
 under 4. The default build still spends about 17 minutes of CPU time on its
-other generated files at ``-Os``, with one output group holding all of them
-at ``JOBS=1``. With ``-j 8`` these are spread over eight groups, and which
-file sets the default build time there was not measured.
+other generated files at ``-Os``. These figures were measured with one
+output group holding all of them at ``JOBS=1``. The builds with the groups
+off, where each of the 140 generated files of the default build is compiled
+on its own, were not measured alone. In the two-core CI run below the
+default build took 585 s of wall time beside other builds.
 
 Simulated time
 ~~~~~~~~~~~~~~
@@ -1645,320 +1702,297 @@ on an idle machine the three sby files took about 12 minutes one after
 another, and by the step times in ``doc/formal.rst`` the wheel proof is
 most of that.
 
-Every mutant row and every unchanged run was measured by
-``scripts/run_mutants --jobs 2`` on the committed table, with the wall-clock
-time-out of the script before its change to CPU time. Every unchanged run
-passed, 31 rows were killed and the two waived rows (m08, m35) survived, so
-the run passed. The 43 runs took 6,563 s of CPU time in all, 1,538 s of it
-the unchanged runs. The five calc runs alone took 2,521 s, nearly all of it
-the bench build, whose 11 MB coroutine file was compiled at ``-O2``. That
-file is now built at ``-O0`` through ``dv/top/coroutine.mk``. The calc
-build took 87 s of CPU time against 464 s with the file at ``-O2``, both by
+The mutant rows and unchanged runs were measured twice. The first column
+is from ``scripts/run_mutants --jobs 2`` alone, before the compiler cache,
+with the calc coroutine file still at ``-O2``: the 43 runs took 6,563 s of
+CPU time, 2,521 s of it the five calc runs. The second is from the two-core
+CI run below, with the cache, beside the tests at ``nice -n 10``, where the
+wall time only measures the wait for a core. There the 43 runs took 2,223 s
+of CPU time. The unchanged runs took their unit benches from the cache of
+the simulator builds, so their time is mostly the test itself (the
+``sched`` run, 361 s, is nearly all simulation). Both runs passed, with 31
+rows killed and the two waived rows (m08, m35) surviving, and every row had
+the same result in both. The calc build took 87 s of CPU time with its
+coroutine file at ``-O0`` against 464 s at ``-O2``, both by
 ``scripts/time_tests --build-jobs 2``, and the output of ``make test-calc``
-was the same line for line as in the unchanged run.
+was the same line for line.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 30 20 12 12 12
+   :widths: 14 30 20 18 18
 
    * - Row
      - Test
      - Result
-     - Wall (s)
-     - CPU (s)
-     - Unit
+     - CPU before (s)
+     - CPU in CI (s)
    * - unchanged
      - ``calc``
      - passed
-     - 780
      - 492
-     - -
+     - 97
    * - unchanged
      - ``desc_store``
      - passed
-     - 190
      - 126
-     - -
+     - 128
    * - unchanged
      - ``desc_store_reduced``
      - passed
-     - 139
      - 80
-     - -
+     - 85
    * - unchanged
      - ``dispatch``
      - passed
-     - 200
      - 118
-     - -
+     - 133
    * - unchanged
      - ``qstate``
      - passed
-     - 118
      - 75
-     - -
+     - 104
    * - unchanged
      - ``regs_reduced``
      - passed
-     - 71
      - 42
-     - -
+     - 40
    * - unchanged
      - ``sched``
      - passed
-     - 548
      - 361
-     - -
+     - 361
    * - unchanged
      - ``sched_reduced``
      - passed
-     - 279
      - 173
-     - -
+     - 160
    * - unchanged
      - ``wheel_reduced``
      - passed
-     - 105
      - 71
-     - -
+     - 53
    * - m01
      - ``regs_reduced``
      - killed
-     - 53
      - 41
-     - regs
+     - 21
    * - m02
      - ``regs_reduced``
      - killed
-     - 53
      - 38
-     - regs
+     - 20
    * - m03
      - ``regs_reduced``
      - killed
-     - 57
      - 37
-     - regs
+     - 21
    * - m04
      - ``regs_reduced``
      - killed
-     - 50
      - 33
-     - regs
+     - 20
    * - m06
      - ``desc_store_reduced``
      - killed
-     - 137
      - 84
-     - desc_store
+     - 77
    * - m08
      - ``desc_store``
      - waived
-     - 209
      - 130
-     - desc_store
+     - 54
    * - m09
      - ``desc_store_reduced``
      - killed
-     - 119
      - 76
-     - desc_store
+     - 11
    * - m10
      - ``desc_store_reduced``
      - killed
-     - 119
      - 77
-     - desc_store
+     - 12
    * - m11
      - ``qstate``
      - killed
-     - 104
      - 67
-     - qstate
+     - 73
    * - m13
      - ``qstate``
      - killed
-     - 95
      - 61
-     - qstate
+     - 10
    * - m14
      - ``qstate``
      - killed
-     - 95
      - 62
-     - qstate
+     - 19
    * - m15
      - ``qstate``
      - killed
-     - 83
      - 55
-     - qstate
+     - 13
    * - m16
      - ``calc``
      - killed
-     - 759
      - 501
-     - calc
+     - 9
    * - m18
      - ``calc``
      - killed
-     - 719
      - 475
-     - calc
+     - 8
    * - m19
      - ``calc``
      - killed
-     - 872
      - 523
-     - calc
+     - 16
    * - m20
      - ``calc``
      - killed
-     - 875
      - 530
-     - calc
+     - 13
    * - m21
      - ``wheel_reduced``
      - killed
-     - 92
      - 71
-     - wheel
+     - 11
    * - m23
      - ``wheel_reduced``
      - killed
-     - 92
      - 72
-     - wheel
+     - 10
    * - m25
      - ``wheel_reduced``
      - killed
-     - 93
      - 73
-     - wheel
+     - 10
    * - m26
      - ``dispatch``
      - killed
-     - 137
      - 107
-     - dispatch
+     - 26
    * - m28
      - ``dispatch``
      - killed
-     - 143
      - 103
-     - dispatch
+     - 21
    * - m29
      - ``dispatch``
      - killed
-     - 141
      - 101
-     - dispatch
+     - 21
    * - m30
      - ``dispatch``
      - killed
-     - 156
      - 109
-     - dispatch
+     - 29
    * - m31
      - ``sched_reduced``
      - killed
-     - 240
      - 170
-     - sched
+     - 153
    * - m32
      - ``sched_reduced``
      - killed
-     - 228
      - 161
-     - sched
+     - 47
    * - m33
      - ``sched_reduced``
      - killed
-     - 236
      - 166
-     - sched
+     - 42
    * - m34
      - ``sched_reduced``
      - killed
-     - 233
      - 166
-     - sched
+     - 46
    * - m35
      - ``sched``
      - waived
-     - 549
      - 385
-     - sched
+     - 41
    * - m36
      - ``dispatch``
      - killed
-     - 139
      - 107
-     - dispatch
+     - 107
    * - m37
      - ``dispatch``
      - killed
-     - 172
      - 119
-     - dispatch
+     - 27
    * - m38
      - ``dispatch``
      - killed
-     - 184
      - 117
-     - dispatch
+     - 23
    * - m39
      - ``dispatch``
      - killed
-     - 164
      - 104
-     - dispatch
+     - 32
    * - m40
      - ``dispatch``
      - killed
-     - 162
      - 104
-     - dispatch
+     - 19
 
-
-Estimates
-~~~~~~~~~
-
-These are estimates, not measurements. No ``.ci/run`` has been made with
-the mutants beside the tests and the wrap build at ``-O2``. The estimates
-start from the six-core preflight below and from the last CI run on an idle
-8-core machine (``make test`` 62 minutes at four jobs, formal about 12
-minutes, mutants about 27 minutes).
-
-- 6 or 8 cores: 15 to 35 minutes. Lint and elaboration took 122 s in the
-  preflight. The test phase is then bounded by the wrap build and
-  ``top_rate_slow_jumbo`` after it. In the preflight that test started about
-  615 s into the phase and took 1,452 s at ``-Os``, and on the idle machine
-  it took 10 to 12 minutes. From the wrap build at ``-O2`` it took 944 s of
-  CPU time at a load of 32.5, against 1,119 s at ``-Os`` and a load of 17.6,
-  and ``top_burst_wrap`` took a quarter less run side by side. That gives 8
-  to 18 minutes, and the phase 12 to 28 minutes. The proofs
-  (about 12 minutes) run beside it. The mutants took 109 minutes of CPU time
-  on the loaded machine, about 78 without the calc build at ``-O2``, which
-  five or more cores left idle by the test tail give them in 13 to 16
-  minutes. They end with the tests if that tail lasts as long, and otherwise
-  add up to a few minutes.
-- 2 cores (``taskset -c 0,1``): 70 to 95 minutes. Here the sum of the work
-  sets the time: the tests about 80 minutes of CPU time, the mutants 35 (the
-  earlier estimate for an idle machine) to 78 (measured on the loaded
-  machine, less the saving of the calc build), lint and elaboration 3, with
-  the proofs (about 12 minutes) after them. The wrap build at ``-O2`` adds about 3 minutes of
-  CPU time and its tests save about 6. Running the mutants beside the tests
-  only fills the core that the last long test leaves idle.
 
 Measured CI runs
 ~~~~~~~~~~~~~~~~
 
-We ran ``.ci/run`` on clean clones with an empty ``HOME``, on the 8-core
-machine, once limited to six cores (``taskset -c 0-5``, commit ``037dc79``)
-and once to the other two (``taskset -c 6,7``, commit ``7a006f5``, which has
-the same scripts and a shorter test list). The two runs overlapped, so each
-shared the memory and the caches of the machine with the other.
+We ran ``.ci/run`` on a clean clone with an empty ``HOME``, limited to two
+cores of the 8-core machine (``env -i PATH=$PATH HOME=$(mktemp -d) taskset
+-c 6,7 .ci/run``, commit ``0e890ea``). Cores 0 to 5 were busy with other
+builds, tests and synthesis runs at the same time (load average 15 to 25),
+and the memory was shared with them. The phase times come from time stamps
+on the lines of the log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Phase
+     - Wall (s)
+     - Notes
+   * - lint and elaboration
+     - 149
+     - side by side
+   * - proofs
+     - 293
+     - alone, every task PASS, the wheel task 292 s and the descriptor store task 58 s
+   * - simulator builds
+     - 1,543
+     - all 19 builds, the three top-level builds among them
+   * - tests, with the mutants beside them
+     - 2,926
+     - 75 passed, no unexpected failure, the 18 listed known failures failed
+   * - mutant rows after the tests
+     - 819
+     - 31 rows killed, m08 and m35 waived, every unchanged run passed
+   * - total
+     - 5,732
+     - passed, with 2,480 compiles, 46 % of them from the cache
+
+The two-core run passed in 95.5 minutes, inside the 120-minute limit of
+CI but well short of the aim of 60 minutes. The tests and the builds now
+set its length: the mutant pool took 2,223 s of CPU time, and all but 819 s
+of its wall time was spent beside the tests. The builds take longer than in the
+earlier two-core run (609 s) because they now include the default top-level
+build and every unit bench, which were built during the test phase before.
+The default, wrap and reduced top-level builds took 585, 518 and 358 s of
+wall time inside the phase, two builds sharing the two cores. The test phase
+is close to the CPU time of the tests over two cores. ``top_rate_slow_jumbo``
+started first, took 989 s and ended long before it. The tests without a row in ``dv/test_times.tsv`` counted as
+the longest and ran before the measured long ones, so ``top_park_s3``,
+``top_r6_empty``, ``top_random_default`` and ``top_park_over`` ran last. By
+the time stamps of their logs, ``top_scale_8192_c4``, ``top_scale_8192_c8``,
+``top_one_slot`` and ``top_r8_one_class`` took 373 to 415 s of wall time
+each, as long as ``top_park_s3``.
+
+An 8-core run of this scheme was not made, because cores 0 to 5 were never
+free. The earlier runs below are kept for comparison. They overlapped, so
+each shared the memory and the caches of the machine with the other.
 
 .. list-table::
    :header-rows: 1
@@ -1968,30 +2002,21 @@ shared the memory and the caches of the machine with the other.
      - Simulator builds
      - Tests, proofs and mutants
      - Total
-   * - 6 of the 8 cores
+   * - 6 of the 8 cores, commit ``037dc79``, no compiler cache
      - 96 s
      - 278 s
      - 1,953 s (tests end after 1,522 s, mutants 431 s later)
      - 2,327 s, passed
-   * - 2 cores
+   * - 2 cores, commit ``7a006f5``, no compiler cache
      - 146 s
      - 609 s
-     - tests 3,512 s after the builds (75 passed, 11 listed known failures, on that commit's shorter list); at 5,651 s from the start the mutant pool had started 27 of its 33 rows and the proofs had not started, and the run was stopped there
+     - tests 3,512 s after the builds; at 5,651 s from the start the mutant pool had started 27 of its 33 rows and the proofs had not started, and the run was stopped there
      - not measured, more than 5,651 s
 
-In the six-core run ``top_rate_slow_jumbo`` took 1,126 s from the end of the
-builds, against 1,452 s in the previous preflight at ``-Os``. The test phase
-is no longer set by it. The tests that have no row in ``dv/test_times.tsv``
-count as the longest and went first, so ``top_park_s3`` and ``top_r6_empty``
-started 18 and 20 minutes into the phase and ended it. The phase is close to
-the CPU time of the tests divided by six. The 35-minute aim is missed by
-3.8 minutes on six cores. An 8-core run was not made.
-
-The two-core run passed every test in 71 minutes from its start. What was
-left when it was stopped, six mutant rows and the proofs, which run after
-the tests and mutants on fewer than four cores, would by our estimate from
-the six-core run take another 15 to 25 minutes, so a two-core machine ends
-near the 120-minute limit of CI and not well inside it.
+In the six-core run the tests without a row in ``dv/test_times.tsv`` also
+went first, so ``top_park_s3`` and ``top_r6_empty`` started 18 and 20
+minutes into the phase and ended it. The phase was close to the CPU time of
+the tests divided by six, and the 35-minute aim was missed by 3.8 minutes.
 
 Not checked
 -----------

@@ -50,10 +50,12 @@ make ci
 which runs `make lint` and `make elab` side by side, then the simulator
 builds of the tests, then `make test`, `make formal` and `make mutants`, with
 as many jobs as `nproc` gives. The mutants run beside the tests at a lower
-priority, and with four cores or more the proofs run beside them too. `.ci/run` installs what
-is missing and calls it. While working, `make lint elab test` runs the faster
-checks. The CI run time and how the tests are scheduled are described in
-`doc/test_plan.rst`.
+priority. With four cores or more the proofs run beside them too, and with
+fewer they run alone before the builds. Every Verilator C++ compile goes
+through ccache, with its cache in `build/ccache`, so a mutant row compiles
+only what its fault changed. `.ci/run` installs what is missing and calls it.
+While working, `make lint elab test` runs the faster checks. The CI run time
+and how the tests are scheduled are described in `doc/test_plan.rst`.
 
 | Target | What it does |
 |---|---|
@@ -169,7 +171,7 @@ are the requirements' figures.
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | `.ci/run` on a clean clone, 6 of the 8 cores | half an hour (aim) | 2,327 s, passed, with mutants and proofs (missed, see `doc/test_plan.rst`) | `.ci/run` |
-| `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | tests passed after 71 minutes, run stopped unfinished after 94 minutes (missed, see `doc/test_plan.rst`) | `.ci/run` |
+| `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | 5,732 s (95.5 minutes), passed, with other builds on the remaining cores (24 minutes inside the limit, short of the 60-minute aim, see `doc/test_plan.rst`) | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames | line rate | 0.934 commands per cycle, wire 100 % busy | `make test-dispatch` |
 
