@@ -1186,8 +1186,10 @@ before. With ``--output-split 4000`` the cold build took 107 s instead of
 at its default.
 
 In the two-core CI run below, 1,144 of the 2,480 compiles came from the
-cache. Nearly all of the misses are the first build of each bench on the
-clean clone, which no cache can avoid.
+cache. 1,049 of the compiles belong to the builds outside the mutant copies,
+most of them first builds on the clean clone, and 1,433 to the 42 copies of
+the mutant pool (counted by their object files). The hits of each part were
+not counted apart.
 
 Scheduling
 ~~~~~~~~~~
