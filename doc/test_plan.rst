@@ -1123,9 +1123,11 @@ CI run time
 - ``make lint`` and ``make elab`` side by side.
 - With fewer than four cores, ``make formal`` alone. The proof engines have
   wall-clock time limits, and with the tests beside them on two cores the
-  descriptor store proof could run past its limit (it did on a shared,
-  loaded core of this machine). A failure here is kept, and ``make ci``
-  reports it and fails after the tests have run.
+  descriptor store proof could run past its limit. It ran past its 300 s in
+  ``make formal JOBS=2`` on the shared cores of this machine at a load
+  average near 18, and took 58 s on a free core in the CI run below. A
+  failure here is kept, and ``make ci`` reports it and fails after the tests
+  have run.
 - The simulator builds that the tests need, by ``scripts/run_tests
   --builds-only``, alone, because the three top-level builds at once take
   most of the memory. A build that fails here is tried again, and reported,
