@@ -434,6 +434,8 @@ module cbtm_group
       .pick_group    (grp.check_group),
       .depart_valid  (grp.upd_valid),
       .depart_group  (grp.upd_group),
+      .scrub_valid   (scrub_write),
+      .scrub_group   (scrub_group),
       .back_valid    (returned.valid && returned.ready),
       .back_group    (returned.data.item.entry.group),
       .in_return     (in_return),
@@ -461,20 +463,27 @@ module cbtm_group
   );
 
   // CHARGES
-  // Charges are added when an entry enters its heap and retired at its
-  // departure update or its bounce, so each bank set has one writer.
-  logic    add_valid;
-  group_t  add_group;
-  class_t  add_class;
-  charge_t add_charge;
+  // Charges are added at the send decisions of admission and of returns,
+  // each into a bank of its own, and retired at the departure update or the
+  // bounce of the entry.
+  logic    admit_send_valid;
+  group_t  admit_send_group;
+  class_t  admit_send_class;
+  charge_t admit_send_charge;
+  logic    return_send_valid;
+  group_t  return_send_group;
+  class_t  return_send_class;
+  charge_t return_send_charge;
   logic    retire_valid;
   logic    bounce_retire_valid;
   group_t  bounce_retire_group;
   class_t  bounce_retire_class;
   charge_t bounce_retire_charge;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_added;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_readded;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_retired;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_added;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_readded;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_retired;
 
   assign retire_valid = grp.upd_valid || bounce_retire_valid;
@@ -486,16 +495,35 @@ module cbtm_group
       .rst_n       (rst_n),
       .init_valid  (!init_done),
       .init_group  (init_group),
-      .add_valid   (add_valid),
-      .add_group   (add_group),
-      .add_class   (add_class),
-      .add_charge  (add_charge),
+      .add_valid   (admit_send_valid),
+      .add_group   (admit_send_group),
+      .add_class   (admit_send_class),
+      .add_charge  (admit_send_charge),
       .first_valid (1'b1),
       .first_group (admit_rd_group),
       .first_sum   (admit_added),
       .second_valid(return_rd_en),
       .second_group(return_rd_group),
       .second_sum  (return_added)
+  );
+
+  cbtm_group_charge #(
+      .SUM_W(SUM_W)
+  ) u_readded (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_valid  (!init_done),
+      .init_group  (init_group),
+      .add_valid   (return_send_valid),
+      .add_group   (return_send_group),
+      .add_class   (return_send_class),
+      .add_charge  (return_send_charge),
+      .first_valid (1'b1),
+      .first_group (admit_rd_group),
+      .first_sum   (admit_readded),
+      .second_valid(return_rd_en),
+      .second_group(return_rd_group),
+      .second_sum  (return_readded)
   );
 
   cbtm_group_charge #(
@@ -545,6 +573,13 @@ module cbtm_group
       .nonempty         (nonempty)
   );
 
+  // A head removed from its list is sent. A drained head has charge 0, and
+  // its group stays disabled while it is in the return pipeline.
+  assign return_send_valid  = return_list_remove && enabled[return_list_item.entry.group];
+  assign return_send_group  = return_list_item.entry.group;
+  assign return_send_class  = return_list_item.entry.cls;
+  assign return_send_charge = return_list_item.charge;
+
   // TIMERS
   logic   admit_arm_valid;
   group_t admit_arm_group;
@@ -584,7 +619,6 @@ module cbtm_group
   logic         fast_ready;
   logic         queued_valid;
   sched_entry_t queued_data;
-  logic         queued_add;
   logic         queued_ready;
   logic         queued_full;
 
@@ -610,8 +644,19 @@ module cbtm_group
       .read_sustain   (admit_sustain_rd),
       .read_eligible  (admit_state_rd.eligible),
       .read_full      (admit_state_rd.full),
-      .read_added     (admit_added),
+      .applied_valid  (applied_valid),
+      .applied_group  (applied_group),
+      .read_added_admit(admit_added),
+      .read_added_return(admit_readded),
       .read_retired   (admit_retired),
+      .send_valid     (admit_send_valid),
+      .send_group     (admit_send_group),
+      .send_class     (admit_send_class),
+      .send_charge    (admit_send_charge),
+      .return_send_valid(return_send_valid),
+      .return_send_group(return_send_group),
+      .return_send_class(return_send_class),
+      .return_send_charge(return_send_charge),
       .list_read_valid(admit_list_read_valid),
       .list_read_list (admit_list_read_list),
       .list_op_valid  (admit_list_op_valid),
@@ -634,7 +679,6 @@ module cbtm_group
       .fast_ready     (fast_ready),
       .queued_valid   (queued_valid),
       .queued_data    (queued_data),
-      .queued_add     (queued_add),
       .queued_ready   (queued_ready),
       .queued_full    (queued_full)
   );
@@ -642,7 +686,6 @@ module cbtm_group
   // RETURN
   logic         head_valid;
   sched_entry_t head_data;
-  logic         head_add;
   logic         head_ready;
   logic         head_full;
 
@@ -674,8 +717,17 @@ module cbtm_group
       .read_group         (return_rd_group),
       .read_eligible      (return_state_rd.eligible),
       .read_full          (return_state_rd.full),
-      .read_added         (return_added),
+      .read_added_admit   (return_added),
+      .read_added_return  (return_readded),
       .read_retired       (return_retired),
+      .admit_send_valid   (admit_send_valid),
+      .admit_send_group   (admit_send_group),
+      .admit_send_class   (admit_send_class),
+      .admit_send_charge  (admit_send_charge),
+      .return_send_valid  (return_send_valid),
+      .return_send_group  (return_send_group),
+      .return_send_class  (return_send_class),
+      .return_send_charge (return_send_charge),
       .list_read_valid    (return_list_read_valid),
       .list_read_list     (return_list_read_list),
       .list_remove        (return_list_remove),
@@ -686,7 +738,6 @@ module cbtm_group
       .arm_space          (return_arm_space),
       .out_valid          (head_valid),
       .out_data           (head_data),
-      .out_add            (head_add),
       .out_ready          (head_ready),
       .out_full           (head_full)
   );
@@ -700,19 +751,13 @@ module cbtm_group
       .fast_ready  (fast_ready),
       .queued_valid(queued_valid),
       .queued_data (queued_data),
-      .queued_add  (queued_add),
       .queued_full (queued_full),
       .queued_ready(queued_ready),
       .head_valid  (head_valid),
       .head_data   (head_data),
-      .head_add    (head_add),
       .head_full   (head_full),
       .head_ready  (head_ready),
-      .to_sched    (to_sched),
-      .add_valid   (add_valid),
-      .add_group   (add_group),
-      .add_class   (add_class),
-      .add_charge  (add_charge)
+      .to_sched    (to_sched)
   );
 
   // SCRUBBER

@@ -23,14 +23,27 @@ module cbtm_group_admit
     input  logic         [NUM_GROUPS-1:0]             in_return,
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             locked,  // a bounce push is on its way
+    input  logic                                      applied_valid,  // a commit switch is written
+    input  group_t                                    applied_group,
 
     // Reads of group state, contract and charges, answered one cycle later
     output group_t                                    read_group,
     input  interval_t                                 read_sustain,
     input  time_t                                     read_eligible,
     input  logic                                      read_full,
-    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_admit,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_return,
     input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_retired,
+
+    // Charged sends: this side's decision, and the return side's in the same cycle
+    output logic                                      send_valid,
+    output group_t                                    send_group,
+    output class_t                                    send_class,
+    output charge_t                                   send_charge,
+    input  logic                                      return_send_valid,
+    input  group_t                                    return_send_group,
+    input  class_t                                    return_send_class,
+    input  charge_t                                   return_send_charge,
 
     // Parked lists
     output logic                                      list_read_valid,
@@ -61,13 +74,11 @@ module cbtm_group_admit
     input  logic                                      fast_ready,
     output logic                                      queued_valid,
     output sched_entry_t                              queued_data,
-    output logic                                      queued_add,
     input  logic                                      queued_ready,
     output logic                                      queued_full
 );
 
   localparam int OUT_DEPTH = 8;
-  localparam int ITEM_W = $bits(sched_entry_t);
   localparam int STAGES = 5;
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
 
@@ -216,6 +227,18 @@ module cbtm_group_admit
     end
   end
 
+  // Commit seen: a switch of the group written from the read cycle on, which
+  // the reads of the merge cycle do not show.
+  logic [STAGES:1] switched;
+
+  always_ff @(posedge clk) begin
+    switched[1] <= applied_valid && applied_group == merge_group;
+    for (int s = 2; s <= STAGES; s++) begin
+      switched[s] <= switched[s-1]
+          || (applied_valid && applied_group == stage_op[s-1].item.entry.group);
+    end
+  end
+
   // Bounce lock: from the merge to the push
   always_comb begin
     locked = '0;
@@ -252,29 +275,38 @@ module cbtm_group_admit
   end
 
   // PROJECTION
-  logic [TOTAL_W-1:0] total_4;
-
-  time_t              wait_5;
+  logic [TOTAL_W-1:0] total_5;
   logic               over_5;
+  time_t              wait_5;
 
   cbtm_group_project #(
       .SUM_W(SUM_W)
   ) u_project (
-      .clk     (clk),
-      .added   (read_added),
-      .retired (read_retired),
-      .cls     (stage_op[1].item.entry.cls),
-      .paused  (class_paused),
-      .eligible(read_eligible),
-      .full    (read_full),
-      .now     (now),
-      .total   (total_4)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .added_admit       (read_added_admit),
+      .added_return      (read_added_return),
+      .retired           (read_retired),
+      .group             (stage_op[1].item.entry.group),
+      .cls               (stage_op[1].item.entry.cls),
+      .paused            (class_paused),
+      .eligible          (read_eligible),
+      .full              (read_full),
+      .now               (now),
+      .release_lead      (release_lead),
+      .admit_send_valid  (send_valid),
+      .admit_send_group  (send_group),
+      .admit_send_class  (send_class),
+      .admit_send_charge (send_charge),
+      .return_send_valid (return_send_valid),
+      .return_send_group (return_send_group),
+      .return_send_class (return_send_class),
+      .return_send_charge(return_send_charge),
+      .total             (total_5),
+      .over              (over_5)
   );
 
-  always_ff @(posedge clk) begin
-    wait_5 <= TIME_W'((total_4 > ARM_CAP) ? ARM_CAP : total_4);
-    over_5 <= total_4 > TOTAL_W'(release_lead);
-  end
+  assign wait_5 = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);
 
   // LIST READ
   assign list_read_valid = stage_valid[3];
@@ -283,14 +315,18 @@ module cbtm_group_admit
   // DECISION
   // A disabled group sends with no charge. An enabled group parks while a
   // commit is pending, while the list holds older entries, or while the
-  // projection is beyond the release lead. A parked entry leaves a timer or
-  // a return request behind, so it is never forgotten.
+  // projection is beyond the release lead. An entry whose group was switched
+  // after its reads parks as well, because its charge and projection are of
+  // the old contract. A parked entry leaves a timer or a return request
+  // behind, so it is never forgotten.
   op_t    op_5;
   group_t group_5;
+  class_t class_5;
   logic   enabled_5;
   logic   pending_5;
   logic   filled_5;
   logic   armed_5;
+  logic   yield_5;
   logic   park_5;
   logic   send_5;
   logic   push_5;
@@ -298,14 +334,27 @@ module cbtm_group_admit
 
   assign op_5 = stage_op[STAGES];
   assign group_5 = op_5.item.entry.group;
+  assign class_5 = op_5.item.entry.cls;
   assign enabled_5 = enabled[group_5];
   assign pending_5 = pending[group_5];
-  assign filled_5 = nonempty[group_5][op_5.item.entry.cls];
+  assign filled_5 = nonempty[group_5][class_5];
   assign armed_5 = armed[group_5];
   assign push_5 = stage_valid[STAGES] && op_5.kind == OP_BOUNCE;
+
+  // A return send of the group in this cycle that counts for the entry is
+  // not in its projection, so the entry parks and asks for a return pass.
+  assign yield_5 = return_send_valid && return_send_group == group_5
+      && return_send_class <= class_5 && !class_paused[return_send_class];
   assign park_5 = stage_valid[STAGES] && op_5.kind == OP_NEW
-      && (pending_5 || (enabled_5 && (filled_5 || over_5)));
+      && (pending_5 || switched[STAGES] || (enabled_5 && (filled_5 || over_5 || yield_5)));
   assign send_5 = stage_valid[STAGES] && !push_5 && !park_5;
+
+  // The charge of a send is added here, so the next decision of the group
+  // already counts it.
+  assign send_valid  = send_5 && op_5.kind == OP_NEW && enabled_5;
+  assign send_group  = group_5;
+  assign send_class  = class_5;
+  assign send_charge = charge_5;
   assign bounce_offset = (op_5.group_eligible - now >= AHEAD_WINDOW) ? '0
       : op_5.group_eligible - now;
 
@@ -345,10 +394,8 @@ module cbtm_group_admit
   // OUTPUT FIFO
   // Room for every operation in the pipeline is reserved at the merge, so
   // the pipeline never stalls.
-  logic [ITEM_W:0] out_in;
-  logic [ITEM_W:0] out_data;
-  logic            out_in_ready;
-  sched_entry_t    send_item;
+  logic         out_in_ready;
+  sched_entry_t send_item;
 
   always_comb begin
     send_item = op_5.item;
@@ -357,25 +404,21 @@ module cbtm_group_admit
     end
   end
 
-  assign out_in = {op_5.kind == OP_NEW && enabled_5, send_item};
-
   cbtm_fifo #(
-      .WIDTH(ITEM_W + 1),
+      .WIDTH($bits(sched_entry_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (send_5),
       .in_ready (out_in_ready),
-      .in_data  (out_in),
+      .in_data  (send_item),
       .out_valid(queued_valid),
       .out_ready(queued_ready),
-      .out_data (out_data),
+      .out_data (queued_data),
       .count    (out_count)
   );
 
   assign queued_full = !out_in_ready;
-  assign queued_data = out_data[ITEM_W-1:0];
-  assign queued_add  = out_data[ITEM_W];
 
 endmodule

@@ -23,28 +23,28 @@ module cbtm_group_charge
   typedef logic [SUM_W-1:0] sum_t;
 
   // ADD PIPELINE
-  // Stage 1 takes the RAM word and forwards the writes of this and the
-  // previous cycle, stage 2 adds and writes, so no adder follows the RAM.
-  logic   add_valid_1;
-  group_t add_group_1;
-  class_t add_class_1;
+  // Stage 1 takes the RAM word, forwards the writes of this and the previous
+  // cycle and adds. Stage 2 writes the registered sum, so every forward in
+  // this unit and in its readers comes from a flop.
+  logic    add_valid_1;
+  group_t  add_group_1;
+  class_t  add_class_1;
   charge_t add_charge_1;
-  logic   add_valid_2;
-  group_t add_group_2;
-  class_t add_class_2;
-  charge_t add_charge_2;
-  sum_t   old_1;
-  sum_t   old_2;
-  sum_t   [NUM_CLASSES-1:0] own_rd;
+  logic    add_valid_2;
+  group_t  add_group_2;
+  class_t  add_class_2;
+  sum_t    sum_2;
+  sum_t    old_1;
+  sum_t    [NUM_CLASSES-1:0] own_rd;
 
-  logic   write_en;
-  group_t write_group;
-  logic   [NUM_CLASSES-1:0] write_class;
-  sum_t   write_sum;
-  logic   last_en;
-  group_t last_group;
-  logic   [NUM_CLASSES-1:0] last_class;
-  sum_t   last_sum;
+  logic    write_en;
+  group_t  write_group;
+  logic    [NUM_CLASSES-1:0] write_class;
+  sum_t    write_sum;
+  logic    last_en;
+  group_t  last_group;
+  logic    [NUM_CLASSES-1:0] last_class;
+  sum_t    last_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,8 +64,7 @@ module cbtm_group_charge
     add_charge_1 <= add_charge;
     add_group_2  <= add_group_1;
     add_class_2  <= add_class_1;
-    add_charge_2 <= add_charge_1;
-    old_2        <= old_1;
+    sum_2        <= old_1 + SUM_W'(add_charge_1);
     last_group   <= write_group;
     last_class   <= write_class;
     last_sum     <= write_sum;
@@ -85,7 +84,7 @@ module cbtm_group_charge
     write_en    = init_valid || add_valid_2;
     write_group = init_valid ? init_group : add_group_2;
     write_class = init_valid ? '1 : NUM_CLASSES'(1) << add_class_2;
-    write_sum   = init_valid ? '0 : old_2 + SUM_W'(add_charge_2);
+    write_sum   = init_valid ? '0 : sum_2;
   end
 
   // BANKS
@@ -136,8 +135,8 @@ module cbtm_group_charge
   end
 
   // READERS
-  // A reader sees every write up to its answer cycle. An add still in the
-  // pipeline is missed, which only makes the projection early by one charge.
+  // A reader sees every add taken up to the cycle before its read. Later
+  // adds are forwarded by the projection from the send decisions.
   group_t first_group_1;
   group_t second_group_1;
 

@@ -16,6 +16,8 @@ module cbtm_group_commit
     input  group_t                pick_group,
     input  logic                  depart_valid,
     input  group_t                depart_group,
+    input  logic                  scrub_valid,  // a scrub write of the group state
+    input  group_t                scrub_group,
     input  logic                  back_valid,
     input  group_t                back_group,
     input  logic [NUM_GROUPS-1:0] in_return,
@@ -135,18 +137,22 @@ module cbtm_group_commit
   // A pick or a departure of the group after its selection cuts the switch,
   // which is then dropped at the write and tried again later. A pick in the
   // write cycle itself also counts, because its lookup would be outstanding
-  // when the new contract takes effect.
+  // when the new contract takes effect. A scrub write from the read cycle on
+  // cuts it too, because the switch would write back the state it read.
   logic pick_hit;
+  logic scrub_hit;
 
   assign pick_hit = pick_valid && pick_group == apply_group;
+  assign scrub_hit = scrub_valid && scrub_group == apply_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apply_cut <= 1'b0;
     end else if (side_read) begin
-      apply_cut <= pick_valid && pick_group == found_group;
+      apply_cut <= (pick_valid && pick_group == found_group)
+          || (scrub_valid && scrub_group == found_group);
     end else if (state_q != APPLY_IDLE
-        && (pick_hit || (depart_valid && depart_group == apply_group))) begin
+        && (pick_hit || scrub_hit || (depart_valid && depart_group == apply_group))) begin
       apply_cut <= 1'b1;
     end
   end

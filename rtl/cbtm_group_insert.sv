@@ -9,19 +9,13 @@ module cbtm_group_insert
     output logic                      fast_ready,
     input  logic                      queued_valid,
     input  sched_entry_t              queued_data,
-    input  logic                      queued_add,
     input  logic                      queued_full,
     output logic                      queued_ready,
     input  logic                      head_valid,
     input  sched_entry_t              head_data,
-    input  logic                      head_add,
     input  logic                      head_full,
     output logic                      head_ready,
-           cbtm_sched_entry_if.source to_sched,
-    output logic                      add_valid,  // the entry's charge goes into the added sums
-    output group_t                    add_group,
-    output class_t                    add_class,
-    output charge_t                   add_charge
+           cbtm_sched_entry_if.source to_sched
 );
 
   // Returned heads and the admission side take turns, and a side whose FIFO
@@ -89,11 +83,5 @@ module cbtm_group_insert
       end
     end
   end
-
-  assign add_valid = to_sched.valid && to_sched.ready
-      && ((source == FROM_QUEUED && queued_add) || (source == FROM_RETURN && head_add));
-  assign add_group = to_sched.data.entry.group;
-  assign add_class = to_sched.data.entry.cls;
-  assign add_charge = to_sched.data.charge;
 
 endmodule

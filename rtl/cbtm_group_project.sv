@@ -1,4 +1,4 @@
-// Projected group eligibility as an offset from now, three cycles after the charge sums.
+// Projected group eligibility as an offset from now, with the charges of sends made after the read.
 module cbtm_group_project
   import cbtm_pkg::*;
 #(
@@ -6,28 +6,129 @@ module cbtm_group_project
     localparam int TOTAL_W = SUM_W + 4
 ) (
     input  logic                                  clk,
-    input  logic    [NUM_CLASSES-1:0][SUM_W-1:0]   added,
+    input  logic                                  rst_n,
+
+    // Stage 1: the charge and state reads of the cycle before, and the entry
+    input  logic    [NUM_CLASSES-1:0][SUM_W-1:0]   added_admit,
+    input  logic    [NUM_CLASSES-1:0][SUM_W-1:0]   added_return,
     input  logic    [NUM_CLASSES-1:0][SUM_W-1:0]   retired,
+    input  group_t                                group,
     input  class_t                                cls,
     input  logic    [NUM_CLASSES-1:0]              paused,
     input  time_t                                 eligible,
     input  logic                                  full,
     input  time_t                                 now,
-    output logic    [TOTAL_W-1:0]                 total
+    input  logic    [LEAD_W-1:0]                   release_lead,
+
+    // Charged sends decided in this cycle by admission and by returns
+    input  logic                                  admit_send_valid,
+    input  group_t                                admit_send_group,
+    input  class_t                                admit_send_class,
+    input  charge_t                               admit_send_charge,
+    input  logic                                  return_send_valid,
+    input  group_t                                return_send_group,
+    input  class_t                                return_send_class,
+    input  charge_t                               return_send_charge,
+
+    // Stage 5
+    output logic    [TOTAL_W-1:0]                 total,
+    output logic                                  over  // total lies beyond the release lead
 );
 
   localparam int HALF = (NUM_CLASSES + 1) / 2;
+  localparam int STAGES = 4;
 
   typedef logic [SUM_W-1:0] sum_t;
   typedef logic [TOTAL_W-1:0] total_t;
 
+  typedef struct packed {
+    logic    valid;
+    group_t  group;
+    class_t  cls;
+    charge_t charge;
+  } send_t;
+
+  // SENDS
+  // The charge reads see every send decided up to the cycle before the read.
+  // The sends of the read cycle and of every later cycle up to the one before
+  // the decision are added here, so each decision sees every earlier send of
+  // its group. A send in the decision cycle itself is kept out by the
+  // admission side, which parks instead.
+  send_t  [1:0] now_send;
+  send_t  [1:0] last_send;
+  group_t       group_at[1:STAGES];
+  class_t       cls_at[1:STAGES];
+
+  assign now_send[0] = '{
+          valid: admit_send_valid,
+          group: admit_send_group,
+          cls: admit_send_class,
+          charge: admit_send_charge
+      };
+  assign now_send[1] = '{
+          valid: return_send_valid,
+          group: return_send_group,
+          cls: return_send_class,
+          charge: return_send_charge
+      };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_send[0].valid <= 1'b0;
+      last_send[1].valid <= 1'b0;
+    end else begin
+      last_send[0].valid <= now_send[0].valid;
+      last_send[1].valid <= now_send[1].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      last_send[s].group  <= now_send[s].group;
+      last_send[s].cls    <= now_send[s].cls;
+      last_send[s].charge <= now_send[s].charge;
+    end
+  end
+
+  assign group_at[1] = group;
+  assign cls_at[1]   = cls;
+
+  always_ff @(posedge clk) begin
+    for (int s = 2; s <= STAGES; s++) begin
+      group_at[s] <= group_at[s-1];
+      cls_at[s]   <= cls_at[s-1];
+    end
+  end
+
+  // Charge of a send that counts for an entry of this group and class
+  function automatic charge_t counted_charge(send_t send, group_t g, class_t c,
+                                             logic [NUM_CLASSES-1:0] mask);
+    if (send.valid && send.group == g && send.cls <= c && !mask[send.cls]) begin
+      return send.charge;
+    end
+    return '0;
+  endfunction
+
+  total_t [STAGES:1] late;  // counted sends of the previous cycle, per stage
+  total_t            fresh;  // counted sends of this cycle, for the last stage
+
+  always_comb begin
+    for (int s = 1; s <= STAGES; s++) begin
+      late[s] = TOTAL_W'(counted_charge(last_send[0], group_at[s], cls_at[s], paused))
+          + TOTAL_W'(counted_charge(last_send[1], group_at[s], cls_at[s], paused));
+    end
+    fresh = TOTAL_W'(counted_charge(now_send[0], group_at[STAGES], cls_at[STAGES], paused))
+        + TOTAL_W'(counted_charge(now_send[1], group_at[STAGES], cls_at[STAGES], paused));
+  end
+
   // DIFFERENCES
   // Only the unpaused classes at or above the entry's class count, so a
   // paused or starved lower class never holds the entry back.
-  sum_t  [NUM_CLASSES-1:0] owed;
-  logic  [NUM_CLASSES-1:0] counted;
-  time_t                   base;
-  time_t                   offset;
+  sum_t   [NUM_CLASSES-1:0] owed;
+  logic   [NUM_CLASSES-1:0] counted;
+  time_t                    base;
+  time_t                    offset;
+  total_t                   sent_2;
 
   assign offset = eligible - now;
 
@@ -39,9 +140,10 @@ module cbtm_group_project
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      owed[c] <= counted[c] ? added[c] - retired[c] : '0;
+      owed[c] <= counted[c] ? added_admit[c] + added_return[c] - retired[c] : '0;
     end
-    base <= (full || offset >= AHEAD_WINDOW) ? '0 : offset;
+    base   <= (full || offset >= AHEAD_WINDOW) ? '0 : offset;
+    sent_2 <= late[1];
   end
 
   // PARTIAL SUMS
@@ -49,7 +151,8 @@ module cbtm_group_project
   total_t high_next;
   total_t low_sum;
   total_t high_sum;
-  time_t  base_2;
+  time_t  base_3;
+  total_t sent_3;
 
   always_comb begin
     low_next  = '0;
@@ -63,14 +166,34 @@ module cbtm_group_project
   end
 
   always_ff @(posedge clk) begin
-    low_sum    <= low_next;
-    high_sum   <= high_next;
-    base_2     <= base;
+    low_sum  <= low_next;
+    high_sum <= high_next;
+    base_3   <= base;
+    sent_3   <= sent_2 + late[2];
   end
 
   // TOTAL
+  // The room left under the release lead is kept beside the total, so the
+  // last stage needs one carry chain for the compare.
+  typedef logic signed [TOTAL_W:0] room_t;
+
+  total_t total_4;
+  room_t  room_4;
+  room_t  room_next;
+
   always_ff @(posedge clk) begin
-    total    <= low_sum + high_sum + TOTAL_W'(base_2);
+    total_4 <= low_sum + high_sum + TOTAL_W'(base_3) + sent_3 + late[3];
+    room_4  <= room_t'(release_lead) - room_t'(low_sum) - room_t'(high_sum) - room_t'(base_3)
+        - room_t'(sent_3) - room_t'(late[3]);
+  end
+
+  // DECISION INPUT
+  // The sends of this cycle arrive late, after the decisions that make them.
+  assign room_next = room_4 - room_t'(late[STAGES]) - room_t'(fresh);
+
+  always_ff @(posedge clk) begin
+    total <= total_4 + late[STAGES] + fresh;
+    over  <= room_next < 0;
   end
 
 endmodule

@@ -37,8 +37,19 @@ module cbtm_group_return
     output group_t                                    read_group,
     input  time_t                                     read_eligible,
     input  logic                                      read_full,
-    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_admit,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_return,
     input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_retired,
+
+    // Charged sends decided in this cycle, for the projection
+    input  logic                                      admit_send_valid,
+    input  group_t                                    admit_send_group,
+    input  class_t                                    admit_send_class,
+    input  charge_t                                   admit_send_charge,
+    input  logic                                      return_send_valid,
+    input  group_t                                    return_send_group,
+    input  class_t                                    return_send_class,
+    input  charge_t                                   return_send_charge,
 
     // Parked lists
     output logic                                      list_read_valid,
@@ -55,13 +66,11 @@ module cbtm_group_return
     // Heads for the scheduler
     output logic                                      out_valid,
     output sched_entry_t                              out_data,
-    output logic                                      out_add,
     input  logic                                      out_ready,
     output logic                                      out_full
 );
 
   localparam int OUT_DEPTH = 8;
-  localparam int ITEM_W = $bits(sched_entry_t);
   localparam int STAGES = 5;
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
 
@@ -246,29 +255,35 @@ module cbtm_group_return
 
   // PROJECTION
   // The chosen class and the classes above it count, as at admission.
-  logic [TOTAL_W-1:0] total_4;
-
   logic [TOTAL_W-1:0] total_5;
   logic               over_5;
 
   cbtm_group_project #(
       .SUM_W(SUM_W)
   ) u_project (
-      .clk     (clk),
-      .added   (read_added),
-      .retired (read_retired),
-      .cls     (class_1),
-      .paused  (class_paused),
-      .eligible(read_eligible),
-      .full    (read_full),
-      .now     (now),
-      .total   (total_4)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .added_admit       (read_added_admit),
+      .added_return      (read_added_return),
+      .retired           (read_retired),
+      .group             (stage_pass[1].group),
+      .cls               (class_1),
+      .paused            (class_paused),
+      .eligible          (read_eligible),
+      .full              (read_full),
+      .now               (now),
+      .release_lead      (release_lead),
+      .admit_send_valid  (admit_send_valid),
+      .admit_send_group  (admit_send_group),
+      .admit_send_class  (admit_send_class),
+      .admit_send_charge (admit_send_charge),
+      .return_send_valid (return_send_valid),
+      .return_send_group (return_send_group),
+      .return_send_class (return_send_class),
+      .return_send_charge(return_send_charge),
+      .total             (total_5),
+      .over              (over_5)
   );
-
-  always_ff @(posedge clk) begin
-    total_5 <= total_4;
-    over_5  <= total_4 > TOTAL_W'(release_lead);
-  end
 
   // STAGE 5: DECISION
   // A head that passes goes out with its charge. When the projection after
@@ -316,26 +331,23 @@ module cbtm_group_return
 
   // OUTPUT FIFO
   // Room for every pass in the pipeline is reserved at the take.
-  logic [ITEM_W:0] fifo_out;
-  logic            fifo_in_ready;
+  logic fifo_in_ready;
 
   cbtm_fifo #(
-      .WIDTH(ITEM_W + 1),
+      .WIDTH($bits(sched_entry_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (send_5),
       .in_ready (fifo_in_ready),
-      .in_data  ({!pass_5.drain, item_5}),
+      .in_data  (item_5),
       .out_valid(out_valid),
       .out_ready(out_ready),
-      .out_data (fifo_out),
+      .out_data (out_data),
       .count    (out_count)
   );
 
   assign out_full = !fifo_in_ready;
-  assign out_data = fifo_out[ITEM_W-1:0];
-  assign out_add  = fifo_out[ITEM_W];
 
 endmodule

@@ -25,7 +25,8 @@ module cbtm_group_checker
     input queue_t                                    unpark_queue,
     input logic         [LIST_W-1:0]                 unpark_list,
     input logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
-    input logic         [NUM_CLASSES-1:0][SUM_W-1:0] added,
+    input logic         [NUM_CLASSES-1:0][SUM_W-1:0] added_admit,
+    input logic         [NUM_CLASSES-1:0][SUM_W-1:0] added_return,
     input logic         [NUM_CLASSES-1:0][SUM_W-1:0] retired,
     input logic                                      arm_first_valid,
     input group_t                                    arm_first_group,
@@ -133,7 +134,7 @@ module cbtm_group_checker
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      owed[c] = added[c] - retired[c];
+      owed[c] = added_admit[c] + added_return[c] - retired[c];
     end
   end
 
