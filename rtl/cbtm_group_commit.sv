@@ -16,11 +16,10 @@ module cbtm_group_commit
     input  group_t                pick_group,
     input  logic                  depart_valid,
     input  group_t                depart_group,
-    input  logic                  scrub_valid,  // a scrub write of the group state
-    input  group_t                scrub_group,
     input  logic                  back_valid,
     input  group_t                back_group,
     input  logic [NUM_GROUPS-1:0] in_return,
+    input  logic [NUM_GROUPS-1:0] visited,  // the scrubber has read the group and not yet written it
 
     // Old state and contract, read one cycle after side_read
     output logic                  side_read,
@@ -46,7 +45,9 @@ module cbtm_group_commit
 
     output logic [NUM_GROUPS-1:0] pending,
     output logic                  applied_valid,
-    output group_t                applied_group
+    output group_t                applied_group,
+    output logic                  switching,  // a switch is between its read and its write
+    output group_t                switching_group
 );
 
   localparam int FLIGHT_W = 4;  // dispatch holds at most eight picks
@@ -137,22 +138,18 @@ module cbtm_group_commit
   // A pick or a departure of the group after its selection cuts the switch,
   // which is then dropped at the write and tried again later. A pick in the
   // write cycle itself also counts, because its lookup would be outstanding
-  // when the new contract takes effect. A scrub write from the read cycle on
-  // cuts it too, because the switch would write back the state it read.
+  // when the new contract takes effect.
   logic pick_hit;
-  logic scrub_hit;
 
   assign pick_hit = pick_valid && pick_group == apply_group;
-  assign scrub_hit = scrub_valid && scrub_group == apply_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apply_cut <= 1'b0;
     end else if (side_read) begin
-      apply_cut <= (pick_valid && pick_group == found_group)
-          || (scrub_valid && scrub_group == found_group);
+      apply_cut <= pick_valid && pick_group == found_group;
     end else if (state_q != APPLY_IDLE
-        && (pick_hit || scrub_hit || (depart_valid && depart_group == apply_group))) begin
+        && (pick_hit || (depart_valid && depart_group == apply_group))) begin
       apply_cut <= 1'b1;
     end
   end
@@ -160,21 +157,53 @@ module cbtm_group_commit
   assign apply_go = write_valid && write_ready;
 
   // SELECT
-  // A group is switched when it has no pick in flight and no return pass.
+  // A group is switched when it has no pick in flight, no return pass and no
+  // scrub visit under way. Groups at or above the pointer go first, so a
+  // group that keeps committing cannot hold back the others.
   logic [NUM_GROUPS-1:0] ready_set;
+  logic [NUM_GROUPS-1:0] upper_set;
+  group_t                pointer;
+  logic                  upper_found;
+  group_t                upper_group;
+  logic                  any_group_found;
+  group_t                any_group;
 
-  assign ready_set = pending & idle & ~in_return;
+  assign ready_set = pending & idle & ~in_return & ~visited;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
+    end
+  end
+
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_upper_first (
+      .bits (upper_set),
+      .found(upper_found),
+      .index(upper_group)
+  );
 
   cbtm_first_set #(
       .WIDTH(NUM_GROUPS)
   ) u_ready_first (
       .bits (ready_set),
-      .found(found),
-      .index(found_group)
+      .found(any_group_found),
+      .index(any_group)
   );
 
-  assign side_read  = init_done && (state_q == APPLY_IDLE) && found;
-  assign side_group = found_group;
+  assign found       = any_group_found;
+  assign found_group = upper_found ? upper_group : any_group;
+  assign side_read   = init_done && (state_q == APPLY_IDLE) && found;
+  assign side_group  = found_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer <= '0;
+    end else if (side_read) begin
+      pointer <= found_group + 1'b1;
+    end
+  end
 
   // CONVERSION
   // The debt clamp needs the converted point without wrapping, because
@@ -283,5 +312,7 @@ module cbtm_group_commit
 
   assign applied_valid = apply_go;
   assign applied_group = apply_group;
+  assign switching = state_q != APPLY_IDLE;
+  assign switching_group = apply_group;
 
 endmodule

@@ -58,7 +58,10 @@ module cbtm_group_scrub
       needed     <= 1'b0;
     end else if (init_done) begin
       timer <= timer + 1'b1;
-      if (state_q != SCRUB_WAIT && other_write && other_group == next_group) begin
+      // A write before the read is in the word read, so only a write from
+      // the read cycle on cancels the visit.
+      if (state_q != SCRUB_WAIT && (state_q != SCRUB_READ || read_granted)
+          && other_write && other_group == next_group) begin
         cancel <= 1'b1;
       end
       case (state_q)
