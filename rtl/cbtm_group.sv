@@ -375,11 +375,14 @@ module cbtm_group
   logic   side_rd_en;  // the scrubber's read
   logic   scrub_read_wanted;
 
-  // The scrubber waits while its group is being switched, so its read
-  // shows the switched state. A switch sets full itself when the bucket lies
-  // behind, so a visit that the switch write cancels loses nothing.
-  logic   switching;
-  group_t switching_group;
+  // A scrub visit and a commit switch of one group never overlap, so
+  // neither writes back a state that the other has changed. The scrubber
+  // waits for a switch of its group, and a switch for a visit.
+  logic                  switching;
+  group_t                switching_group;
+  logic                  scrub_checking;
+  logic                  scrub_visiting;
+  logic [NUM_GROUPS-1:0] scrub_visited;
 
   assign status_read = status_wait && !commit_side_read;
   assign side_rd_en = scrub_read_wanted && !commit_side_read && !status_read
@@ -444,6 +447,7 @@ module cbtm_group
       .back_valid    (returned.valid && returned.ready),
       .back_group    (returned.data.item.entry.group),
       .in_return     (in_return),
+      .visited       (scrub_visited),
       .side_read     (commit_side_read),
       .side_group    (commit_side_group),
       .old_s_point   (side_state_rd.s_point),
@@ -774,6 +778,20 @@ module cbtm_group
   logic scrub_write_wanted;
 
   assign scrub_write = scrub_write_wanted && !scrub_cancel && !commit_write && !depart_write;
+  assign scrub_visiting = scrub_checking || scrub_write_wanted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_checking <= 1'b0;
+    end else begin
+      scrub_checking <= side_rd_en;
+    end
+  end
+
+  always_comb begin
+    scrub_visited = '0;
+    scrub_visited[scrub_group] = scrub_visiting;
+  end
 
   cbtm_group_scrub u_scrub (
       .clk           (clk),

@@ -19,6 +19,7 @@ module cbtm_group_commit
     input  logic                  back_valid,
     input  group_t                back_group,
     input  logic [NUM_GROUPS-1:0] in_return,
+    input  logic [NUM_GROUPS-1:0] visited,  // the scrubber has read the group and not yet written it
 
     // Old state and contract, read one cycle after side_read
     output logic                  side_read,
@@ -156,9 +157,9 @@ module cbtm_group_commit
   assign apply_go = write_valid && write_ready;
 
   // SELECT
-  // A group is switched when it has no pick in flight and no return pass.
-  // Groups at or above the pointer go first, so a group that keeps
-  // committing cannot hold back the others.
+  // A group is switched when it has no pick in flight, no return pass and no
+  // scrub visit under way. Groups at or above the pointer go first, so a
+  // group that keeps committing cannot hold back the others.
   logic [NUM_GROUPS-1:0] ready_set;
   logic [NUM_GROUPS-1:0] upper_set;
   group_t                pointer;
@@ -167,7 +168,7 @@ module cbtm_group_commit
   logic                  any_group_found;
   group_t                any_group;
 
-  assign ready_set = pending & idle & ~in_return;
+  assign ready_set = pending & idle & ~in_return & ~visited;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -224,9 +225,6 @@ module cbtm_group_commit
   logic signed  [WIDE_W-1:0] distance;
   logic signed  [WIDE_W-1:0] limit;
   spoint_t                   new_s_point;
-  logic                      new_full;
-  logic signed  [WIDE_W-1:0] kept_distance;
-  logic signed  [WIDE_W-1:0] tdt_margin;
   spoint_t                   old_offset;
   logic signed  [WIDE_W-1:0] old_distance;
   logic signed  [WIDE_W-1:0] tau_change;
@@ -250,16 +248,6 @@ module cbtm_group_commit
   assign tau_change = $signed(WIDE_W'(keep_tau)) - $signed(WIDE_W'(keep_record.derived.tau));
   assign new_distance = old_distance + (tau_change <<< FRAC_W);
   assign s_ceil = new_s_point[SPOINT_W-1:FRAC_W] + TIME_W'(new_s_point[FRAC_W-1:0] != '0);
-
-  // FULL
-  // The switch sets full itself when ceil(S') + tau' lies behind now, as a
-  // scrub visit would. A visit cancelled by the switch write then loses
-  // nothing, and the switch never clears a full flag that a visit set after
-  // the switch's read. ceil(x) + tau' < 0 holds when x + tau' + 1 <= 0, in
-  // units of the fraction.
-  assign kept_distance = (distance > limit) ? limit : distance;
-  assign tdt_margin = kept_distance + ($signed(WIDE_W'(keep_record.derived.tau)) <<< FRAC_W)
-      + $signed(WIDE_W'(1 << FRAC_W));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,8 +291,8 @@ module cbtm_group_commit
         limit    <= $signed(WIDE_W'({TIME_W'(keep_record.derived.debt_limit), FRAC_W'(0)}));
       end
       APPLY_CLAMP: begin
-        new_s_point <= {keep_now, FRAC_W'(0)} + SPOINT_W'(unsigned'(kept_distance));
-        new_full    <= keep_full || tdt_margin <= 0;
+        new_s_point <= {keep_now, FRAC_W'(0)} + ((distance > limit) ?
+            SPOINT_W'(unsigned'(limit)) : SPOINT_W'(unsigned'(distance)));
       end
       APPLY_IDLE, APPLY_WRITE: ;
       default: ;
@@ -314,7 +302,7 @@ module cbtm_group_commit
   assign write_valid = state_q == APPLY_WRITE && !apply_cut && !pick_hit && idle[apply_group];
   assign write_group = apply_group;
   assign write_s_point = new_s_point;
-  assign write_full = new_full;
+  assign write_full = keep_full;
   assign write_eligible = not_before(keep_eligible, s_ceil, keep_now) ? keep_eligible : s_ceil;
   assign write_enable = keep_record.enable;
   assign write_gen = keep_gen + 1'b1;
