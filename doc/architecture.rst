@@ -488,8 +488,15 @@ disable" below). The switch reads the side copies, converts with the debt
 clamp, raises *E_g* and writes about four cycles later, in a cycle without a
 departure write. The side copies are shared by the commit switch, the
 ``GROUP_STATUS`` read and the group scrubber, in that order of priority, so
-none of them takes a lookup cycle. The scrubber drops its write when any
-other write to the same group came in between.
+none of them takes a lookup cycle. The scrubber drops its write when
+another write to the same group came between its read and its write. A
+write while it still waits for the side port is in the word it reads, so it
+does not count. A scrub visit and a commit switch of one group never
+overlap: the scrubber is not granted its read while the group is being
+switched, and a group is not selected for a switch from the scrubber's read
+to its write. So neither writes back a time or a full flag that the other
+has changed. A visit dropped for a departure write needs no retry, because
+that write leaves fresh times.
 
 The full flag marks a bucket with *S_g* + τ\ *_g* behind ``now``. Then
 max(*a* − τ\ *_g*, *S_g*) is *a* − τ\ *_g* at any departure and *E_g* is
@@ -924,7 +931,8 @@ tails                          4,096 × 13, 2 copies        RAM    tail queue, o
 links                          8,192 × 13                  RAM    next queue in a parked list
 payload                        8,192 × 412                 RAM    the parked ``sched_entry_t`` with its charge
 list non-empty                 4,096 bits                  flops  one per (group, class)
-charges added                  8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
+charges added by admission     8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
+charges added by returns       8 × 512 × 51, 3 copies      RAM    as above, for the sends of the return pipeline
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
 timer armed                    512 bits                    flops  a timer is in the arm FIFOs or the timer wheel
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
@@ -954,27 +962,47 @@ For an entry of class *c*:
 
 *E_g* is the group's eligible time after its last departure update.
 *Q_{g,k}* is the sum of the charges ⌈\ *w* · *I_s,g*\ ⌉ of the entries of
-group *g* and class *k* that went to a heap and whose departure update or
-bounce has not been taken. It is the difference of the added and retired
-sums. A lower class and a paused class are left out, because entries of the
+group *g* and class *k* that were sent to a heap and whose departure update
+or bounce has not been taken. It is the sum of the two added banks less the
+retired one. A lower class and a paused class are left out, because entries of the
 group in those heaps are served after the entry or not at all, so a starved
 or paused class never holds another class back. *E_p* ignores the burst
 tolerance, so it errs on the late side.
 
-``cbtm_group_project`` forms *E_p* − ``now`` from the two charge answers, the
-stored *E_g* and the full flag in three register stages: the class
-differences, two partial sums, then the total with the *E_g* offset. No stage
-has more than one wide adder after a RAM read.
+``cbtm_group_project`` forms *E_p* − ``now`` from the three charge answers,
+the stored *E_g* and the full flag in four register stages: the class
+differences, two partial sums, the total with the *E_g* offset, and the last
+forwarded sends with the compare against *R*. No stage has more than one
+wide carry chain after a RAM read.
 
-The charge banks have one adder each, fed by the scheduler insert port
-(added) and by departure updates and bounces (retired). A bounce retire waits
-in a register for a cycle without a departure update. The adder reads in
-stage 0, forwards in stage 1 and writes in stage 2. A reader sees every write
-up to its answer cycle but misses an add still in the adder, and an entry
-waiting in an output FIFO is not counted yet. Neither is an entry sent by
-either pipeline after the read. An entry that follows other entries of its
-group closely can therefore be sent with its true *E_p* beyond ``now`` + *R*,
-which ``make test-group`` reports. No forwarding covers this yet.
+A charge is added in the cycle its send is decided, by admission in its
+stage 5 and by the return pipeline in its stage 5, each into a bank of its
+own. Departure updates and bounces retire charges into the third bank. A
+bounce retire waits in a register for a cycle without a departure update.
+Each bank reads its old sum in the cycle of the add, forwards and adds in
+the next, and writes the registered sum in the third, so every forward into a
+reader comes from a flop. A read in cycle *r* sees every add decided up to
+cycle *r* − 1.
+
+Every decision must see every earlier send of its group, so the projection
+forwards the sends decided from the read cycle to the cycle before the
+decision. Both pipelines broadcast their charged sends (group, class and
+charge), and each projection stage adds the counted sends of the previous
+cycle for its own entry. The last stage also takes the sends of its own
+cycle. A send in the decision cycle itself cannot be forwarded, so when
+admission and return decide a send of the same group in one cycle and the
+return's class counts for the admission entry, the admission entry parks and
+asks for a return pass. Two passes of one group are never in the return
+pipeline together, so returns need no such rule.
+
+The reads of *E_g*, full, *I_s* and the three charge sums in cycle *r* all
+show the state at the end of cycle *r* − 1. A departure update writes *E_g*
+and retires its charge in the same cycle, so a decision sees both or
+neither. A commit switch written after the read would leave the entry with
+the old contract's charge and projection. Admission therefore parks an entry
+whose group was switched from its read cycle on, and the commit's return
+request brings it back. A switch never meets a return pass, because a
+pending group is not taken and a group in the pipeline is not switched.
 
 Admission
 ~~~~~~~~~
@@ -982,18 +1010,20 @@ Admission
 =====  ==============================================================================
 Stage  Admission
 =====  ==============================================================================
-M      merge register, read admission copies of *E_g*, *I_s* and both charge sums
-1      forward the charge writes, start ⌈\ *w* · *I_s*\ ⌉, class differences
+M      merge register, read admission copies of *E_g*, *I_s* and the three charge sums
+1      start ⌈\ *w* · *I_s*\ ⌉, class differences
 2      partial sums
 3      total, read head, head select and tail of the (*g*, *c*) list
 4      compare with *R*, forward the list writes of this and the previous cycle
-5      decide with the live enable, pending, non-empty and armed flags, then append, push or send
+5      decide with the live enable, pending, non-empty and armed flags, then append, push or send and add the charge
 =====  ==============================================================================
 
 A new entry of a disabled group goes to its heap with charge 0. An entry of an
 enabled group is appended to its list while a commit is pending, while the
-list is not empty, or while *E_p* lies beyond ``now`` + *R*. Otherwise it
-goes to its heap with its charge. A parked entry leaves a timer or a request
+list is not empty, while *E_p* lies beyond ``now`` + *R*, while the
+return pipeline sends a counted head of its group in the same cycle, or when
+a commit of its group was switched after its reads. Otherwise it goes to its
+heap with its charge. A parked entry leaves a timer or a request
 behind:
 
 - projection beyond *R* and no timer armed: a timer at *E_p*
@@ -1075,7 +1105,7 @@ Scheduler port
 The merge register (fast path), the admission FIFO and the return FIFO share
 ``to_sched``. Returned heads and the admission side take turns, a side whose
 FIFO is full goes first, and an offer not taken keeps the port until it is.
-The added charge is written at the insert handshake.
+Charges were added at the send decisions, so the port adds nothing.
 
 Commits and disable
 ~~~~~~~~~~~~~~~~~~~
@@ -1085,9 +1115,12 @@ is set, so ``group_commit_ready`` is high whenever the init sweep is done.
 A later commit of the same group replaces it, and the generation grows by one
 at the switch. The limiter counts per group the picks whose lookup was made
 and that have not yet departed (``upd_valid``) or come back (``returned``).
-A pending group with a zero count that is not in the return pipeline is
-switched, and then put on the request set. A commit recorded during its own
-group's switch keeps the group pending for another switch.
+A pending group with a zero count that is neither in the return pipeline
+nor under a scrub visit is switched, and then put on the request set. The
+search takes such groups in round-robin order from the one after the last
+switched, so a group whose commits follow each other closely cannot hold
+back the others. A commit recorded during its own group's switch keeps the
+group pending for another switch.
 
 The switch reads the old state and contract and writes the converted state
 four cycles later. A pick of the group in that time, including one in the
@@ -1148,9 +1181,14 @@ Departures from the reviewed plan
   sent charge, so no failing pass is needed after a send.
 - The heads are kept in two RAMs with a select flop per list, because
   admission and returns both write heads in one cycle.
-- Charges are added at the scheduler insert port, the single place where
-  admission and returns meet, and the sums are 51 bits with three copies per
-  bank, because the adder needs a read port of its own.
+- Charges are added at the send decisions, not at the scheduler insert
+  port, so an entry waiting in an output FIFO is already counted. Admission
+  and returns can both send in one cycle, so each adds into a bank of its
+  own. The sums are 51 bits with three copies per bank, because the adder
+  needs a read port of its own.
+- The projection forwards the sends decided after its charge read, and an
+  admission entry that meets a counted return send of its group in the
+  decision cycle parks.
 - A bounce takes the admission pipeline, which does the push, and locks its
   group out of the return pipeline from the merge to the push.
 - A parked entry keeps the charge computed at its admission, also across a

@@ -46,19 +46,27 @@ Failing tests
        per six cycles. The previous landing measured 85.7 %, and the cause of
        the drop has not been found. Mixed lengths reach 100 %.
    * - ``group``
-     - The group limiter unit bench finds, with its default seed: entries
-       sent while the projection lies beyond ``now`` + *R*, because the
-       projection misses the charges of entries of the same group sent after
-       its read or still in an output FIFO or the charge adder; parked
-       entries that keep the charge of their admission across a commit;
-       parked heads of a paused class returned, and a resumed class that got
-       no head back within 48 cycles; a parked entry that reaches the
-       scheduler ahead of an older entry of its list. With seed 3 the
-       insert handshake of the group timer wheel changes its data before
-       ready (cycle 8,749). Part of the projection errors come from a rule
-       that the bench and the design read differently: the bench sums the
-       charges of every unpaused class, the design only those of the entry's
-       class and above (``doc/architecture.rst``, departures from the plan).
+     - The group limiter unit bench finds, with its default seed: parked and
+       bounced entries that keep the charge of their admission across a
+       commit (78 errors); a parked head that reaches the scheduler after a
+       later entry of its list, because the head waits in the return output
+       FIFO while the later entry passes through the admission FIFO (5); one
+       group eligible for 576 cycles with parked entries and nothing
+       returned (cycle 9,801).
+   * - ``group_seeds``
+     - The same bench with seeds 2 to 11 fails for the charge across a
+       commit and the order across the two output FIFOs, as ``group``. Seeds
+       3, 4, 7 and 11 also report one commit still pending when
+       ``GROUP_STATUS`` is read (group 63 after 257 and 327 cycles in the
+       reset phase, the others not traced), seeds 3 and 10 a group eligible
+       for 576 cycles with parked entries and nothing returned, and seed 9
+       three entries sent ahead of an older bounced entry of their list.
+   * - ``dispatch``
+     - In the wire window edge phase the probe frame takes 38 cycles from
+       its pick to its handshake instead of 6, so the edge frame, placed by
+       that delay, misses the edge. The traffic of the earlier phases already
+       differs from that of the main line, and the cause of the longer
+       probe has not been found.
    * - ``dispatch-window-edge``
      - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
        as behind by the window rule. The wire unit takes it as ``now``, but
@@ -190,19 +198,15 @@ Design
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
-- The projection misses charges still in the charge adder or waiting in an
-  output FIFO of the group limiter, so a burst can put a few more entries of
-  a group into the heaps than the projection allows.
 - A parked entry keeps the charge computed at its admission across a group
   commit, although the specification takes the charge of the contract
   active when the entry is sent.
+- A head sent by a return pass and an entry of the same list sent later by
+  admission wait in different output FIFOs, and the scheduler port can take
+  the later one first.
 - A commit switch is cancelled and retried when a pick of its group arrives
   during its four-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
-- The admission and return copies of the group state are read without
-  forwarding, so they can miss one write.
-- A scrub write of the group state made between a commit's read and its
-  write is overwritten by the commit.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
   within the lookahead once the output freed. A bounce waits while the
@@ -293,6 +297,11 @@ Verification
   also replaces the group limiter's ``rsp_pending`` with its own, so the
   limiter's pending answer at the lookup is not checked there, and only its
   random-traffic phase sends picks through the limiter with nonzero charges.
+- The directed cases of the ``group`` bench for a missed write of the group
+  state (an entry offered, or a class resumed, from eight cycles before to
+  four or six cycles after a departure update, and an entry offered once
+  ``GROUP_STATUS`` shows a commit applied) pass on the RTL that showed the
+  hazard in review, so the bench has not shown that hazard at the ports.
 - The ``group`` unit bench infers parking from bounds of the projected
   eligible time and does not judge entries near the bounds. Its return bound
   is checked only for groups with τ = 0, its order, pause and pending checks
@@ -354,6 +363,12 @@ Timing
   the group commit's ready flop through a 27-load net and the charge adder
   chain. Every other unit meets timing. The group limiter is 285,570 cells
   at full size and 125,330 in the reduced build.
+- With charges added at the send decision and forwarded into the
+  projection, the group limiter of the reduced build, synthesized alone by
+  hand (``doc/synthesis.rst``), still fails: -738.5 ps on paths from the
+  ``class_paused`` input into the stage 3 sums of the projection, and
+  -100.1 ps from register to register into ``owed``, through the init
+  select of the charge forwarding. ``make synth`` has not been run on it.
 
 - The timing figures of ``doc/synthesis.rst`` come from ``make synth``
   without placement, wire load or clock tree. Paths that start at a RAM

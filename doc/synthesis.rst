@@ -592,6 +592,43 @@ Three units are above the 60,000 cells that one layout run can take: the
 scheduler (its four class heaps have 53,814 to 53,925 cells each and the
 scheduler's own logic 2,190), the group limiter and the queue state table.
 
+Group limiter of the reduced build with charges at the send decision
+---------------------------------------------------------------------
+
+The charge sums are now written from a register, so a reader forwards only
+flops, and the projection has a fourth stage for the sends forwarded after
+its read. We synthesized the group limiter of the reduced build as a part of
+its own, in the way described for the class heap below: the read step of
+``make synth`` on ``rtl/cbtm_reduced.f``, then ``syn/synth.tcl`` on the part
+``group``, then OpenSTA on that netlist alone with ``syn/cbtm.sdc`` on its
+ports, all run by hand. The RTL was that of commit ``b08b95d`` less the
+scrubber's cancel condition of that commit, which is on none of the paths
+below. A full-size run of the part was started and had not finished at the
+time of writing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops
+     - 136,074, 21,493
+   * - Worst slack over every register input
+     - -738.5 ps, 483 endpoints, total -196,519.0 ps
+   * - Worst slack from a register to a register
+     - -100.1 ps, 7 endpoints
+
+Every failing endpoint is in the projection. The worst paths start at the
+``class_paused`` input, which the SDC gives 1,250 ps, and run through the
+class filter of the forwarded sends into the five-operand sums of stage 3
+(``total_4`` and ``room_4``). In the whole design this input comes from a
+flop of the wire unit, so these paths are shorter there, but that has not
+been timed. The register-to-register paths end at ``owed`` and start at the
+init flop behind ``group_commit_ready``, whose inverted copy selects the
+init write in the charge forwarding (16 loads, 413 ps). The readers need no
+init forward, because no entry is read before the sweep ends, so that select
+can come from the add flops alone. Neither change has been made.
+
 Class heap of the reduced build
 -------------------------------
 

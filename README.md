@@ -96,7 +96,8 @@ File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
   lead waits in a parked list per group and class, with its due date and tie
   order, and comes back through a group-timer wheel of its own or a return
   request. A projection of the group's eligible time counts the charges of
-  the group's entries in the heaps, paused and lower classes left out. A
+  the group's entries sent toward the heaps and not yet departed, paused and
+  lower classes left out. A
   command whose group is far from eligible, or has a commit pending, is not
   presented but bounced back to the head of its parked list with its popped
   descriptor.
