@@ -204,6 +204,10 @@ Design
 - A head sent by a return pass and an entry of the same list sent later by
   admission wait in different output FIFOs, and the scheduler port can take
   the later one first.
+- A commit switch of a group waits while the scrubber visits that group,
+  and a visit that must write waits for a cycle without a departure or
+  commit write, so under back-to-back departures of other groups the commit
+  can wait as long as the visit. No test bounds this.
 - A commit switch is cancelled and retried when a pick of its group arrives
   during its four-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
