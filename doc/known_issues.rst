@@ -230,19 +230,19 @@ Design
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
-- The projection misses charges still in the charge adder or waiting in an
-  output FIFO of the group limiter, so a burst can put a few more entries of
-  a group into the heaps than the projection allows.
 - A parked entry keeps the charge computed at its admission across a group
   commit, although the specification takes the charge of the contract
   active when the entry is sent.
+- A head sent by a return pass and an entry of the same list sent later by
+  admission wait in different output FIFOs, and the scheduler port can take
+  the later one first.
+- A commit switch of a group waits while the scrubber visits that group,
+  and a visit that must write waits for a cycle without a departure or
+  commit write, so under back-to-back departures of other groups the commit
+  can wait as long as the visit. No test bounds this.
 - A commit switch is cancelled and retried when a pick of its group arrives
   during its four-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
-- The admission and return copies of the group state are read without
-  forwarding, so they can miss one write.
-- A scrub write of the group state made between a commit's read and its
-  write is overwritten by the commit.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
   within the lookahead once the output freed. A bounce waits while the
@@ -450,6 +450,12 @@ Timing
   the group commit's ready flop through a 27-load net and the charge adder
   chain. Every other unit meets timing. The group limiter is 285,570 cells
   at full size and 125,330 in the reduced build.
+- With charges added at the send decision and forwarded into the
+  projection, the group limiter of the reduced build, synthesized alone by
+  hand (``doc/synthesis.rst``), still fails: -738.5 ps on paths from the
+  ``class_paused`` input into the stage 3 sums of the projection, and
+  -100.1 ps from register to register into ``owed``, through the init
+  select of the charge forwarding. ``make synth`` has not been run on it.
 
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
