@@ -394,6 +394,13 @@ queue. The sweep bound above includes these deferrals.
 Groups keep the floor rule: a group bucket point or eligible time behind
 ``now`` by 2^48 − 2^45 or more is set to ``now`` − (2^48 − 2^45).
 
+The group scrubber visits the groups in turn, one every 1,024 cycles, so
+every group is visited within ``NUM_GROUPS`` · 1,024 cycles. A visit sets
+full when ⌈\ *S_g*\ ⌉ + τ\ *_g* is behind ``now``. A visit and a commit or a
+departure update of the same group take effect one after the other, each on
+the result of the one before, in either order. A visit that meets a commit
+therefore always leaves the group full, because a commit keeps full.
+
 Contract generations and commits
 --------------------------------
 
@@ -468,6 +475,22 @@ nonconforming.
   while its group cannot send it within *R*, or while older entries of that
   group and class are parked. Parked entries keep their due date and their
   tie order, and leave each list in the order they entered it.
+- Whether the group can send an entry of class *c* within *R* is judged by
+  its projected eligible time *E_p*, which is max(*E_g*, ``now``) plus the
+  charges of the group's entries in class *c* and the classes above it
+  (class 0 is the highest) that are not paused, that the limiter has sent to
+  their heaps, and whose departures have not been processed. A full group
+  counts as *E_g* = ``now``. The group can send the entry when *E_p* ≤
+  ``now`` + *R*. Lower classes are left out, so a starved lower class never
+  holds back a higher one.
+- The charge of an entry is ⌈\ *w* · *I_s,g*\ ⌉ under the group contract
+  active when the limiter sends it to its heap, whether it comes from the
+  wheel or from its parked list. A command that goes back to its parked list
+  gives up its charge, and one that a pause sends back to its heap keeps it.
+- Each decision to send an entry takes *E_g*, the full flag and the charges
+  as they stand together in one cycle, no earlier than the cycle in which the
+  entry reached the limiter. A departure update is therefore seen with both
+  its new *E_g* and its charge retired, or with neither.
 - Group timers run on a wheel of their own, so group-limited traffic costs one
   queue-wheel drain per packet.
 - Parked entries of a paused class stay parked. A pause of one class, or a

@@ -47,18 +47,18 @@ Failing tests
        the drop has not been found. Mixed lengths reach 100 %.
    * - ``group``
      - The group limiter unit bench finds, with its default seed: entries
-       sent while the projection lies beyond ``now`` + *R*, because the
-       projection misses the charges of entries of the same group sent after
-       its read or still in an output FIFO or the charge adder; parked
-       entries that keep the charge of their admission across a commit;
-       parked heads of a paused class returned, and a resumed class that got
-       no head back within 48 cycles; a parked entry that reaches the
-       scheduler ahead of an older entry of its list. With seed 3 the
-       insert handshake of the group timer wheel changes its data before
-       ready (cycle 8,749). Part of the projection errors come from a rule
-       that the bench and the design read differently: the bench sums the
-       charges of every unpaused class, the design only those of the entry's
-       class and above (``doc/architecture.rst``, departures from the plan).
+       sent although entries of their list sent just ahead of them, still in
+       the limiter's output, put *E_p* beyond ``now`` + *R*; parked entries
+       that keep the charge of their admission across a commit; a parked
+       entry that reaches the scheduler ahead of an older entry of its list;
+       two groups that do not read full a scrub sweep after their buckets
+       fell behind ``now``, while their commits went on; and commits that
+       stay pending for up to 38,457 cycles while fifteen other groups keep
+       committing and nothing of the group is picked.
+   * - ``group_seeds``
+     - The same bench with seeds 2 to 11 fails for the reasons of
+       ``group``. With seed 3 the insert handshake of the group timer wheel
+       changes its data before ready.
    * - ``dispatch-window-edge``
      - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
        as behind by the window rule. The wire unit takes it as ``now``, but
@@ -293,6 +293,11 @@ Verification
   also replaces the group limiter's ``rsp_pending`` with its own, so the
   limiter's pending answer at the lookup is not checked there, and only its
   random-traffic phase sends picks through the limiter with nonzero charges.
+- The directed cases of the ``group`` bench for a missed write of the group
+  state (an entry offered, or a class resumed, from eight cycles before to
+  four or six cycles after a departure update, and an entry offered once
+  ``GROUP_STATUS`` shows a commit applied) pass on the RTL that showed the
+  hazard in review, so the bench has not shown that hazard at the ports.
 - The ``group`` unit bench infers parking from bounds of the projected
   eligible time and does not judge entries near the bounds. Its return bound
   is checked only for groups with τ = 0, its order, pause and pending checks

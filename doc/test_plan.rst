@@ -187,23 +187,40 @@ Unit tests
        and the charge is ⌈\ *w* · *I_s*\ ⌉ of the active contract. Within a
        group and class, entries leave in list order and a bounced entry
        leaves ahead of later admissions. No entry leaves while a lower bound
-       of *E_p* stays beyond ``now`` + *R*, and a group whose upper bound of
-       *E_p* is within *R* returns an entry within 64 + 8 · ``NUM_GROUPS``
-       cycles. Parked entries of a paused class stay parked, and a resumed
-       class gets its head back with dispatch frozen (S5). Pending commits
+       of its class's *E_p* stays beyond ``now`` + *R*, counting the charges
+       of entries of its list that admission sent ahead of it even while
+       they wait in the limiter's output, and a group whose
+       upper bound of *E_p* for its highest waiting class is within *R*
+       returns an entry within 64 + 8 · ``NUM_GROUPS`` cycles. Parked entries
+       of a paused class stay parked, a resumed class gets its head back with
+       dispatch frozen (S5), and class 0 is sent while a starved class 1
+       holds charges beyond *R*. Directed cases offer an entry from eight
+       cycles before to four cycles after, or resume a class with a parked
+       head from eight cycles before to six cycles after, a departure update
+       that raises *E_g* as it retires the departed
+       charge, so the entry must stay parked whatever state the limiter reads.
+       An entry offered once ``GROUP_STATUS`` shows applied a commit that
+       takes the burst tolerance away from a group in debt must stay parked,
+       and entries parked under one contract and sent after a commit must
+       carry the charge of the new one. Sixteen groups whose buckets lie
+       behind ``now`` are committed back and forth for a whole scrub sweep,
+       and a lookup must then read full. Pending commits
        are checked through ``GROUP_STATUS`` and ``rsp_pending``, are applied
        only once no lookup of the group is outstanding, count once when
        replaced, and a disable drains the parked entries in list order.
        Every lookup is answered three cycles after its check with the
-       expected fields, ``group_commit_ready`` stays high after the init
-       sweep, and ``hold`` stays low. Reset in traffic, and returns per cycle
+       expected fields, and ``group_commit_ready`` stays high after the init
+       sweep. Reset in traffic, and returns per cycle
        with every group over its rate (printed, not judged)
+   * - ``group_seeds``
+     - the ``group`` bench with seeds 2 to 11, one log per seed
+       (``GROUP_SEEDS`` in ``dv/group/test.mk``)
    * - ``group_model``
      - the ``group`` bench around a behavioural limiter in ``dv/group``,
        written from the specification, which shows that the bench passes a
        limiter that follows the rules
    * - ``group_model_faults``
-     - eight deliberate test faults in that behavioural limiter (listed in
+     - twelve deliberate test faults in that behavioural limiter (listed in
        ``dv/group/test.mk``), each of which the bench must fail
    * - ``qstate``, ``qstate_calc``, ``qstate_default``
      - queue state table: arrival against a packet in flight with the hold
@@ -242,7 +259,12 @@ checked through bounds and some not at all:
 - Whether an entry is parked is inferred from the projected eligible time.
   The bench computes a lower bound of *E_p* for the rule that an entry must
   park, and an upper bound for the rule that it must return. An entry near
-  either bound is not judged.
+  either bound is not judged. For two cycles after a departure update the
+  lower bound is the smaller of the states before and after it, each with
+  its own charges. With two updates of a group in that window the state
+  before them is counted without the retired charges.
+- The upper bound counts the charges of paused classes, so a paused class
+  above the waiting one can hide a missed return.
 - The return bound is applied only to groups with τ = 0. With a burst
   tolerance, *E_p* can fall faster than the timer armed from it.
 - An entry already taken from its list may still wait at the output, so the
@@ -254,8 +276,11 @@ checked through bounds and some not at all:
   when several wait.
 - Timer arming, the return request set and the single read of a head in the
   return pipeline (P1) are seen only through their effect on ``to_sched``.
-- The group scrubber is not driven. A lookup may report full whenever
-  ⌈\ *S_g*\ ⌉ + τ is behind ``now``.
+- A lookup may report full whenever ⌈\ *S_g*\ ⌉ + τ is behind ``now``. It
+  must report full once ⌈\ *S_g*\ ⌉ + τ has been behind for a scrub sweep
+  and 64 cycles, which the bench checks only while it knows *S_g* exactly,
+  from a departure update and then commits with τ = 0 on both sides. The
+  floor clamp of the scrubber is not reached.
 
 Top-level tests
 ---------------

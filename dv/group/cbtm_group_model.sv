@@ -46,6 +46,11 @@ module cbtm_group_model
   spoint_t               s_point         [NUM_GROUPS];
   time_t                 eligible        [NUM_GROUPS];
   bit                    full            [NUM_GROUPS];
+  time_t                 eligible_before [NUM_GROUPS];  // for the stale read faults
+  bit                    full_before     [NUM_GROUPS];
+  int                    update_cycle    [NUM_GROUPS];
+  int                    scrub_cycle     [NUM_GROUPS];
+  int                    apply_cycle     [NUM_GROUPS];
   longint unsigned       charges         [NUM_GROUPS]            [NUM_CLASSES];
   sched_entry_t          lists           [NUM_GROUPS*NUM_CLASSES][$];
   bit                    timer_armed     [NUM_GROUPS];
@@ -58,6 +63,13 @@ module cbtm_group_model
   status_t               statuses        [$];
   logic [NUM_CLASSES-1:0] paused_last;
   bit                    take_released_first;
+  typedef struct {
+    group_t  g;
+    class_t  c;
+    charge_t charge;
+    int      at;
+  } sent_t;
+  sent_t                 recent_sends    [$];  // for fault 15
 
   function automatic longint ahead(time_t x, time_t reference);
     time_t d;
@@ -76,18 +88,35 @@ module cbtm_group_model
     return charge_t'((p + 64'hFFFF) >> FRAC_W);
   endfunction
 
-  function automatic time_t projected(group_t g, time_t now);
+  // Faults 10 and 11 read E_g as it was before a write of this or the last
+  // cycle, with the charges already retired by that write.
+  function automatic time_t projected(group_t g, class_t cls, time_t now, bit stale = 1'b0);
     longint unsigned q;
+    bit f;
+    time_t e;
     q = 0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (!tm.class_paused[c] || FAULT == 4) q += charges[g][c];
+      if ((c <= int'(cls) || FAULT == 9) && (!tm.class_paused[c] || FAULT == 4)) q += charges[g][c];
     end
-    return time_max(full[g] ? now : eligible[g], now) + time_t'(q);
+    if (FAULT == 15) begin
+      foreach (recent_sends[i]) begin
+        if (recent_sends[i].g == g && cycle - recent_sends[i].at <= 4 &&
+            int'(recent_sends[i].c) <= int'(cls) && !tm.class_paused[recent_sends[i].c])
+          q -= recent_sends[i].charge;
+      end
+    end
+    f = full[g];
+    e = eligible[g];
+    if (stale && (cycle - update_cycle[g] <= 1 || FAULT == 14 && cycle - apply_cycle[g] <= 8)) begin
+      f = full_before[g];
+      e = eligible_before[g];
+    end
+    return time_max(f ? now : e, now) + time_t'(q);
   endfunction
 
-  function automatic bit can_send(group_t g, time_t now);
+  function automatic bit can_send(group_t g, class_t cls, time_t now, bit stale = 1'b0);
     if (FAULT == 1) return 1'b1;
-    return ahead(projected(g, now), now) <= longint'(cfg.global_cfg.release_lead);
+    return ahead(projected(g, cls, now, stale), now) <= longint'(cfg.global_cfg.release_lead);
   endfunction
 
   function automatic bit list_empty(group_t g);
@@ -97,8 +126,10 @@ module cbtm_group_model
 
   task automatic send(sched_entry_t item, bit add_charge);
     if (add_charge) begin
-      item.charge = charge_of(item.entry.group, item.entry.wire_len);
+      if (!(FAULT == 12 && item.charge != 0)) item.charge = charge_of(item.entry.group, item.entry.wire_len);
       charges[item.entry.group][item.entry.cls] += item.charge;
+      recent_sends.push_back('{g: item.entry.group, c: item.entry.cls, charge: item.charge, at: cycle});
+      while (recent_sends.size() > 64) void'(recent_sends.pop_front());
     end
     out_fifo.push_back(item);
   endtask
@@ -115,9 +146,11 @@ module cbtm_group_model
     g = e.group;
     list = g * NUM_CLASSES + e.cls;
     item = '{entry: e, tie: now, charge: '0, desc: '0};
-    if (pending[g] || active[g].enable && (lists[list].size() != 0 || !can_send(g, now))) begin
+    if (pending[g] || active[g].enable &&
+        (lists[list].size() != 0 || !can_send(g, e.cls, now, FAULT == 10 || FAULT == 14))) begin
+      if (FAULT == 12) item.charge = charge_of(g, e.wire_len);
       lists[list].push_back(item);
-      if (!pending[g]) arm(g, projected(g, now) - time_t'(cfg.global_cfg.release_lead));
+      if (!pending[g]) arm(g, projected(g, e.cls, now) - time_t'(cfg.global_cfg.release_lead));
     end else begin
       send(item, 1'b1);
     end
@@ -128,6 +161,10 @@ module cbtm_group_model
     contract_derived_t derived;
     next = waiting[g].cfg;
     derived = waiting[g].derived;
+    if (FAULT == 13 && cycle - scrub_cycle[g] <= 16) full[g] = 1'b0;
+    eligible_before[g] = eligible[g];
+    full_before[g] = full[g];
+    apply_cycle[g] = cycle;
     if (!full[g]) begin
       spoint_t converted;
       spoint_t limit;
@@ -170,12 +207,12 @@ module cbtm_group_model
       end
       if (!active[g].enable) begin
         send(lists[g*NUM_CLASSES+chosen].pop_front(), 1'b1);
-      end else if (can_send(g, now)) begin
+      end else if (can_send(g, class_t'(chosen), now, FAULT == 11)) begin
         if (FAULT == 2 && lists[g*NUM_CLASSES+chosen].size() > 1)
           send(lists[g*NUM_CLASSES+chosen].pop_back(), 1'b1);
         else send(lists[g*NUM_CLASSES+chosen].pop_front(), 1'b1);
       end else begin
-        if (FAULT != 3) arm(g, projected(g, now) - time_t'(cfg.global_cfg.release_lead));
+        if (FAULT != 3) arm(g, projected(g, class_t'(chosen), now) - time_t'(cfg.global_cfg.release_lead));
         request[g] = 1'b0;
         continue;
       end
@@ -193,6 +230,7 @@ module cbtm_group_model
       init_done = 1'b0;
       rotate = 0;
       out_fifo.delete();
+      recent_sends.delete();
       lookups.delete();
       statuses.delete();
       paused_last = '0;
@@ -205,6 +243,11 @@ module cbtm_group_model
         s_point[g] = '0;
         eligible[g] = '0;
         full[g] = 1'b1;
+        eligible_before[g] = '0;
+        full_before[g] = 1'b1;
+        update_cycle[g] = -1_000_000;
+        scrub_cycle[g] = -1_000_000;
+        apply_cycle[g] = -1_000_000;
         timer_armed[g] = 1'b0;
         request[g] = 1'b0;
         outstanding[g] = 0;
@@ -236,6 +279,9 @@ module cbtm_group_model
         group_t g;
         g = grp.upd_group;
         charges[g][grp.upd_class] -= grp.upd_charge;
+        eligible_before[g] = eligible[g];
+        full_before[g] = full[g];
+        update_cycle[g] = cycle;
         s_point[g] = grp.upd_s_point;
         eligible[g] = grp.upd_eligible;
         full[g] = 1'b0;
@@ -312,6 +358,18 @@ module cbtm_group_model
         cfg.group_status_gen <= gen[s.g];
       end
       if (cfg.group_status_req) statuses.push_back('{g: cfg.group_status_group, due: cycle + STATUS_DELAY});
+
+      // SCRUB
+      if (cycle % 1024 == 0) begin
+        group_t g;
+        time_t bucket;
+        g = group_t'((cycle / 1024) % NUM_GROUPS);
+        bucket = time_t'((s_point[g] + 64'hFFFF) >> FRAC_W) + time_t'(active_derived[g].tau);
+        if (!full[g] && ahead(bucket, now) < 0) begin
+          full[g] = 1'b1;
+          scrub_cycle[g] = cycle;
+        end
+      end
 
       // TIMERS AND WAKE ON RESUME
       for (int g = 0; g < NUM_GROUPS; g++) begin

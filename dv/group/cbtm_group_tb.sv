@@ -19,6 +19,7 @@ module cbtm_group_tb;
   localparam int BOUNCE_SLACK = 4;
   localparam int PAUSE_SETTLE = 4;
   localparam int TIE_SLACK = 3;
+  localparam int EARLY = 32;  // cycles of a stay kept for the check against charges ahead in the output
   localparam int CONTRACT_SLACK = 8;
   localparam int OUTPUT_SLACK = 16;  // an entry taken from its list may still wait this long at the output
   localparam int PASS_BOUND = 64;
@@ -30,6 +31,7 @@ module cbtm_group_tb;
   localparam int STATUS_TIMEOUT = 64;
   localparam int SETTLE_TIMEOUT = 600 + 8 * NUM_GROUPS;  // status reads of every pending group take 4 cycles each
   localparam int RESUME_BOUND = 48;
+  localparam int SCRUB_BOUND = NUM_GROUPS * 1024 + 64;  // one visit per group in every sweep
   localparam int LIVE_BOUND = 64 + 8 * NUM_GROUPS;
 
   typedef enum int {
@@ -57,7 +59,17 @@ module cbtm_group_tb;
     bit           parked_sure;
     longint       min_excess;  // lowest projected excess over now + R during the stay
     longint       decide_excess;
+    longint       early_excess[EARLY];  // the same in each of the first cycles of the stay
   } held_t;
+
+  typedef struct {
+    group_t  group;
+    class_t  cls;
+    int      admit_edge;
+    int      leave_edge;
+    bit      direct;  // sent by admission without parking
+    charge_t charge;
+  } leave_t;
 
   typedef struct {
     sched_entry_t item;
@@ -80,6 +92,7 @@ module cbtm_group_tb;
     class_t  cls;
     charge_t charge;
     logic    enabled;
+    time_t   tau;
   } upd_t;
 
   typedef struct {
@@ -163,6 +176,19 @@ module cbtm_group_tb;
   bit freeze_picks = 1'b0;
   bit freeze_output = 1'b0;
   bit return_busy = 1'b0;
+  logic [NUM_CLASSES-1:0] starve_classes = '0;  // never picked, as if higher classes of other groups took every pick
+
+  // directed timing: held departure updates, an entry offered and a class
+  // resumed in a chosen cycle
+  bit upd_hold = 1'b0;
+  int upd_release_cycle = -1;
+  int inject_cycle = -1;
+  int inject_queue = -1;
+  int resume_cycle = -1;
+  int resume_class = 0;
+  int leave_cycle[NUM_QUEUES];
+  time_t leave_now[NUM_QUEUES];
+  charge_t leave_charge[NUM_QUEUES];
 
   // group reference
   group_cfg_t cfg_active[NUM_GROUPS];
@@ -195,7 +221,18 @@ module cbtm_group_tb;
   bit floor_known[NUM_GROUPS];  // lim_e holds the limiter's E_g or less
   int write_edge[NUM_GROUPS];
   longint unsigned charges[NUM_GROUPS][NUM_CLASSES];
+  // state and charges before the first write of the last SETTLE window
+  time_t window_e[NUM_GROUPS];
+  bit window_known[NUM_GROUPS];
+  bit window_single[NUM_GROUPS];  // one write in the window, so the state before it is exact
+  int window_edge[NUM_GROUPS];
+  longint unsigned retired[NUM_GROUPS][NUM_CLASSES];
   int eligible_since[NUM_GROUPS];
+  // ceil(S_g) + tau_g of the last departure update, kept across commits
+  // that leave it unchanged, for the scrubber's full flag
+  bit scrub_known[NUM_GROUPS];
+  time_t scrub_full_at[NUM_GROUPS];
+  int scrub_checks = 0;
 
   // pause
   logic [NUM_CLASSES-1:0] pause_request = '0;
@@ -226,6 +263,7 @@ module cbtm_group_tb;
   int parked_returns = 0;
   int live_wait_max = 0;
   int resets_done = 0;
+  leave_t recent_leaves[$];
 
   // MESSAGES
   // Each kind of error, its text with every number replaced by #, is printed
@@ -350,21 +388,38 @@ module cbtm_group_tb;
     return time_max(e, now);
   endfunction
 
-  // Lower bound of the projected eligible time of the limiter, less now + R
-  function automatic longint park_excess(group_t g, time_t now);
+  // Lower bound of the projected eligible time of an entry of class c, less
+  // now + R. It counts the classes from 0 to c. Right after a write the
+  // limiter may still hold the state before it, so the bound is the lower of
+  // the two states, each with its own charges.
+  function automatic longint park_excess(group_t g, class_t c, time_t now);
     longint unsigned q;
+    longint unsigned r;
+    longint new_state;
+    longint old_state;
+    time_t e;
     q = 0;
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (!tm.class_paused[c] && cycle - unpaused_since[c] > PAUSE_SETTLE) q += charges[g][c];
+    r = 0;
+    for (int k = 0; k <= int'(c); k++) begin
+      if (!tm.class_paused[k] && cycle - unpaused_since[k] > PAUSE_SETTLE) begin
+        q += charges[g][k];
+        r += retired[g][k];
+      end
     end
-    return ahead(lim_eligible_floor(g, now), now) + longint'(q) - LEAD;
+    e = floor_known[g] ? lim_e[g] : now;
+    new_state = ahead(time_max(e, now), now) + longint'(q) - LEAD;
+    if (cycle - window_edge[g] > SETTLE) return new_state;
+    e = window_known[g] ? window_e[g] : now;
+    old_state = ahead(time_max(e, now), now) + longint'(q) - LEAD;
+    if (window_single[g]) old_state += longint'(r);
+    return old_state < new_state ? old_state : new_state;
   endfunction
 
-  // Upper bound of the same, with every class counted
-  function automatic longint live_excess(group_t g, time_t now);
+  // Upper bound of the same, with paused classes counted
+  function automatic longint live_excess(group_t g, class_t c, time_t now);
     longint unsigned q;
     q = 0;
-    for (int c = 0; c < NUM_CLASSES; c++) q += charges[g][c];
+    for (int k = 0; k <= int'(c); k++) q += charges[g][k];
     if (!floor_known[g]) return longint'(q) - LEAD;
     return ahead(time_max(lim_e[g], now), now) + longint'(q) - LEAD;
   endfunction
@@ -382,6 +437,14 @@ module cbtm_group_tb;
     end
     picks.delete();
     upd_line.delete();
+    recent_leaves.delete();
+    upd_hold = 1'b0;
+    upd_release_cycle = -1;
+    inject_cycle = -1;
+    inject_queue = -1;
+    resume_cycle = -1;
+    starve_classes = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) leave_cycle[q] = -1;
     status_wait.delete();
     status_issue.delete();
     commit_queue.delete();
@@ -415,8 +478,17 @@ module cbtm_group_tb;
       pristine[g] = 1'b1;
       floor_known[g] = 1'b0;
       write_edge[g] = -1_000_000;
+      window_e[g] = '0;
+      window_known[g] = 1'b0;
+      window_single[g] = 1'b0;
+      window_edge[g] = -1_000_000;
       eligible_since[g] = -1;
-      for (int c = 0; c < NUM_CLASSES; c++) charges[g][c] = 0;
+      scrub_known[g] = 1'b0;
+      scrub_full_at[g] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        charges[g][c] = 0;
+        retired[g][c] = 0;
+      end
     end
   endtask
 
@@ -465,8 +537,9 @@ module cbtm_group_tb;
     x.tie_low = now;
     x.mode = mode_of(g);
     x.parked_sure = (source == SRC_BOUNCED) && x.mode == MODE_ENABLED;
-    x.min_excess = park_excess(g, now);
+    x.min_excess = park_excess(g, item.entry.cls, now);
     x.decide_excess = x.min_excess;
+    for (int i = 0; i < EARLY; i++) x.early_excess[i] = x.min_excess;
     held[q] = x;
     trace(g, $sformatf("in q %0d class %0d source %0d w %0d key %0d mode %0d excess %0d", q,
                        item.entry.cls, source, item.entry.wire_len, x.key, x.mode, x.min_excess));
@@ -527,7 +600,11 @@ module cbtm_group_tb;
         ok = ok || item.charge == charge_of(cfg_prev[g], item.entry.wire_len);
         ok = ok || pending[g] && item.charge == charge_of(cfg_new[g], item.entry.wire_len);
       end
-      if (!ok) begin
+      if (!ok && x.admit_edge < applied_edge[g] &&
+          item.charge == charge_of(cfg_prev[g], item.entry.wire_len)) begin
+        fail($sformatf("to_sched %s admitted before the commit at cycle %0d charged %0d under its admission contract, expected %0d under the contract active at its send",
+                       where_of(item), applied_edge[g], item.charge, expect_active));
+      end else if (!ok) begin
         fail($sformatf("to_sched %s charge %0d, expected %0d (w %0d, enable %0b)", where_of(item),
                        item.charge, expect_active, item.entry.wire_len, cfg_active[g].enable));
       end
@@ -548,6 +625,36 @@ module cbtm_group_tb;
         fail($sformatf(
              "to_sched %s left although its group could not send it (E_p at least %0d ticks beyond now + R since it came in)",
              where_of(item), x.min_excess));
+      end
+
+      // An entry of the same list sent by admission ahead of this one counts
+      // in its decision, even while it still waits in the limiter's output.
+      if ((x.source == SRC_DIRECT || x.source == SRC_RELEASED) && x.mode == MODE_ENABLED &&
+          mode == MODE_ENABLED && cycle - x.admit_edge < EARLY && !tm.class_paused[c] &&
+          cycle - unpaused_since[c] > PAUSE_SETTLE) begin
+        longint best;
+        longint ahead_charge;
+        best = 64'sh7FFF_FFFF_FFFF_FFFF;
+        ahead_charge = 0;
+        for (int off = 0; off < cycle - x.admit_edge; off++) begin
+          longint extra;
+          extra = 0;
+          foreach (recent_leaves[i]) begin
+            if (recent_leaves[i].group == g && recent_leaves[i].cls == c && recent_leaves[i].direct &&
+                recent_leaves[i].admit_edge + ORDER_SLACK < x.admit_edge &&
+                recent_leaves[i].leave_edge > x.admit_edge + off)
+              extra += longint'(recent_leaves[i].charge);
+          end
+          if (x.early_excess[off] + extra < best) begin
+            best = x.early_excess[off] + extra;
+            ahead_charge = extra;
+          end
+        end
+        if (ahead_charge != 0 && best > PARK_MARGIN) begin
+          fail($sformatf(
+               "to_sched %s left although entries of its list sent ahead of it put E_p at least %0d ticks beyond now + R (%0d ticks of their charges still in the limiter)",
+               where_of(item), best, ahead_charge));
+        end
       end
 
       // paused class stays parked
@@ -593,6 +700,16 @@ module cbtm_group_tb;
 
     leaves_gc[g][c]++;
     last_charge_gc[g][c] = item.charge;
+    leave_cycle[q] = cycle;
+    leave_now[q] = now;
+    leave_charge[q] = item.charge;
+    while (recent_leaves.size() != 0 && cycle - recent_leaves[0].leave_edge > 2 * EARLY)
+      void'(recent_leaves.pop_front());
+    recent_leaves.push_back('{group: g, cls: c, admit_edge: x.admit_edge, leave_edge: cycle,
+                              direct: (x.source == SRC_DIRECT || x.source == SRC_RELEASED) &&
+                                      !x.parked_sure && x.mode == MODE_ENABLED &&
+                                      cycle - x.admit_edge <= DECIDE + OUTPUT_SLACK,
+                              charge: item.charge});
     eligible_since[g] = -1;
     held[q].valid = 1'b0;
     pool[c].push_back(item);
@@ -612,6 +729,9 @@ module cbtm_group_tb;
       fail($sformatf("group %0d commit applied (seen by %s) while a lookup of the group was outstanding since the commit",
                      g, how));
     end
+    if (!(tau_of(cfg_active[g]) == 0 && tau_of(cfg_new[g]) == 0 && cfg_active[g].enable &&
+          cfg_new[g].enable && ahead(scrub_full_at[g], tm.now) < 0))
+      scrub_known[g] = 1'b0;
     cfg_prev[g] = cfg_active[g];
     cfg_active[g] = cfg_new[g];
     gen_active[g] = gen_active[g] + 1'b1;
@@ -705,6 +825,16 @@ module cbtm_group_tb;
         fail($sformatf("lookup of group %0d full, although S + tau lies %0d ticks ahead", g,
                        ahead(spoint_ceil(s) + time_t'(tau_of(c)), now)));
       end
+    end
+
+    // scrubbed to full within a sweep
+    if (c.enable && scrub_known[g] && !pristine[g] && !pending[g] && !old_contract &&
+        write_edge[g] < cycle - 1 && ahead(scrub_full_at[g], now) < -longint'(SCRUB_BOUND) * CYCLE_TICKS)
+    begin
+      scrub_checks++;
+      if (grp.rsp_full !== 1'b1)
+        fail($sformatf("lookup of group %0d not full although ceil(S_g) + tau_g has been behind now for %0d cycles",
+                       g, -ahead(scrub_full_at[g], now) / CYCLE_TICKS));
     end
 
     p.has_rsp = 1'b1;
@@ -1088,27 +1218,30 @@ module cbtm_group_tb;
 
       // PARKING AND LIVENESS
       begin
-        longint excess[NUM_GROUPS];
-        bit waiting[NUM_GROUPS];
+        longint excess[NUM_GROUPS][NUM_CLASSES];
+        int waiting[NUM_GROUPS];  // highest class with an entry that must come back, or -1
         for (int g = 0; g < NUM_GROUPS; g++) begin
-          excess[g] = park_excess(group_t'(g), now);
-          waiting[g] = 1'b0;
+          for (int c = 0; c < NUM_CLASSES; c++) excess[g][c] = park_excess(group_t'(g), class_t'(c), now);
+          waiting[g] = -1;
         end
         for (int q = 0; q < NUM_QUEUES; q++) begin
           group_t g;
+          class_t k;
           if (!held[q].valid) continue;
           g = held[q].item.entry.group;
-          if (excess[g] < held[q].min_excess) held[q].min_excess = excess[g];
-          if (cycle - held[q].admit_edge <= DECIDE && excess[g] < held[q].decide_excess)
-            held[q].decide_excess = excess[g];
+          k = held[q].item.entry.cls;
+          if (excess[g][k] < held[q].min_excess) held[q].min_excess = excess[g][k];
+          if (cycle - held[q].admit_edge < EARLY) held[q].early_excess[cycle - held[q].admit_edge] = excess[g][k];
+          if (cycle - held[q].admit_edge <= DECIDE && excess[g][k] < held[q].decide_excess)
+            held[q].decide_excess = excess[g][k];
           if (cycle - held[q].admit_edge == DECIDE && held[q].mode == MODE_ENABLED &&
               mode_of(g) == MODE_ENABLED && held[q].decide_excess > PARK_MARGIN &&
               held[q].source != SRC_PAUSED)
             held[q].parked_sure = 1'b1;
           if (held[q].source != SRC_PAUSED && cycle - held[q].admit_edge > DECIDE &&
-              !tm.class_paused[held[q].item.entry.cls] &&
-              cycle - unpaused_since[held[q].item.entry.cls] > PAUSE_SETTLE)
-            waiting[g] = 1'b1;
+              !tm.class_paused[k] && cycle - unpaused_since[k] > PAUSE_SETTLE &&
+              (waiting[g] < 0 || int'(k) < waiting[g]))
+            waiting[g] = int'(k);
           if ((held[q].mode == MODE_DISABLED || held[q].source == SRC_PAUSED) &&
               record_edge[g] < held[q].admit_edge &&
               cycle - held[q].admit_edge == PASS_BOUND) begin
@@ -1119,9 +1252,9 @@ module cbtm_group_tb;
         end
         for (int g = 0; g < NUM_GROUPS; g++) begin
           bit live;
-          live = waiting[g] && mode_of(group_t'(g)) == MODE_ENABLED && lim_known[g] &&
+          live = waiting[g] >= 0 && mode_of(group_t'(g)) == MODE_ENABLED && lim_known[g] &&
               cycle - write_edge[g] > SETTLE && tau_of(cfg_active[g]) == 0 &&
-              live_excess(group_t'(g), now) <= -LIVE_MARGIN;
+              live_excess(group_t'(g), class_t'(waiting[g]), now) <= -LIVE_MARGIN;
           if (!live) begin
             eligible_since[g] = -1;
           end else if (eligible_since[g] < 0) begin
@@ -1163,6 +1296,7 @@ module cbtm_group_tb;
         u.cls = stage.item.entry.cls;
         u.charge = stage.item.charge;
         u.enabled = stage.enable;
+        u.tau = stage.tau;
         upd_line.push_back(u);
         stage_valid = 1'b0;
         departures++;
@@ -1172,7 +1306,11 @@ module cbtm_group_tb;
 
       // DISPATCH STAND-IN: UPDATE WRITE
       grp.upd_valid <= 1'b0;
-      if (upd_line.size() != 0 && upd_line[0].due_cycle <= cycle) begin
+      if (upd_release_cycle >= 0 && cycle >= upd_release_cycle) begin
+        upd_hold = 1'b0;
+        upd_release_cycle = -1;
+      end
+      if (!upd_hold && upd_line.size() != 0 && upd_line[0].due_cycle <= cycle) begin
         upd_t u;
         u = upd_line.pop_front();
         grp.upd_valid <= 1'b1;
@@ -1183,6 +1321,16 @@ module cbtm_group_tb;
         grp.upd_charge <= u.charge;
         trace(u.group, $sformatf("upd class %0d charge %0d S %0h E %0h enabled %0b", u.cls, u.charge,
                                  u.s_point, u.eligible, u.enabled));
+        if (cycle - window_edge[u.group] > SETTLE) begin
+          window_e[u.group] = lim_e[u.group];
+          window_known[u.group] = floor_known[u.group];
+          window_single[u.group] = 1'b1;
+          for (int c = 0; c < NUM_CLASSES; c++) retired[u.group][c] = 0;
+        end else begin
+          window_single[u.group] = 1'b0;
+        end
+        window_edge[u.group] = cycle;
+        retired[u.group][u.cls] += u.charge;
         charges[u.group][u.cls] -= u.charge;
         if (u.enabled) begin
           lim_s_prev[u.group] = lim_s[u.group];
@@ -1192,6 +1340,8 @@ module cbtm_group_tb;
           lim_e[u.group] = u.eligible;
           lim_known[u.group] = 1'b1;
           floor_known[u.group] = 1'b1;
+          scrub_known[u.group] = 1'b1;
+          scrub_full_at[u.group] = spoint_ceil(u.s_point) + u.tau;
           write_edge[u.group] = cycle;
         end
         pristine[u.group] = 1'b0;
@@ -1243,7 +1393,7 @@ module cbtm_group_tb;
         if (projected <= LOOKAHEAD) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
             int best;
-            if (tm.class_paused[c] || pool[c].size() == 0) continue;
+            if (tm.class_paused[c] || starve_classes[c] || pool[c].size() == 0) continue;
             best = 0;
             for (int i = 1; i < pool[c].size(); i++) begin
               longint d;
@@ -1285,7 +1435,13 @@ module cbtm_group_tb;
       // SOURCES
       if (direct.valid && direct.ready) direct.valid <= 1'b0;
       if (released.valid && released.ready) released.valid <= 1'b0;
-      if (sys_ready) begin
+      if (sys_ready && inject_cycle >= 0 && cycle >= inject_cycle &&
+          !(direct.valid && !direct.ready)) begin
+        queue_busy[inject_queue] = 1'b1;
+        direct.valid <= 1'b1;
+        direct.data <= make_entry(queue_t'(inject_queue), now);
+        inject_cycle = -1;
+      end else if (sys_ready) begin
         if (!(direct.valid && !direct.ready) && $urandom_range(0, 99) < offer_percent) begin
           int q;
           q = free_queue();
@@ -1357,6 +1513,10 @@ module cbtm_group_tb;
       end
 
       // PAUSE AND STOP
+      if (resume_cycle >= 0 && cycle >= resume_cycle) begin
+        pause_request[resume_class] = 1'b0;
+        resume_cycle = -1;
+      end
       tm.class_paused <= pause_request;
       tm.stop <= stop_request;
 
@@ -1456,30 +1616,27 @@ module cbtm_group_tb;
     set_map_default();
   endtask
 
-  // A group with parked entries in classes 0 and 1, class 0 paused
+  // A long class 0 frame in the heap parks the entries of class 1. With both
+  // classes paused, class 2 must drain past the frame's charge while class 1
+  // stays parked, and class 1 must get a head back soon after its resume.
   task automatic phase_paused_class();
     group_t g;
-    int class0[$];
-    int class1[$];
     int left_before;
     int departures_before;
     g = group_t'(1 % NUM_GROUPS);
     for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
     for (int k = 0; k < 16 && k < NUM_QUEUES; k++) begin
       queue_group[k] = g;
-      queue_class[k] = class_t'(k < 8 ? 0 : 1);
+      queue_class[k] = class_t'(k < 8 ? 1 % NUM_CLASSES : 2 % NUM_CLASSES);
     end
     commit_group(g, contract(1'b1, 10, 0, 1'b0));
     settle_commits();
     wait_group_eligible(g);
-    pause_request[0] = 1'b1;
-    repeat (8) @(posedge clk);
 
-    // A long class 2 frame in the heap, paused, whose charge alone exceeds R
-    // and must not hold back class 1.
+    // the class 0 frame, whose charge alone exceeds R
     freeze_picks = 1'b1;
     queue_group[16] = g;
-    queue_class[16] = class_t'(2 % NUM_CLASSES);
+    queue_class[16] = class_t'(0);
     queue_active[16] = 1'b1;
     frame_override = 1538;
     offer_percent = 100;
@@ -1488,23 +1645,28 @@ module cbtm_group_tb;
     queue_active[16] = 1'b0;
     repeat (8) @(posedge clk);
     frame_override = 0;
-    if (pool[2 % NUM_CLASSES].size() != 1) fail("paused class: the long class 2 frame did not reach the scheduler");
-    pause_request[2 % NUM_CLASSES] = 1'b1;
-    repeat (8) @(posedge clk);
+    if (pool[0].size() != 1) fail("paused class: the long class 0 frame did not reach the scheduler");
 
-    // class 1 first, so that its charges park the class 0 entries
-    for (int k = 8; k < 16; k++) queue_active[k] = 1'b1;
-    offer_percent = 100;
-    repeat (12) @(posedge clk);
+    // class 1 parks behind it
     for (int k = 0; k < 8; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
     repeat (20) @(posedge clk);
     offer_percent = 0;
-    for (int k = 0; k < 16; k++) queue_active[k] = 1'b0;
+    for (int k = 0; k < 8; k++) queue_active[k] = 1'b0;
     repeat (8) @(posedge clk);
-    if (pool[0].size() != 0) fail("paused class: a class 0 entry reached the scheduler while class 1 held the group");
+    if (pool[1 % NUM_CLASSES].size() != 0)
+      fail("paused class: a class 1 entry reached the scheduler while the class 0 frame held the group");
+    pause_request[1 % NUM_CLASSES] = 1'b1;
+    pause_request[0] = 1'b1;
+    repeat (8) @(posedge clk);
     freeze_picks = 1'b0;
 
-    // class 1 must drain while class 0 stays parked
+    // class 2 must drain while class 1 stays parked
+    for (int k = 8; k < 16; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (20) @(posedge clk);
+    offer_percent = 0;
+    for (int k = 8; k < 16; k++) queue_active[k] = 1'b0;
     begin
       int start;
       bit busy;
@@ -1514,21 +1676,21 @@ module cbtm_group_tb;
         busy = 1'b0;
         for (int q = 8; q < 16; q++) busy |= queue_busy[q];
       end while (busy && cycle - start < 4000);
-      if (busy) fail("paused class: class 1 did not drain within 4,000 cycles while class 0 was paused");
+      if (busy) fail("paused class: class 2 did not drain within 4,000 cycles while classes 0 and 1 were paused");
     end
-    if (count_class(g, 0) != 8) fail($sformatf("paused class: %0d class 0 entries parked, expected 8",
-                                               count_class(g, 0)));
+    if (count_class(g, 1 % NUM_CLASSES) != 8)
+      fail($sformatf("paused class: %0d class 1 entries parked, expected 8", count_class(g, 1 % NUM_CLASSES)));
 
     // resume with dispatch frozen: the head must come back without a departure
     freeze_picks = 1'b1;
     freeze_output = 1'b1;
     repeat (300) @(posedge clk);
-    left_before = leaves_gc[g][0];
+    left_before = leaves_gc[g][1 % NUM_CLASSES];
     departures_before = departures;
-    pause_request[0] = 1'b0;
+    pause_request[1 % NUM_CLASSES] = 1'b0;
     repeat (RESUME_BOUND) @(posedge clk);
-    if (leaves_gc[g][0] == left_before)
-      fail($sformatf("paused class: group %0d class 0 got no parked head back within %0d cycles of its resume",
+    if (leaves_gc[g][1 % NUM_CLASSES] == left_before)
+      fail($sformatf("paused class: group %0d class 1 got no parked head back within %0d cycles of its resume",
                      g, RESUME_BOUND));
     if (departures != departures_before) fail("paused class: a departure happened while frozen");
     freeze_picks = 1'b0;
@@ -1699,6 +1861,331 @@ module cbtm_group_tb;
     drain("overload", 20_000);
   endtask
 
+  // A starved class 1 whose charges exceed R must not hold back class 0
+  task automatic phase_starved_class();
+    group_t g;
+    int before_count;
+    int start;
+    g = group_t'(4 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 16; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k < 8 ? 1 : 0);
+    end
+    commit_group(g, contract(1'b1, 10, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    frame_override = 84;
+    starve_classes[1] = 1'b1;
+    for (int k = 0; k < 8; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (12) @(posedge clk);
+    offer_percent = 0;
+    for (int k = 0; k < 8; k++) queue_active[k] = 1'b0;
+    repeat (DECIDE + 16) @(posedge clk);
+    if (charges[g][1] <= LEAD)
+      fail($sformatf("starved class: class 1 of group %0d holds only %0d ticks of charges in the heap",
+                     g, charges[g][1]));
+    before_count = leaves_gc[g][0];
+    for (int k = 8; k < 16; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (12) @(posedge clk);
+    offer_percent = 0;
+    for (int k = 8; k < 16; k++) queue_active[k] = 1'b0;
+    start = cycle;
+    while (leaves_gc[g][0] - before_count < 3 && cycle - start < 64) @(posedge clk);
+    if (leaves_gc[g][0] - before_count < 3)
+      fail($sformatf("starved class: class 0 of group %0d sent %0d entries in 64 cycles while a starved class 1 held %0d ticks of charges",
+                     g, leaves_gc[g][0] - before_count, charges[g][1]));
+    starve_classes = '0;
+    frame_override = 0;
+    drain("starved class", 20_000);
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Offer the entry of queue q in the given cycle, or as soon after as the
+  // input is free
+  task automatic inject(int q, int at);
+    inject_queue = q;
+    inject_cycle = at;
+  endtask
+
+  task automatic wait_held_or_left(int q, int since, int limit);
+    int start;
+    start = cycle;
+    while (!held[q].valid && leave_cycle[q] <= since && cycle - start < limit) @(posedge clk);
+  endtask
+
+  // Judge an entry of group g that left on to_sched after the write of
+  // E_g at write_at. It must have stayed parked while E_g lay beyond now + R.
+  task automatic judge_hazard(string what, int q, group_t g, time_t e_new, int offset);
+    longint excess;
+    if (leave_cycle[q] < 0) return;
+    excess = ahead(e_new, leave_now[q]) - LEAD;
+    trace(g, $sformatf("%s offset %0d left at cycle %0d, excess %0d", what, offset, leave_cycle[q],
+                       excess));
+    if (excess > PARK_MARGIN)
+      fail($sformatf("%s: group %0d class %0d queue %0d sent at cycle %0d with E_g %0d ticks beyond now + R (offset %0d cycles)",
+                     what, g, queue_class[q], q, leave_cycle[q], excess, offset));
+  endtask
+
+  // An entry that reaches the limiter around a departure update of its group.
+  // The departed entry's charge leaves the sums as E_g rises, so only a read
+  // of the state that misses the write sends the new entry at once.
+  task automatic phase_stale_admission();
+    group_t g;
+    g = group_t'(5 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(1);
+    end
+    commit_group(g, contract(1'b1, 400, 0, 1'b0));
+    settle_commits();
+    frame_override = 84;
+    for (int offset = -8; offset <= 4; offset++) begin
+      int start;
+      int written;
+      int measured;
+      time_t e_new;
+      wait_group_eligible(g);
+      upd_hold = 1'b1;
+      start = cycle;
+      inject(0, cycle);
+      while (upd_line.size() == 0 && cycle - start < 300) @(posedge clk);
+      if (upd_line.size() == 0) begin
+        fail("stale admission: the first entry did not depart");
+        upd_hold = 1'b0;
+        break;
+      end
+      start = cycle;
+      upd_release_cycle = cycle + 10;
+      inject(1, cycle + 10 + offset);
+      while ((write_edge[g] < start || inject_cycle >= 0) && cycle - start < 100) @(posedge clk);
+      written = write_edge[g];
+      e_new = lim_e[g];
+      wait_held_or_left(1, start, 100);
+      measured = held[1].valid ? held[1].admit_edge - written - 1 : offset;
+      start = cycle;
+      while (held[1].valid && cycle - start < 1000) @(posedge clk);
+      judge_hazard("stale admission", 1, g, e_new, measured);
+      if (held[1].valid) fail("stale admission: the parked entry did not come back within 1,000 cycles");
+      drain("stale admission", 5000);
+    end
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // A class 1 entry parked behind a class 0 charge while class 1 is paused,
+  // and the class resumed around the departure update of the class 0 entry
+  task automatic phase_stale_return();
+    group_t g;
+    g = group_t'(6 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k);
+    end
+    commit_group(g, contract(1'b1, 400, 0, 1'b0));
+    settle_commits();
+    frame_override = 84;
+    for (int offset = -8; offset <= 6; offset++) begin
+      int start;
+      int written;
+      time_t e_new;
+      wait_group_eligible(g);
+      pause_request[1] = 1'b1;
+      repeat (PAUSE_SETTLE + 4) @(posedge clk);
+      freeze_picks = 1'b1;
+      upd_hold = 1'b1;
+      start = cycle;
+      inject(0, cycle);
+      while (leave_cycle[0] <= start && cycle - start < 100) @(posedge clk);
+      start = cycle;
+      inject(1, cycle);
+      wait_held_or_left(1, start, 100);
+      repeat (DECIDE + 4) @(posedge clk);
+      if (!held[1].valid) fail("stale return: the class 1 entry was not parked behind the class 0 charge");
+      freeze_picks = 1'b0;
+      start = cycle;
+      while (upd_line.size() == 0 && cycle - start < 300) @(posedge clk);
+      if (upd_line.size() == 0) begin
+        fail("stale return: the class 0 entry did not depart");
+        upd_hold = 1'b0;
+        pause_request = '0;
+        break;
+      end
+      start = cycle;
+      upd_release_cycle = cycle + 10;
+      resume_class = 1;
+      resume_cycle = cycle + 10 + offset;
+      while ((write_edge[g] < start || resume_cycle >= 0) && cycle - start < 100) @(posedge clk);
+      written = write_edge[g];
+      e_new = lim_e[g];
+      start = cycle;
+      while (held[1].valid && cycle - start < 1000) @(posedge clk);
+      judge_hazard("stale return", 1, g, e_new, offset);
+      if (held[1].valid) fail("stale return: the parked entry did not come back within 1,000 cycles");
+      pause_request = '0;
+      drain("stale return", 5000);
+    end
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // A commit that takes away the burst tolerance of a group in debt moves E_g
+  // far ahead. An entry that reaches the limiter once GROUP_STATUS shows the
+  // commit applied must stay parked until E_g comes within R.
+  task automatic phase_stale_commit();
+    group_t g;
+    group_cfg_t bursty;
+    group_cfg_t cut;
+    g = group_t'(9 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 11; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(1);
+    end
+    bursty = contract(1'b1, 40, 4000, 1'b1);
+    cut = contract(1'b1, 40, 0, 1'b1);
+    frame_override = 84;
+    for (int delay = 0; delay < 4; delay++) begin
+      int start;
+      logic p;
+      gen_t gen;
+      gen_t want;
+      spoint_t s_new;
+      time_t e_new;
+      commit_group(g, bursty);
+      settle_commits();
+      wait_group_eligible(g);
+      for (int k = 0; k < 10; k++) begin
+        inject(k, cycle);
+        repeat (2) @(posedge clk);
+      end
+      drain("stale commit", 5000);
+      repeat (SETTLE + 2) @(posedge clk);
+      s_new = lim_s[g] + {time_t'(tau_of(bursty)), 16'h0};
+      e_new = time_max(lim_e[g], spoint_ceil(s_new));
+      want = gen_active[g] + 8'd1;
+      commit_group(g, cut);
+      start = cycle;
+      do read_status(g, p, gen); while ((p !== 1'b0 || gen !== want) && cycle - start < 300);
+      if (p !== 1'b0 || gen !== want) begin
+        fail($sformatf("stale commit: commit of group %0d not seen applied", g));
+        continue;
+      end
+      inject(10, cycle + delay);
+      wait_held_or_left(10, start, 100);
+      start = cycle;
+      while (held[10].valid && cycle - start < 2000) @(posedge clk);
+      judge_hazard("stale commit", 10, g, e_new, delay);
+      if (held[10].valid) fail("stale commit: the parked entry did not come back within 2,000 cycles");
+      drain("stale commit", 5000);
+    end
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Entries parked under one contract and sent after a commit of another
+  // are charged under the one active at their send
+  task automatic phase_commit_charge();
+    group_t g;
+    group_cfg_t next;
+    int parked;
+    int sent_after;
+    g = group_t'(7 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(1);
+    end
+    commit_group(g, contract(1'b1, 40, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    frame_override = 84;
+    freeze_picks = 1'b1;
+    for (int k = 0; k < 6; k++) begin
+      inject(k, cycle);
+      repeat (8) @(posedge clk);
+    end
+    repeat (DECIDE + 8) @(posedge clk);
+    parked = count_inside(g);
+    if (parked < 3) fail($sformatf("commit charge: %0d entries parked before the commit, expected 3 or more", parked));
+    next = contract(1'b1, 8, 0, 1'b0);
+    commit_group(g, next);
+    settle_commits();
+    repeat (CONTRACT_SLACK + 1) @(posedge clk);
+    freeze_picks = 1'b0;
+    drain("commit charge", 5000);
+    sent_after = 0;
+    for (int q = 0; q < 6; q++) begin
+      if (leave_cycle[q] <= applied_edge[g]) continue;
+      sent_after++;
+      if (leave_charge[q] != charge_of(next, len_t'(84)))
+        fail($sformatf("commit charge: group %0d queue %0d parked before the commit and sent after it charged %0d, expected %0d",
+                       g, q, leave_charge[q], charge_of(next, len_t'(84))));
+    end
+    if (sent_after == 0) fail("commit charge: no parked entry was sent after the commit");
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Commits of groups whose buckets lie behind now, for longer than a sweep,
+  // so that some commit meets the scrubber's visit of its group
+  task automatic phase_scrub_commit();
+    int first;
+    int count;
+    int start;
+    int checks_before;
+    group_cfg_t fast;
+    group_cfg_t slow;
+    first = NUM_GROUPS / 4;
+    count = NUM_GROUPS / 4;
+    fast = contract(1'b1, 2, 0, 1'b0);
+    slow = contract(1'b1, 3, 0, 1'b0);
+    set_map_default();
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = q >= first && q < first + count;
+    for (int g = first; g < first + count; g++) commit_group(group_t'(g), fast);
+    settle_commits();
+    frame_override = 84;
+    offer_percent = 100;
+    repeat (count) @(posedge clk);
+    offer_percent = 0;
+    drain("scrub and commit", 5000);
+
+    start = cycle;
+    while (cycle - start < SCRUB_BOUND + 256) begin
+      for (int g = first; g < first + count; g++) begin
+        if (!pending[g] && !queued_for(group_t'(g)))
+          commit_group(group_t'(g), gen_active[g][0] ? fast : slow);
+      end
+      @(posedge clk);
+    end
+    settle_commits();
+
+    checks_before = scrub_checks;
+    offer_percent = 100;
+    repeat (count) @(posedge clk);
+    offer_percent = 0;
+    drain("scrub and commit", 5000);
+    if (scrub_checks == checks_before) fail("scrub and commit: no lookup judged the full flag");
+    frame_override = 0;
+    for (int g = first; g < first + count; g++) commit_group(group_t'(g), '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
   task automatic phase_reset();
     for (int g = 0; g < NUM_GROUPS; g++) commit_group(group_t'(g), contract(1'b1, 30, 0, 1'b0));
     settle_commits();
@@ -1732,6 +2219,18 @@ module cbtm_group_tb;
     phase_pending();
     $display("cycle %0d: bounces", cycle);
     phase_bounce();
+    $display("cycle %0d: starved class", cycle);
+    phase_starved_class();
+    $display("cycle %0d: stale admission read", cycle);
+    phase_stale_admission();
+    $display("cycle %0d: stale return read", cycle);
+    phase_stale_return();
+    $display("cycle %0d: stale read after a commit", cycle);
+    phase_stale_commit();
+    $display("cycle %0d: charge across a commit", cycle);
+    phase_commit_charge();
+    $display("cycle %0d: scrub against commits", cycle);
+    phase_scrub_commit();
     $display("cycle %0d: overload", cycle);
     phase_overload();
     $display("cycle %0d: reset in traffic", cycle);

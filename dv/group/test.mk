@@ -1,7 +1,7 @@
 # Group limiter alone in the reduced build, with stand-ins for the scheduler,
 # dispatch, the register block and the time base
 
-TESTS += group group_model group_model_faults
+TESTS += group group_seeds group_model group_model_faults
 
 GROUP_BUILD := $(BUILD)/group
 GROUP_SEED ?= 1
@@ -26,10 +26,25 @@ group_run = $(1) $(GROUP_RUN_ARGS) $(3) > $(GROUP_BUILD)/$(2).log 2>&1; \
 	status=$$?; cat $(GROUP_BUILD)/$(2).log; \
 	[[ $$status -eq 0 ]] && grep -q '^PASS group:' $(GROUP_BUILD)/$(2).log
 
-.PHONY: test-group test-group_model test-group_model_faults
+.PHONY: test-group test-group_seeds test-group_model test-group_model_faults
 
 test-group: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group)
+
+# Ten more seeds of the same bench, each in its own log
+GROUP_SEEDS := 2 3 4 5 6 7 8 9 10 11
+
+test-group_seeds: $(GROUP_BUILD)/Vcbtm_group_tb
+	@failed=""; for seed in $(GROUP_SEEDS); do \
+	  log=$(GROUP_BUILD)/group_seed_$$seed.log; \
+	  $< +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed > $$log 2>&1; \
+	  if [[ $$? -eq 0 ]] && grep -q '^PASS group:' $$log; then \
+	    echo "seed $$seed: pass"; \
+	  else \
+	    echo "seed $$seed: fail"; grep '^errors\|^FAIL\|Assertion' $$log; failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "failing seeds:$$failed"; exit 1; fi
 
 test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	$(call group_run,$<,group_model)
@@ -44,7 +59,14 @@ test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 #   6  a bounced entry goes to the tail of its list
 #   7  a pending commit is never applied
 #   8  a pending commit is applied with lookups of its group outstanding
-GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7 8
+#   9  charges of lower classes count toward the projection
+#   10 admission reads E_g without a departure write of this or the last cycle
+#   11 a return pass reads E_g without a departure write of this or the last cycle
+#   12 a parked entry keeps the charge of its admission across a commit
+#   13 a commit clears the full flag that the scrubber set up to 16 cycles before it
+#   14 admission reads E_g from before a commit applied up to 8 cycles earlier
+#   15 the projection misses the charges of entries sent in the last four cycles
+GROUP_MODEL_FAULTS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
 
 test-group_model_faults: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	@missed=0; for fault in $(GROUP_MODEL_FAULTS); do \
