@@ -109,34 +109,60 @@ module cbtm_group_timer
   assign timer_cfg.reject_event = 1'b0;
   assign timer_cfg.late_event = 1'b0;
 
-  logic turn;
-  logic take_return;
+  logic   turn;
+  logic   take_return;
+  logic   insert_load;
+  logic   insert_valid;
+  entry_t insert_data;
+  entry_t insert_next;
 
   // The fuller FIFO goes first, and equal ones take turns.
   assign take_return = return_fifo_valid && (!admit_fifo_valid || return_count > admit_count
       || (return_count == admit_count && turn));
-  assign timer_in.valid = admit_fifo_valid || return_fifo_valid;
-  assign admit_fifo_ready = timer_in.ready && !take_return;
-  assign return_fifo_ready = timer_in.ready && take_return;
 
-  always_comb begin
-    timer_in.data = '0;
-    timer_in.data.queue = QUEUE_W'(take_return ? return_fifo_data[ARM_W-1:TIME_W]
-        : admit_fifo_data[ARM_W-1:TIME_W]);
-    timer_in.data.group = take_return ? return_fifo_data[ARM_W-1:TIME_W]
-        : admit_fifo_data[ARM_W-1:TIME_W];
-    timer_in.data.eligible = tm.now + (take_return ? return_fifo_data[TIME_W-1:0]
-        : admit_fifo_data[TIME_W-1:0]);
-    timer_in.data.due = timer_in.data.eligible;
-  end
+  // INSERT REGISTER
+  // A timer gets its time when it leaves its FIFO and is held in this
+  // register until the wheel takes it, so the offer stays stable while ready
+  // is low.
+  assign insert_load = (admit_fifo_valid || return_fifo_valid) && (!insert_valid || timer_in.ready);
+  assign admit_fifo_ready = insert_load && !take_return;
+  assign return_fifo_ready = insert_load && take_return;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      turn <= 1'b0;
-    end else if (timer_in.valid && timer_in.ready && admit_fifo_valid && return_fifo_valid) begin
-      turn <= !turn;
+      insert_valid <= 1'b0;
+      turn         <= 1'b0;
+    end else begin
+      if (insert_load) begin
+        insert_valid <= 1'b1;
+      end else if (timer_in.ready) begin
+        insert_valid <= 1'b0;
+      end
+      if (insert_load && admit_fifo_valid && return_fifo_valid) begin
+        turn <= !turn;
+      end
     end
   end
+
+  always_comb begin
+    insert_next = '0;
+    insert_next.queue = QUEUE_W'(take_return ? return_fifo_data[ARM_W-1:TIME_W]
+        : admit_fifo_data[ARM_W-1:TIME_W]);
+    insert_next.group = take_return ? return_fifo_data[ARM_W-1:TIME_W]
+        : admit_fifo_data[ARM_W-1:TIME_W];
+    insert_next.eligible = tm.now + (take_return ? return_fifo_data[TIME_W-1:0]
+        : admit_fifo_data[TIME_W-1:0]);
+    insert_next.due = insert_next.eligible;
+  end
+
+  always_ff @(posedge clk) begin
+    if (insert_load) begin
+      insert_data <= insert_next;
+    end
+  end
+
+  assign timer_in.valid = insert_valid;
+  assign timer_in.data  = insert_data;
 
   cbtm_wheel #(
       .NUM_NODES(NUM_GROUPS)
