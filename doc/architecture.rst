@@ -928,6 +928,7 @@ charges added                  8 × 512 × 51, 3 copies      RAM    monotonic su
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
 timer armed                    512 bits                    flops  a timer is in the arm FIFOs or the timer wheel
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
+returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
 in-flight picks                512 × 4                     flops  picks looked up and not yet departed or returned
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
@@ -1017,31 +1018,71 @@ A group is put on the return request set by:
 - the resume of a class, for every group with a non-empty list of that class
 - an applied commit
 - an admission that parked behind older entries
-- the end of a pass that sent a head and left *E_p* within *R*
+- the end of a walk that left *E_p* within *R*, or that was stopped by a
+  pending commit or a paused class
+- a pass that lost its stage 3 slot to a walk step
 - a timer that could not be armed because its arm FIFO was full
 
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests that are not in return, pending or locked by a bounce, read the return copies of *E_g* and both charge sums, take the non-empty row
+0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row
 1      choose the highest unpaused class with a non-empty list (any class when draining), read its head, head select and tail, class differences
-2      partial sums, forward the tail writes
-3      total, read link and payload of the head
-4      compare with *R*, forward the link writes
+2      partial sums, forward the tail writes, note whether *E_g* is behind ``now``
+3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step
+4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step
 5      send the head with its charge and write the new head (or clear non-empty), or arm the timer
 =====  ==============================================================================
 
-A pass takes one head, and a group is not taken again while it is in the
-pipeline. Passes of different groups overlap, so the pipeline starts one pass
-per cycle. After a head is sent the group asks again only when *E_p* plus the
-sent charge is still within *R*, otherwise its timer is armed, so a group
-over its rate needs one pass per packet. A group is taken only when the
-return FIFO has room for every pass in flight.
+Passes of different groups overlap, so the pipeline starts one pass per
+cycle, and a group is not taken again while it is busy. A pass that will send
+its head can walk on along the same list, one head per cycle. In stage 4 it
+starts a step on the successor of its head when all of these hold:
+
+- the head is not the tail that the walk's first pass saw in stage 4, so a
+  walk never sends an entry that reached the limiter after the walk read its
+  group state
+- the element in stage 4 passes its own test, its class is not paused and no
+  commit of the group is pending
+- the charge of its head, read from the payload RAM, fits in the room left
+  (``now`` + *R* − *E_p*)
+- the output FIFO has space for the step and for everything in the pipeline
+
+The step takes the stage 3 slot, and a pass found there goes back to the
+request set. A step does not take the projection pipeline. Its *E_p* is the
+*E_p* of the element ahead of it plus that element's charge, so a walk counts
+its own heads exactly. A step is sent only when the element ahead of it was
+sent in the previous cycle, so a list leaves in order. A draining walk skips
+the room test.
+
+The last element of a walk decides what follows:
+
+- sent with *E_p* plus its charge still within *R*, or draining: a return
+  request
+- sent without room, or not sent because *E_p* lies beyond *R*: a timer at
+  that projection, when none is armed
+- not sent because of a pending commit or a paused class: a return request
+
+A pass (not a step) that fails while *E_g* is behind ``now`` waits only for
+the charges of the group's entries in the heaps, which time alone never
+reduces. A timer at its projection would fire again at once, so its timer is
+set at least 64 cycles (320,000 ticks) beyond *R*. Each departure update of
+the group asks again earlier, because the new *E_g* then lies within *R*.
+
+A group is not taken while it is in the pipeline or while one of its heads
+waits in the return FIFO. A head's charge is added at its insert, and a read
+in the next cycle sees it, so a new pass never misses the charges of the
+group's earlier heads. For admission a group is busy over the same time and
+for eight cycles more, because admission decides five cycles after its read.
+Admission sees every list of a busy group as non-empty, so a new entry of the
+group is appended behind the heads on their way to the scheduler instead of
+overtaking them or missing their charges, and it leaves a return request or
+a timer as any parked entry does.
 
 An append that meets the removal of the last entry of the same list in
-stage 5 becomes the new head, and the list stays non-empty. The head needs no
-forwarding, because a list that was non-empty at stage 0 changes its head
-only by this pass.
+stage 5 becomes the new head, and the list stays non-empty. The head of a
+pass needs no forwarding, because a list that was non-empty at stage 0
+changes its head only by its own walk while the group is busy.
 
 Bounce
 ~~~~~~
@@ -1067,7 +1108,9 @@ its release, which puts the group on the request set. A timer waits in its
 arm FIFO as an offset from ``now`` and gets its time on the way into the
 wheel, so a wait in the FIFO can only make it later. The offset is capped at
 2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
-same group in one cycle the admission side gives way.
+same group in one cycle the admission side gives way. A register between the
+arm FIFOs and the wheel takes one timer at a time, fixes its time as it is
+loaded, and holds it stable until the wheel takes it.
 
 Scheduler port
 ~~~~~~~~~~~~~~
@@ -1111,11 +1154,15 @@ Budget
 ~~~~~~
 
 With every group over its rate each packet costs one admission with an
-append, one timer insert and release, and one return pass with a send, so the
+append, one timer insert and release, and one returned head, so the
 admission and return pipelines, the timer wheel and the tail RAMs each carry
-about 0.93 operations per cycle at 64-byte line rate. Return passes that find
-*E_p* beyond *R* after a timer are the overhead above that. This has not been
-measured yet.
+about 0.93 operations per cycle at 64-byte line rate. A walk returns one
+head per cycle for one group, so a single group can take the whole link when
+its room allows. The overhead above one element per packet is the passes
+that fail after a timer, at most one per 64 cycles per group while *E_g* is
+behind ``now`` plus one per departure update, and the passes that lose
+their slot to a step. The measured figures are in ``doc/known_issues.rst``
+and the README (``make test-top_park_s3``, ``make test-top_park_r2``).
 
 Reset
 ~~~~~
@@ -1142,10 +1189,18 @@ Departures from the reviewed plan
 - *E_p* counts only the unpaused classes of the entry's class and above. The
   plan summed every unpaused class, which let a starved lower class hold back
   the higher ones.
-- A pass takes one head. The plan's pipeline stayed on one group and sent
-  heads until *E_p* failed, which cannot overlap passes of different groups.
-  A pass that sent a head asks again or arms the timer from *E_p* plus the
-  sent charge, so no failing pass is needed after a send.
+- The plan's pipeline stayed on one group and sent heads until *E_p*
+  failed, which cannot overlap passes of different groups. Passes of
+  different groups overlap, and a pass walks on along its list only while
+  the head in stage 4 leaves room for the next one, so no failing element is
+  needed after a send.
+- A group whose heads are in the return pipeline or the return FIFO is not
+  taken again, and admission parks its new entries until eight cycles after
+  the last of them is inserted, so that no decision misses a charge and no
+  entry overtakes an older one of its list.
+- A pass that fails with *E_g* behind ``now`` arms its timer at least 64
+  cycles beyond *R* and relies on departure updates, instead of retrying
+  at its projection.
 - The heads are kept in two RAMs with a select flop per list, because
   admission and returns both write heads in one cycle.
 - Charges are added at the scheduler insert port, the single place where

@@ -70,6 +70,7 @@ module cbtm_group
   logic [NUM_GROUPS-1:0] pending;
   logic [NUM_GROUPS-1:0] armed;
   logic [NUM_GROUPS-1:0] in_return;
+  logic [NUM_GROUPS-1:0] return_busy;
   logic [NUM_GROUPS-1:0] locked;
   logic [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty;
 
@@ -526,6 +527,9 @@ module cbtm_group
   sched_entry_t        admit_list_op_item;
   logic                return_list_read_valid;
   logic   [LIST_W-1:0] return_list_read_list;
+  logic                return_list_step;
+  logic                return_list_more;
+  charge_t             return_list_charge;
   logic                return_list_remove;
   sched_entry_t        return_list_item;
 
@@ -540,6 +544,9 @@ module cbtm_group
       .admit_op_item    (admit_list_op_item),
       .return_read_valid(return_list_read_valid),
       .return_read_list (return_list_read_list),
+      .return_step      (return_list_step),
+      .return_more      (return_list_more),
+      .return_charge    (return_list_charge),
       .return_remove    (return_list_remove),
       .return_item      (return_list_item),
       .nonempty         (nonempty)
@@ -577,6 +584,9 @@ module cbtm_group
   );
 
   // ADMISSION
+  // Admission sees a group's lists as full while the return side holds heads
+  // of the group, so a new entry parks behind them instead of overtaking.
+  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] admit_nonempty;
   logic         admit_request_valid;
   group_t       admit_request_group;
   logic         fast_valid;
@@ -604,7 +614,7 @@ module cbtm_group
       .pending        (pending),
       .armed          (armed),
       .in_return      (in_return),
-      .nonempty       (nonempty),
+      .nonempty       (admit_nonempty),
       .locked         (locked),
       .read_group     (admit_rd_group),
       .read_sustain   (admit_sustain_rd),
@@ -639,6 +649,10 @@ module cbtm_group
       .queued_full    (queued_full)
   );
 
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_admit_row
+    assign admit_nonempty[g] = nonempty[g] | {NUM_CLASSES{return_busy[g]}};
+  end
+
   // RETURN
   logic         head_valid;
   sched_entry_t head_data;
@@ -670,6 +684,7 @@ module cbtm_group
       .armed              (armed),
       .nonempty           (nonempty),
       .in_return          (in_return),
+      .busy               (return_busy),
       .read_valid         (return_rd_en),
       .read_group         (return_rd_group),
       .read_eligible      (return_state_rd.eligible),
@@ -678,6 +693,9 @@ module cbtm_group
       .read_retired       (return_retired),
       .list_read_valid    (return_list_read_valid),
       .list_read_list     (return_list_read_list),
+      .list_step          (return_list_step),
+      .list_more          (return_list_more),
+      .list_charge        (return_list_charge),
       .list_remove        (return_list_remove),
       .list_item          (return_list_item),
       .arm_valid          (return_arm_valid),

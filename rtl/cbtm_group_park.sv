@@ -15,9 +15,13 @@ module cbtm_group_park
     input  queue_t                                    admit_op_queue,
     input  sched_entry_t                              admit_op_item,
 
-    // Return: read in stage 1, removal in stage 5
+    // Return: read in stage 1, removal in stage 5. A walk step reads the
+    // successor of the stage 4 head in stage 3.
     input  logic                                      return_read_valid,
     input  logic         [LIST_W-1:0]                 return_read_list,
+    input  logic                                      return_step,
+    output logic                                      return_more,
+    output charge_t                                   return_charge,  // of the stage 4 head
     input  logic                                      return_remove,
     output sched_entry_t                              return_item,
 
@@ -86,8 +90,14 @@ module cbtm_group_park
   queue_t return_tail_3;
   queue_t return_tail_4;
   queue_t return_tail_5;
+  queue_t link_4;
   queue_t link_5;
   sched_entry_t item_5;
+  list_t  source_list_3;  // a walk step takes the place of stage 3
+  queue_t source_head_3;
+  queue_t source_tail_3;
+  logic   read_3;
+  queue_t walk_tail_4;
 
   // ADMISSION STAGES
   logic   admit_valid_4;
@@ -218,24 +228,30 @@ module cbtm_group_park
     end else begin
       return_valid_2 <= return_read_valid;
       return_valid_3 <= return_valid_2;
-      return_valid_4 <= return_valid_3;
+      return_valid_4 <= read_3;
       return_valid_5 <= return_valid_4;
     end
   end
 
-  // The head needs no forwarding: the list was not empty when the group was
-  // taken, and nothing but this pass removes or pushes while it runs.
+  // The head of a pass needs no forwarding: the list was not empty when the
+  // group was taken, and nothing but its own walk removes or pushes while the
+  // group is in the pipeline.
+  assign source_list_3 = return_step ? return_list_4 : return_list_3;
+  assign source_head_3 = return_step ? link_4 : return_head_3;
+  assign source_tail_3 = return_step ? return_tail_4 : return_tail_3;
+  assign read_3 = return_step || return_valid_3;
+
   always_ff @(posedge clk) begin
     return_list_2 <= return_read_list;
     return_sel_2  <= head_returned[return_read_list];
     return_list_3 <= return_list_2;
-    return_list_4 <= return_list_3;
+    return_list_4 <= source_list_3;
     return_list_5 <= return_list_4;
     return_head_3 <= return_sel_2 ? return_side_return_head : return_side_admit_head;
-    return_head_4 <= return_head_3;
+    return_head_4 <= source_head_3;
     return_head_5 <= return_head_4;
     return_tail_3 <= return_tail_2;
-    return_tail_4 <= (tail_we && tail_list == return_list_3) ? tail_queue : return_tail_3;
+    return_tail_4 <= (tail_we && tail_list == source_list_3) ? tail_queue : source_tail_3;
     return_tail_5 <= (tail_we && tail_list == return_list_4) ? tail_queue : return_tail_4;
   end
 
@@ -250,9 +266,9 @@ module cbtm_group_park
   end
 
   // Link and payload of the head are read in stage 3. An append behind the
-  // head writes its link while the read is on its way.
-  queue_t link_4;
-
+  // head writes its link while the read is on its way. The stage 4 tail holds
+  // every append up to the previous cycle, so a successor it shows has its
+  // link and payload written by the time a step reads them.
   always_comb begin
     link_4 = link_rd;
     if (last_link_we && last_link_addr == return_head_4) begin
@@ -262,6 +278,17 @@ module cbtm_group_park
       link_4 = link_queue;
     end
   end
+
+  // A walk stops at the tail its first pass saw in stage 4, so it never sends
+  // an entry that reached the limiter after the walk read its group state.
+  always_ff @(posedge clk) begin
+    if (!return_step) begin
+      walk_tail_4 <= (tail_we && tail_list == return_list_3) ? tail_queue : return_tail_3;
+    end
+  end
+
+  assign return_more = return_valid_4 && return_head_4 != walk_tail_4;
+  assign return_charge = payload_rd.charge;
 
   always_ff @(posedge clk) begin
     link_5 <= link_4;
@@ -403,8 +430,8 @@ module cbtm_group_park
       .wr_en  (link_we),
       .wr_addr(link_addr),
       .wr_data(link_queue),
-      .rd_en  (return_valid_3),
-      .rd_addr(return_head_3),
+      .rd_en  (read_3),
+      .rd_addr(source_head_3),
       .rd_data(link_rd)
   );
 
@@ -416,8 +443,8 @@ module cbtm_group_park
       .wr_en  (payload_we),
       .wr_addr(admit_op_queue),
       .wr_data(admit_op_item),
-      .rd_en  (return_valid_3),
-      .rd_addr(return_head_3),
+      .rd_en  (read_3),
+      .rd_addr(source_head_3),
       .rd_data(payload_rd)
   );
 

@@ -1,4 +1,4 @@
-// Return requests and the return pipeline that sends parked heads to the scheduler.
+// Return requests and the return pipeline that walks parked lists and sends their heads to the scheduler.
 module cbtm_group_return
   import cbtm_pkg::*;
 #(
@@ -31,6 +31,7 @@ module cbtm_group_return
     input  logic         [NUM_GROUPS-1:0]             armed,
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             in_return,
+    output logic         [NUM_GROUPS-1:0]             busy,  // admission parks the group's entries
 
     // Reads of group state and charges, answered one cycle later
     output logic                                      read_valid,
@@ -43,6 +44,9 @@ module cbtm_group_return
     // Parked lists
     output logic                                      list_read_valid,
     output logic         [LIST_W-1:0]                 list_read_list,
+    output logic                                      list_step,
+    input  logic                                      list_more,
+    input  charge_t                                   list_charge,
     output logic                                      list_remove,
     input  sched_entry_t                              list_item,
 
@@ -63,12 +67,20 @@ module cbtm_group_return
   localparam int OUT_DEPTH = 8;
   localparam int ITEM_W = $bits(sched_entry_t);
   localparam int STAGES = 5;
+  localparam int RECENT = 8;  // cycles from an insert until every admission decision has read its charge
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
+  localparam logic [TOTAL_W-1:0] RETRY_GAP = TOTAL_W'(64 * TICKS_PER_CYCLE);
+
+  typedef logic [TOTAL_W-1:0] total_t;
+  typedef logic signed [TOTAL_W:0] room_t;
 
   typedef struct packed {
     group_t group;
-    logic   drain;  // the group is disabled, so its lists go out without the test
+    class_t cls;
+    logic   drain;   // the group is disabled, so its lists go out without the test
     logic   found;
+    logic   step;    // follows the element one stage ahead in the same list
+    logic   behind;  // E_g was behind now at the read
   } pass_t;
 
   // REQUEST SET
@@ -82,6 +94,9 @@ module cbtm_group_return
   group_t                again_group;
   logic                  done_valid;
   group_t                done_group;
+  logic                  kill_valid;
+  logic                  kill_found;
+  group_t                kill_group;
 
   // A departure that leaves E_g within the release lead asks even when a
   // timer is armed, because a bucket with burst room can make the timer late.
@@ -118,6 +133,12 @@ module cbtm_group_return
       if (done_valid) begin
         in_pass[done_group] <= 1'b0;
       end
+      if (kill_valid) begin
+        in_pass[kill_group] <= 1'b0;
+        if (kill_found) begin
+          request[kill_group] <= 1'b1;
+        end
+      end
       if (timer_valid) begin
         request[timer_group] <= 1'b1;
       end
@@ -136,6 +157,72 @@ module cbtm_group_return
     end
   end
 
+  // HEADS IN FLIGHT
+  // A head enters the charge sums at its insert, and a read made in the
+  // cycle after the insert sees it, so a group is not taken again while one
+  // of its heads waits in the output FIFO. Admission decides five cycles
+  // after its read, so it parks the group's entries for RECENT cycles more,
+  // and no new entry overtakes a returned head or misses its charge.
+  logic                        send_5;
+  pass_t                       pass_5;
+  logic                        pop;
+  group_t                      flight_group[OUT_DEPTH];
+  logic   [OUT_DEPTH-1:0]      flight_valid;
+  logic   [$clog2(OUT_DEPTH)-1:0] flight_write;
+  logic   [$clog2(OUT_DEPTH)-1:0] flight_read;
+  group_t                      recent_group[RECENT];
+  logic   [RECENT-1:0]         recent_valid;
+  logic   [NUM_GROUPS-1:0]     flight_set;
+  logic   [NUM_GROUPS-1:0]     recent_set;
+
+  assign pop = out_valid && out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+      flight_write <= '0;
+      flight_read  <= '0;
+      recent_valid <= '0;
+    end else begin
+      if (send_5) begin
+        flight_valid[flight_write] <= 1'b1;
+        flight_write <= flight_write + 1'b1;
+      end
+      if (pop) begin
+        flight_valid[flight_read] <= 1'b0;
+        flight_read <= flight_read + 1'b1;
+      end
+      recent_valid <= {recent_valid[RECENT-2:0], pop};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_5) begin
+      flight_group[flight_write] <= pass_5.group;
+    end
+    recent_group[0] <= flight_group[flight_read];
+    for (int r = 1; r < RECENT; r++) begin
+      recent_group[r] <= recent_group[r-1];
+    end
+  end
+
+  always_comb begin
+    flight_set = '0;
+    recent_set = '0;
+    for (int f = 0; f < OUT_DEPTH; f++) begin
+      if (flight_valid[f]) begin
+        flight_set[flight_group[f]] = 1'b1;
+      end
+    end
+    for (int r = 0; r < RECENT; r++) begin
+      if (recent_valid[r]) begin
+        recent_set[recent_group[r]] = 1'b1;
+      end
+    end
+  end
+
+  assign busy = in_pass | flight_set | recent_set;
+
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
   // within one round.
@@ -151,7 +238,7 @@ module cbtm_group_return
   logic [STAGES:1] stage_valid;
   pass_t stage_pass[STAGES+1];
 
-  assign ready_set = request & ~in_pass & ~pending & ~locked;
+  assign ready_set = request & ~in_pass & ~flight_set & ~pending & ~locked;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -203,15 +290,17 @@ module cbtm_group_return
   logic                   drain_1;
   logic                   found_1;
   class_t                 class_1;
+  logic                   spawn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
       stage_valid[1] <= take;
-      for (int s = 2; s <= STAGES; s++) begin
-        stage_valid[s] <= stage_valid[s-1];
-      end
+      stage_valid[2] <= stage_valid[1];
+      stage_valid[3] <= stage_valid[2];
+      stage_valid[4] <= stage_valid[3] || spawn;
+      stage_valid[5] <= stage_valid[4];
     end
   end
 
@@ -233,23 +322,81 @@ module cbtm_group_return
     end
   end
 
-  always_ff @(posedge clk) begin
-    stage_pass[1].group <= take_group;
-    stage_pass[2] <= '{group: stage_pass[1].group, drain: drain_1, found: found_1};
-    for (int s = 3; s <= STAGES; s++) begin
-      stage_pass[s] <= stage_pass[s-1];
-    end
-  end
-
   assign list_read_valid = stage_valid[1] && found_1;
   assign list_read_list  = {stage_pass[1].group, class_1};
 
-  // PROJECTION
-  // The chosen class and the classes above it count, as at admission.
-  logic [TOTAL_W-1:0] total_4;
+  // STAGE 2: GROUP BEHIND NOW
+  time_t eligible_2;
+  logic  full_2;
+  time_t offset_2;
+  pass_t pass_2;
 
-  logic [TOTAL_W-1:0] total_5;
-  logic               over_5;
+  always_ff @(posedge clk) begin
+    eligible_2 <= read_eligible;
+    full_2     <= read_full;
+  end
+
+  assign offset_2 = eligible_2 - now;
+
+  always_comb begin
+    pass_2 = stage_pass[2];
+    pass_2.behind = full_2 || offset_2 >= AHEAD_WINDOW;
+  end
+
+  // WALK STEP
+  // The element in stage 4 may start a step on the successor of its head
+  // when its list has one, its group keeps room for it and the output FIFO
+  // has space. The step takes the stage 3 slot, and a pass found there gives
+  // its group back to the request set.
+  pass_t pass_4;
+  logic  spawn_room;
+
+  assign pass_4 = stage_pass[4];
+  assign spawn_room = (32'(out_count) + 32'(in_flight) + 32'(!stage_valid[3])) < unsigned'(OUT_DEPTH);
+  assign list_step = spawn;
+  assign kill_valid = spawn && stage_valid[3];
+  assign kill_found = stage_pass[3].found;
+  assign kill_group = stage_pass[3].group;
+
+  always_ff @(posedge clk) begin
+    stage_pass[1] <= '{group: take_group, cls: '0, drain: 1'b0, found: 1'b0, step: 1'b0, behind: 1'b0};
+    stage_pass[2] <= '{
+        group: stage_pass[1].group,
+        cls: class_1,
+        drain: drain_1,
+        found: found_1,
+        step: 1'b0,
+        behind: 1'b0
+    };
+    stage_pass[3] <= pass_2;
+    if (spawn) begin
+      stage_pass[4] <= '{
+          group: pass_4.group,
+          cls: pass_4.cls,
+          drain: pass_4.drain,
+          found: 1'b1,
+          step: 1'b1,
+          behind: pass_4.behind
+      };
+    end else begin
+      stage_pass[4] <= stage_pass[3];
+    end
+    stage_pass[5] <= stage_pass[4];
+  end
+
+  // PROJECTION
+  // A pass takes the projection of its chosen class and those above it, as
+  // at admission. A step adds the charge of the head ahead of it.
+  total_t total_4;
+  total_t total_5;
+  room_t  room_5;
+  logic   over_5;
+  total_t total_next;
+  room_t  room_next;
+  logic   over_next;
+  charge_t charge_5;
+  logic   after_over_5;
+  logic   room_left_4;
 
   cbtm_group_project #(
       .SUM_W(SUM_W)
@@ -265,38 +412,93 @@ module cbtm_group_return
       .total   (total_4)
   );
 
+  assign charge_5 = pass_5.drain ? '0 : list_item.charge;
+  assign after_over_5 = room_t'(charge_5) > room_5;
+
+  always_comb begin
+    if (pass_4.step) begin
+      total_next = total_5 + TOTAL_W'(charge_5);
+      room_next  = room_5 - room_t'(charge_5);
+      over_next  = after_over_5;
+    end else begin
+      total_next = total_4;
+      room_next  = room_t'(release_lead) - room_t'(total_4);
+      over_next  = total_4 > TOTAL_W'(release_lead);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    total_5 <= total_4;
-    over_5  <= total_4 > TOTAL_W'(release_lead);
+    total_5 <= total_next;
+    room_5  <= room_next;
+    over_5  <= over_next;
   end
 
   // STAGE 5: DECISION
-  // A head that passes goes out with its charge. When the projection after
-  // it is still within the release lead, the group asks again at once,
-  // otherwise its timer is armed. A pending commit stops the pass.
-  pass_t              pass_5;
-  logic               valid_5;
-  logic               send_5;
-  logic               stop_5;
-  logic [TOTAL_W-1:0] after_5;
-  logic [TOTAL_W-1:0] wait_5;
-  sched_entry_t       item_5;
+  // A head goes out while its group has room, and a step only behind a head
+  // that went out, so each list leaves in order. The last element of a walk
+  // asks again when room is left, or arms the timer. A pass that finds its
+  // group with E_g behind now and only its charges in the way waits at least
+  // RETRY_GAP beyond the lead, because only a departure can change that, and
+  // a departure asks again by itself.
+  logic   valid_5;
+  logic   sent_last;
+  logic   cancelled_5;
+  logic   live_5;
+  logic   stop_5;
+  logic   held_5;
+  logic   last_5;
+  total_t after_5;
+  total_t wait_5;
+  total_t retry_floor;
+  sched_entry_t item_5;
 
   assign pass_5 = stage_pass[STAGES];
   assign valid_5 = stage_valid[STAGES];
-  assign stop_5 = valid_5 && pass_5.found && pending[pass_5.group];
-  assign send_5 = valid_5 && pass_5.found && !stop_5 && (pass_5.drain || !over_5);
-  assign after_5 = total_5 + TOTAL_W'(list_item.charge);
-  assign wait_5 = send_5 ? after_5 : total_5;
+  assign cancelled_5 = pass_5.step && !sent_last;
+  assign live_5 = valid_5 && pass_5.found && !cancelled_5;
+  assign stop_5 = live_5 && pending[pass_5.group];
+  assign held_5 = live_5 && !pass_5.drain && class_paused[pass_5.cls];
+  assign send_5 = live_5 && !stop_5 && !held_5 && (pass_5.drain || !over_5);
+  assign last_5 = valid_5 && !(stage_valid[4] && pass_4.step);
+  assign after_5 = total_5 + TOTAL_W'(charge_5);
   assign list_remove = send_5;
 
-  assign done_valid = valid_5;
+  // The step is started only when the stage 4 head leaves room for it, so a
+  // step that fails its own test never takes the slot of a pass. The charge
+  // comes straight from the payload RAM and meets a room computed from
+  // flops, one compare after the read.
+  assign room_left_4 = !(room_t'(list_charge) > room_next);
+  assign spawn = stage_valid[4] && pass_4.found && list_more && !pending[pass_4.group]
+      && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4))
+      && (!pass_4.step || send_5) && spawn_room;
+
+  assign done_valid = last_5;
   assign done_group = pass_5.group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_last <= 1'b0;
+    end else begin
+      sent_last <= send_5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    retry_floor <= TOTAL_W'(release_lead) + RETRY_GAP;
+  end
 
   always_comb begin
     item_5 = list_item;
-    if (pass_5.drain) begin
-      item_5.charge = '0;
+    item_5.charge = charge_5;
+  end
+
+  always_comb begin
+    if (send_5) begin
+      wait_5 = after_5;
+    end else if (!pass_5.step && pass_5.behind && total_5 < retry_floor) begin
+      wait_5 = retry_floor;
+    end else begin
+      wait_5 = total_5;
     end
   end
 
@@ -306,16 +508,19 @@ module cbtm_group_return
     arm_valid   = 1'b0;
     arm_group   = pass_5.group;
     arm_offset  = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
-    if (stop_5 || (send_5 && (pass_5.drain || after_5 <= TOTAL_W'(release_lead)))) begin
+    if (send_5 && last_5 && (pass_5.drain || !after_over_5)) begin
       again_valid = 1'b1;
-    end else if (valid_5 && pass_5.found && !armed[pass_5.group]) begin
+    end else if (stop_5 || held_5) begin
+      again_valid = 1'b1;
+    end else if (((send_5 && last_5) || (live_5 && !send_5)) && !armed[pass_5.group]) begin
       arm_valid   = arm_space;
       again_valid = !arm_space;
     end
   end
 
   // OUTPUT FIFO
-  // Room for every pass in the pipeline is reserved at the take.
+  // Room for every element in the pipeline is reserved at the take and at
+  // each step.
   logic [ITEM_W:0] fifo_out;
   logic            fifo_in_ready;
 
