@@ -37,28 +37,35 @@ Failing tests
        of the 60 samples takes 64 cycles. Its cause has not been found.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       99.02 % utilization and 294.8 Mpps (targets 99.5 % and 297.6 Mpps),
-       and the model finds entries of one group and class presented ahead of
-       an older entry of the same list with an earlier due date.
+       98.81 % utilization and 294.06 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model finds presentations of an entry of one group and class
+       ahead of an older entry of the same list with an earlier due date.
+       Their cause has not been found.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 71.7 % utilization
-       (target 99.5 %), because one group returns at most one parked head
-       per six cycles. The previous landing measured 85.7 %, and the cause of
-       the drop has not been found. Mixed lengths reach 100 %.
+     - Four 50 Gb/s groups of 64-byte frames reach 98.77 % utilization
+       (target 99.5 %). Mixed lengths reach 100 %. The projection lets a
+       group hold at most *R* of charges in the heaps and in dispatch, also
+       while its bucket has burst room, so a group that falls behind its
+       quarter of the link cannot catch up, and every cycle spent refilling
+       its heap entries is lost. Found by reasoning, not measured.
    * - ``group``
      - The group limiter unit bench finds, with its default seed: entries
        sent although entries of their list sent just ahead of them, still in
        the limiter's output, put *E_p* beyond ``now`` + *R*; parked entries
-       that keep the charge of their admission across a commit; a parked
-       entry that reaches the scheduler ahead of an older entry of its list;
-       two groups that do not read full a scrub sweep after their buckets
+       that keep the charge of their admission across a commit; two groups that do not read full a scrub sweep after their buckets
        fell behind ``now``, while their commits went on; and commits that
        stay pending for up to 38,457 cycles while fifteen other groups keep
        committing and nothing of the group is picked.
    * - ``group_seeds``
      - The same bench with seeds 2 to 11 fails for the reasons of
-       ``group``. With seed 3 the insert handshake of the group timer wheel
-       changes its data before ready.
+       ``group``. With seed 3, groups 13 and 8 stay eligible for 576 cycles
+       with parked entries in unpaused classes and nothing returned (cycles
+       3,671, 3,908 and 6,580). Its cause has not been found.
+   * - ``top_park_events``
+     - One command of the disabled group 0 (queue 28, cycle 11,477 after the
+       reset phase) is presented with a stamp 260,640 ticks ahead of ``now``,
+       beyond the lookahead of 240,000. The test passed before the return
+       walk. Its cause has not been found.
    * - ``dispatch-window-edge``
      - A wire end exactly 2^43 ticks ahead of the next cycle's ``now`` counts
        as behind by the window rule. The wire unit takes it as ``now``, but
@@ -86,7 +93,7 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
      - 99.5 %
-     - 99.02 % (S3, 294.8 Mpps), 71.7 % (R2)
+     - 98.81 % (S3, 294.06 Mpps), 98.77 % (R2)
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
@@ -185,8 +192,15 @@ Design
   group limiter stamps at most one entry per cycle.
 - The reduced heap RAMs (2 to 32 × 222 bits, 10 per heap) match no ASAP7
   macro shape, so the layout flow would need five 32 × 46 macros for each.
-- One group returns at most one parked head per six cycles, which caps a
-  single over-rate group of 64-byte frames (``top_park_r2``).
+- An entry sent by admission can wait in the admission output FIFO while a
+  later entry of its list parks, is returned and reaches the scheduler
+  first, because the return side does not see that FIFO. Found by
+  reasoning.
+- A walk step is started in stage 4 with the head's charge taken straight
+  from the payload RAM and compared with a room computed from flops, and the
+  step's address goes back to the link and payload RAMs in the same cycle.
+  This path has been estimated at about 2.6 ns at the slow corner, not
+  synthesized.
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
