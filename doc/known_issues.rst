@@ -58,14 +58,17 @@ Failing tests
        the group, which the model reports as out of due-date order.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       99.02 % utilization and 294.8 Mpps (targets 99.5 % and 297.6 Mpps),
-       and the model finds entries of one group and class presented ahead of
-       an older entry of the same list with an earlier due date.
+       98.81 % utilization and 294.06 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model finds presentations of an entry of one group and class
+       ahead of an older entry of the same list with an earlier due date.
+       Their cause has not been found.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 71.7 % utilization
-       (target 99.5 %), because one group returns at most one parked head
-       per six cycles. The previous landing measured 85.7 %, and the cause of
-       the drop has not been found. Mixed lengths reach 100 %.
+     - Four 50 Gb/s groups of 64-byte frames reach 98.77 % utilization
+       (target 99.5 %). Mixed lengths reach 100 %. The projection lets a
+       group hold at most *R* of charges in the heaps and in dispatch, also
+       while its bucket has burst room, so a group that falls behind its
+       quarter of the link cannot catch up, and every cycle spent refilling
+       its heap entries is lost. Found by reasoning, not measured.
    * - ``group``
      - The group limiter unit bench finds, with its default seed: entries
        sent although entries of their list sent just ahead of them, still in
@@ -103,7 +106,7 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
      - 99.5 %
-     - 99.02 % (S3, 294.8 Mpps), 71.7 % (R2)
+     - 98.81 % (S3, 294.06 Mpps), 98.77 % (R2)
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more

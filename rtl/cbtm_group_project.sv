@@ -30,9 +30,11 @@ module cbtm_group_project
     input  class_t                                return_send_class,
     input  charge_t                               return_send_charge,
 
-    // Stage 5
-    output logic    [TOTAL_W-1:0]                 total,
-    output logic                                  over  // total lies beyond the release lead
+    // Stage 4: total and room without the sends decided in stages 3 and 4,
+    // and the counted charge of those sends, which comes late
+    output logic           [TOTAL_W-1:0]          total,
+    output logic signed    [TOTAL_W:0]            room,  // release lead less total
+    output logic           [TOTAL_W-1:0]          late_charge
 );
 
   localparam int HALF = (NUM_CLASSES + 1) / 2;
@@ -173,27 +175,18 @@ module cbtm_group_project
   end
 
   // TOTAL
-  // The room left under the release lead is kept beside the total, so the
-  // last stage needs one carry chain for the compare.
   typedef logic signed [TOTAL_W:0] room_t;
 
-  total_t total_4;
-  room_t  room_4;
-  room_t  room_next;
-
+  // The room left under the release lead is kept beside the total, so the
+  // decision needs one carry chain for the compare.
   always_ff @(posedge clk) begin
-    total_4 <= low_sum + high_sum + TOTAL_W'(base_3) + sent_3 + late[3];
-    room_4  <= room_t'(release_lead) - room_t'(low_sum) - room_t'(high_sum) - room_t'(base_3)
+    total <= low_sum + high_sum + TOTAL_W'(base_3) + sent_3 + late[3];
+    room  <= room_t'(release_lead) - room_t'(low_sum) - room_t'(high_sum) - room_t'(base_3)
         - room_t'(sent_3) - room_t'(late[3]);
   end
 
-  // DECISION INPUT
-  // The sends of this cycle arrive late, after the decisions that make them.
-  assign room_next = room_4 - room_t'(late[STAGES]) - room_t'(fresh);
-
-  always_ff @(posedge clk) begin
-    total <= total_4 + late[STAGES] + fresh;
-    over  <= room_next < 0;
-  end
+  // The sends of the last two cycles arrive late, after the decisions that
+  // make them.
+  assign late_charge = late[STAGES] + fresh;
 
 endmodule
