@@ -156,6 +156,8 @@ module cbtm_group
   group_contract_t contract_rd;
   side_contract_t  side_contract_rd;
   interval_t       admit_sustain_rd;
+  group_t          return_sustain_group;
+  interval_t       return_sustain_rd;
 
   cbtm_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
@@ -194,6 +196,19 @@ module cbtm_group
       .rd_en  (1'b1),
       .rd_addr(admit_rd_group),
       .rd_data(admit_sustain_rd)
+  );
+
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(INTERVAL_W)
+  ) u_return_sustain_ram (
+      .clk    (clk),
+      .wr_en  (contract_we),
+      .wr_addr(contract_wr_group),
+      .wr_data(contract_wr_data.sustain),
+      .rd_en  (1'b1),
+      .rd_addr(return_sustain_group),
+      .rd_data(return_sustain_rd)
   );
 
   cbtm_ram_1r1w #(
@@ -569,6 +584,7 @@ module cbtm_group
   logic                return_list_step;
   logic                return_list_more;
   charge_t             return_list_charge;
+  len_t                return_list_wire_len;
   logic                return_list_remove;
   sched_entry_t        return_list_item;
 
@@ -586,6 +602,7 @@ module cbtm_group
       .return_step      (return_list_step),
       .return_more      (return_list_more),
       .return_charge    (return_list_charge),
+      .return_wire_len  (return_list_wire_len),
       .return_remove    (return_list_remove),
       .return_item      (return_list_item),
       .nonempty         (nonempty)
@@ -593,10 +610,6 @@ module cbtm_group
 
   // A head removed from its list is sent. A drained head has charge 0, and
   // its group stays disabled while it is in the return pipeline.
-  assign return_send_valid  = return_list_remove && enabled[return_list_item.entry.group];
-  assign return_send_group  = return_list_item.entry.group;
-  assign return_send_class  = return_list_item.entry.cls;
-  assign return_send_charge = return_list_item.charge;
 
   // TIMERS
   logic   admit_arm_valid;
@@ -746,6 +759,8 @@ module cbtm_group
       .read_added_admit   (return_added),
       .read_added_return  (return_readded),
       .read_retired       (return_retired),
+      .sustain_group      (return_sustain_group),
+      .sustain            (return_sustain_rd),
       .admit_send_valid   (admit_send_valid),
       .admit_send_group   (admit_send_group),
       .admit_send_class   (admit_send_class),
@@ -759,12 +774,17 @@ module cbtm_group
       .list_step          (return_list_step),
       .list_more          (return_list_more),
       .list_charge        (return_list_charge),
+      .list_wire_len      (return_list_wire_len),
       .list_remove        (return_list_remove),
       .list_item          (return_list_item),
       .arm_valid          (return_arm_valid),
       .arm_group          (return_arm_group),
       .arm_offset         (return_arm_offset),
       .arm_space          (return_arm_space),
+      .sent_valid         (return_send_valid),
+      .sent_group         (return_send_group),
+      .sent_class         (return_send_class),
+      .sent_charge        (return_send_charge),
       .out_valid          (head_valid),
       .out_data           (head_data),
       .out_ready          (head_ready),

@@ -278,6 +278,7 @@ module cbtm_group_admit
   logic        [TOTAL_W-1:0] total_4;
   logic signed [  TOTAL_W:0] room_4;
   logic        [TOTAL_W-1:0] late_charge_4;
+  logic        [TOTAL_W-1:0] fresh_charge_4;
   logic        [TOTAL_W-1:0] total_5;
   logic                      over_5;
   time_t                     wait_5;
@@ -307,12 +308,13 @@ module cbtm_group_admit
       .return_send_charge(return_send_charge),
       .total             (total_4),
       .room              (room_4),
-      .late_charge       (late_charge_4)
+      .late_charge       (late_charge_4),
+      .fresh_charge      (fresh_charge_4)
   );
 
   always_ff @(posedge clk) begin
-    total_5 <= total_4 + late_charge_4;
-    over_5  <= room_4 < $signed({1'b0, late_charge_4});
+    total_5 <= total_4 + late_charge_4 + fresh_charge_4;
+    over_5  <= room_4 < $signed({1'b0, late_charge_4 + fresh_charge_4});
   end
 
   assign wait_5 = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);

@@ -136,30 +136,47 @@ module cbtm_group_charge
 
   // READERS
   // A reader sees every add taken up to the cycle before its read. Later
-  // adds are forwarded by the projection from the send decisions.
+  // adds are forwarded by the projection from the send decisions. Readers
+  // forward the add writes alone, from flops, because no reader is served
+  // before the init sweep ends.
   group_t first_group_1;
   group_t second_group_1;
+  logic   add_last_en;
+  group_t add_last_group;
+  class_t add_last_class;
+  sum_t   add_last_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      add_last_en <= 1'b0;
+    end else begin
+      add_last_en <= add_valid_2;
+    end
+  end
 
   always_ff @(posedge clk) begin
     first_group_1  <= first_group;
     second_group_1 <= second_group;
+    add_last_group <= add_group_2;
+    add_last_class <= add_class_2;
+    add_last_sum   <= sum_2;
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       first_sum[c]  = first_rd[c];
       second_sum[c] = second_rd[c];
-      if (last_en && last_class[c] && last_group == first_group_1) begin
-        first_sum[c] = last_sum;
+      if (add_last_en && add_last_class == class_t'(c) && add_last_group == first_group_1) begin
+        first_sum[c] = add_last_sum;
       end
-      if (write_en && write_class[c] && write_group == first_group_1) begin
-        first_sum[c] = write_sum;
+      if (add_valid_2 && add_class_2 == class_t'(c) && add_group_2 == first_group_1) begin
+        first_sum[c] = sum_2;
       end
-      if (last_en && last_class[c] && last_group == second_group_1) begin
-        second_sum[c] = last_sum;
+      if (add_last_en && add_last_class == class_t'(c) && add_last_group == second_group_1) begin
+        second_sum[c] = add_last_sum;
       end
-      if (write_en && write_class[c] && write_group == second_group_1) begin
-        second_sum[c] = write_sum;
+      if (add_valid_2 && add_class_2 == class_t'(c) && add_group_2 == second_group_1) begin
+        second_sum[c] = sum_2;
       end
     end
   end

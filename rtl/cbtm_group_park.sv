@@ -22,6 +22,7 @@ module cbtm_group_park
     input  logic                                      return_step,
     output logic                                      return_more,
     output charge_t                                   return_charge,  // of the stage 4 head
+    output len_t                                      return_wire_len,  // of the stage 4 head
     input  logic                                      return_remove,
     output sched_entry_t                              return_item,
 
@@ -289,6 +290,7 @@ module cbtm_group_park
 
   assign return_more = return_valid_4 && return_head_4 != walk_tail_4;
   assign return_charge = payload_rd.charge;
+  assign return_wire_len = payload_rd.entry.wire_len;
 
   always_ff @(posedge clk) begin
     link_5 <= link_4;

@@ -31,10 +31,11 @@ module cbtm_group_project
     input  charge_t                               return_send_charge,
 
     // Stage 4: total and room without the sends decided in stages 3 and 4,
-    // and the counted charge of those sends, which comes late
+    // and the counted charges of those sends, which come late
     output logic           [TOTAL_W-1:0]          total,
     output logic signed    [TOTAL_W:0]            room,  // release lead less total
-    output logic           [TOTAL_W-1:0]          late_charge
+    output logic           [TOTAL_W-1:0]          late_charge,  // sends of stage 3
+    output logic           [TOTAL_W-1:0]          fresh_charge  // sends of stage 4
 );
 
   localparam int HALF = (NUM_CLASSES + 1) / 2;
@@ -123,14 +124,34 @@ module cbtm_group_project
         + TOTAL_W'(counted_charge(now_send[1], group_at[STAGES], cls_at[STAGES], paused));
   end
 
-  // DIFFERENCES
-  // Only the unpaused classes at or above the entry's class count, so a
-  // paused or starved lower class never holds the entry back.
-  sum_t   [NUM_CLASSES-1:0] owed;
+  // OWED CHARGES
+  // The sum over the counted classes of added less retired stays below
+  // 2^SUM_W, because a group never owes more than one charge per queue, so
+  // the whole sum is taken modulo 2^SUM_W in carry-save form and each class
+  // needs no carry chain of its own. A retired sum enters as its complement,
+  // and the ones that complete each negation are added in stage 2.
+  typedef logic [$clog2(NUM_CLASSES+1)-1:0] count_t;
+
   logic   [NUM_CLASSES-1:0] counted;
-  time_t                    base;
   time_t                    offset;
+  sum_t                     low_save;
+  sum_t                     low_carry;
+  sum_t                     high_save;
+  sum_t                     high_carry;
+  sum_t                     low_save_2;
+  sum_t                     low_carry_2;
+  sum_t                     high_save_2;
+  sum_t                     high_carry_2;
+  count_t                   ones;
+  count_t                   ones_2;
+  time_t                    base;
   total_t                   sent_2;
+
+  function automatic void compress(input sum_t x, input sum_t y, input sum_t z, output sum_t save,
+                                   output sum_t carry);
+    save  = x ^ y ^ z;
+    carry = ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
 
   assign offset = eligible - now;
 
@@ -140,38 +161,61 @@ module cbtm_group_project
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    sum_t class_save;
+    sum_t class_carry;
+    low_save   = '0;
+    low_carry  = '0;
+    high_save  = '0;
+    high_carry = '0;
+    ones       = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      owed[c] <= counted[c] ? added_admit[c] + added_return[c] - retired[c] : '0;
+      if (counted[c]) begin
+        compress(added_admit[c], added_return[c], ~retired[c], class_save, class_carry);
+        ones = ones + 1'b1;
+      end else begin
+        class_save  = '0;
+        class_carry = '0;
+      end
+      if (c < HALF) begin
+        compress(low_save, low_carry, class_save, low_save, low_carry);
+        compress(low_save, low_carry, class_carry, low_save, low_carry);
+      end else begin
+        compress(high_save, high_carry, class_save, high_save, high_carry);
+        compress(high_save, high_carry, class_carry, high_save, high_carry);
+      end
     end
-    base   <= (full || offset >= AHEAD_WINDOW) ? '0 : offset;
-    sent_2 <= late[1];
   end
 
-  // PARTIAL SUMS
-  total_t low_next;
-  total_t high_next;
-  total_t low_sum;
-  total_t high_sum;
+  always_ff @(posedge clk) begin
+    low_save_2   <= low_save;
+    low_carry_2  <= low_carry;
+    high_save_2  <= high_save;
+    high_carry_2 <= high_carry;
+    ones_2       <= ones;
+    base         <= (full || offset >= AHEAD_WINDOW) ? '0 : offset;
+    sent_2       <= late[1];
+  end
+
+  // OWED SUM
+  sum_t   owed_next;
+  sum_t   owed_3;
   time_t  base_3;
   total_t sent_3;
 
   always_comb begin
-    low_next  = '0;
-    high_next = '0;
-    for (int c = 0; c < HALF; c++) begin
-      low_next = low_next + TOTAL_W'(owed[c]);
-    end
-    for (int c = HALF; c < NUM_CLASSES; c++) begin
-      high_next = high_next + TOTAL_W'(owed[c]);
-    end
+    sum_t save;
+    sum_t carry;
+    compress(low_save_2, low_carry_2, high_save_2, save, carry);
+    compress(save, carry, high_carry_2, save, carry);
+    compress(save, carry, sum_t'(ones_2), save, carry);
+    owed_next = save + carry;
   end
 
   always_ff @(posedge clk) begin
-    low_sum  <= low_next;
-    high_sum <= high_next;
-    base_3   <= base;
-    sent_3   <= sent_2 + late[2];
+    owed_3 <= owed_next;
+    base_3 <= base;
+    sent_3 <= sent_2 + late[2];
   end
 
   // TOTAL
@@ -180,13 +224,14 @@ module cbtm_group_project
   // The room left under the release lead is kept beside the total, so the
   // decision needs one carry chain for the compare.
   always_ff @(posedge clk) begin
-    total <= low_sum + high_sum + TOTAL_W'(base_3) + sent_3 + late[3];
-    room  <= room_t'(release_lead) - room_t'(low_sum) - room_t'(high_sum) - room_t'(base_3)
-        - room_t'(sent_3) - room_t'(late[3]);
+    total <= TOTAL_W'(owed_3) + TOTAL_W'(base_3) + sent_3 + late[3];
+    room  <= room_t'(release_lead) - room_t'(owed_3) - room_t'(base_3) - room_t'(sent_3)
+        - room_t'(late[3]);
   end
 
   // The sends of the last two cycles arrive late, after the decisions that
   // make them.
-  assign late_charge = late[STAGES] + fresh;
+  assign late_charge  = late[STAGES];
+  assign fresh_charge = fresh;
 
 endmodule

@@ -42,6 +42,11 @@ module cbtm_group_return
     input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_return,
     input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_retired,
 
+    // Sustained interval of the group of the element entering stage 4,
+    // answered in stage 4
+    output group_t                                    sustain_group,
+    input  interval_t                                 sustain,
+
     // Charged sends decided in this cycle, for the projection
     input  logic                                      admit_send_valid,
     input  group_t                                    admit_send_group,
@@ -58,6 +63,7 @@ module cbtm_group_return
     output logic                                      list_step,
     input  logic                                      list_more,
     input  charge_t                                   list_charge,
+    input  len_t                                      list_wire_len,
     output logic                                      list_remove,
     input  sched_entry_t                              list_item,
 
@@ -66,6 +72,12 @@ module cbtm_group_return
     output group_t                                    arm_group,
     output time_t                                     arm_offset,
     input  logic                                      arm_space,
+
+    // Charged sends of this side, one cycle after their decision
+    output logic                                      sent_valid,
+    output group_t                                    sent_group,
+    output class_t                                    sent_class,
+    output charge_t                                   sent_charge,
 
     // Heads for the scheduler
     output logic                                      out_valid,
@@ -106,6 +118,8 @@ module cbtm_group_return
   logic                  kill_valid;
   logic                  kill_found;
   group_t                kill_group;
+  logic                  recharged_valid;
+  group_t                recharged_group;
 
   // A departure that leaves E_g within the release lead asks even when a
   // timer is armed, because a bucket with burst room can make the timer late.
@@ -163,6 +177,9 @@ module cbtm_group_return
       if (again_valid) begin
         request[again_group] <= 1'b1;
       end
+      if (recharged_valid) begin
+        request[recharged_group] <= 1'b1;
+      end
     end
   end
 
@@ -173,6 +190,7 @@ module cbtm_group_return
   // after its read, so it parks the group's entries for RECENT cycles more,
   // and no new entry overtakes a returned head or misses its charge.
   logic                        send_5;
+  logic                        send_6;
   pass_t                       pass_5;
   logic                        pop;
   group_t                      flight_group[OUT_DEPTH];
@@ -272,7 +290,7 @@ module cbtm_group_return
   );
 
   always_comb begin
-    in_flight = '0;
+    in_flight = $bits(in_flight)'(send_6);
     for (int s = 1; s <= STAGES; s++) begin
       in_flight = in_flight + $bits(in_flight)'(stage_valid[s]);
     end
@@ -399,6 +417,7 @@ module cbtm_group_return
   total_t  total_4;
   room_t   room_4;
   total_t  late_charge_4;
+  total_t  fresh_charge_4;
   total_t  pass_total_5;
   room_t   pass_room_5;
   logic    pass_over_5;
@@ -439,16 +458,18 @@ module cbtm_group_return
       .return_send_charge(return_send_charge),
       .total             (total_4),
       .room              (room_4),
-      .late_charge       (late_charge_4)
+      .late_charge       (late_charge_4),
+      .fresh_charge      (fresh_charge_4)
   );
 
   assign charge_5 = pass_5.drain ? '0 : list_item.charge;
   assign after_over_5 = room_t'(charge_5) > room_5;
 
   // A pass at stage 5 takes the projection, a step the chain of the head
-  // ahead of it. The stage 4 room of a pass, without the late charge, misses
-  // no send of its group, because admission parks the group while it is in
-  // a pass.
+  // ahead of it. No send of a group is decided while it is in a pass, because
+  // admission parks the group and the return side takes it only when none of
+  // its heads is in flight, so the late charges of a pass are zero. A pass
+  // that sees one all the same is held as over, which is safe.
   assign total_5 = pass_5.step ? step_total_5 : pass_total_5;
   assign room_5  = pass_5.step ? step_room_5 : pass_room_5;
   assign over_5  = pass_5.step ? step_over_5 : pass_over_5;
@@ -464,9 +485,9 @@ module cbtm_group_return
   end
 
   always_ff @(posedge clk) begin
-    pass_total_5 <= total_4 + late_charge_4;
-    pass_room_5  <= room_4 - room_t'(late_charge_4);
-    pass_over_5  <= room_4 < room_t'(late_charge_4);
+    pass_total_5 <= total_4;
+    pass_room_5  <= room_4;
+    pass_over_5  <= room_4 < 0 || late_charge_4 != '0 || fresh_charge_4 != '0;
     step_total_5 <= total_5 + TOTAL_W'(charge_5);
     step_room_5  <= room_5 - room_t'(charge_5);
     step_over_5  <= after_over_5;
@@ -480,7 +501,7 @@ module cbtm_group_return
   // RETRY_GAP beyond the lead, because only a departure can change that, and
   // a departure asks again by itself.
   logic   valid_5;
-  logic   sent_last;
+  logic   recharged_6;
   logic   cancelled_5;
   logic   live_5;
   logic   stop_5;
@@ -489,11 +510,10 @@ module cbtm_group_return
   total_t after_5;
   total_t wait_5;
   total_t retry_floor;
-  sched_entry_t item_5;
 
   assign pass_5 = stage_pass[STAGES];
   assign valid_5 = stage_valid[STAGES];
-  assign cancelled_5 = pass_5.step && !sent_last;
+  assign cancelled_5 = pass_5.step && (!send_6 || recharged_6);
   assign live_5 = valid_5 && pass_5.found && !cancelled_5;
   assign stop_5 = live_5 && pending[pass_5.group];
   assign held_5 = live_5 && !pass_5.drain && class_paused[pass_5.cls];
@@ -515,20 +535,7 @@ module cbtm_group_return
   assign done_group = pass_5.group;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sent_last <= 1'b0;
-    end else begin
-      sent_last <= send_5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
     retry_floor <= TOTAL_W'(release_lead) + RETRY_GAP;
-  end
-
-  always_comb begin
-    item_5 = list_item;
-    item_5.charge = charge_5;
   end
 
   always_comb begin
@@ -557,19 +564,75 @@ module cbtm_group_return
     end
   end
 
+  // STAGE 6: CHARGE AND SEND
+  // A head is charged under the group contract in force at its send, which
+  // a commit since its admission may have changed. The charge is taken from
+  // the head's wire length and the interval read in stage 3, and when it
+  // differs from the one stored at admission, the step behind it, decided on
+  // the stored charge, is cancelled and the group asks again.
+  localparam int ITEM_W = $bits(sched_entry_t);
+
+  product_t     charge_product;
+  charge_t      charge_6;
+  charge_t      stored_6;
+  logic         drain_6;
+  sched_entry_t item_6;
+  sched_entry_t fifo_item;
+
+  assign sustain_group = spawn ? pass_4.group : stage_pass[3].group;
+
+  cbtm_group_mult #(
+      .ROUND_UP(1'b1)
+  ) u_charge_mult (
+      .clk     (clk),
+      .wire_len(list_wire_len),
+      .interval(sustain),
+      .product (charge_product)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      send_6 <= 1'b0;
+    end else begin
+      send_6 <= send_5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_6   <= list_item;
+    stored_6 <= list_item.charge;
+    drain_6  <= pass_5.drain;
+  end
+
+  assign charge_6 = drain_6 ? '0 : CHARGE_W'(charge_product >> FRAC_W);
+  assign recharged_6 = send_6 && !drain_6 && charge_6 != stored_6;
+  assign recharged_valid = recharged_6;
+  assign recharged_group = item_6.entry.group;
+
+  always_comb begin
+    fifo_item = item_6;
+    fifo_item.charge = charge_6;
+  end
+
+  assign sent_valid  = send_6 && !drain_6;
+  assign sent_group  = item_6.entry.group;
+  assign sent_class  = item_6.entry.cls;
+  assign sent_charge = charge_6;
+
   // OUTPUT FIFO
-  // Room for every pass in the pipeline is reserved at the take.
+  // Room for every element in the pipeline is reserved at the take and at
+  // each step.
   logic fifo_in_ready;
 
   cbtm_fifo #(
-      .WIDTH($bits(sched_entry_t)),
+      .WIDTH(ITEM_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (send_5),
+      .in_valid (send_6),
       .in_ready (fifo_in_ready),
-      .in_data  (item_5),
+      .in_data  (fifo_item),
       .out_valid(out_valid),
       .out_ready(out_ready),
       .out_data (out_data),
