@@ -745,6 +745,8 @@ module cbtm_group
       .applied_group      (applied_group),
       .admit_request_valid(admit_request_valid),
       .admit_request_group(admit_request_group),
+      .retire_valid       (bounce_retire_valid && !grp.upd_valid),
+      .retire_group       (bounce_retire_group),
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),

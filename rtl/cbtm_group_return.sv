@@ -23,6 +23,8 @@ module cbtm_group_return
     input  group_t                                    applied_group,
     input  logic                                      admit_request_valid,
     input  group_t                                    admit_request_group,
+    input  logic                                      retire_valid,  // a bounce gives up its charge
+    input  group_t                                    retire_group,
 
     // Group flags
     input  logic         [NUM_GROUPS-1:0]             enabled,
@@ -109,6 +111,7 @@ module cbtm_group_return
   logic [NUM_GROUPS-1:0] in_pass;
   logic [NUM_CLASSES-1:0] paused_before;
   logic [NUM_CLASSES-1:0] resumed;
+  logic [NUM_CLASSES-1:0] newly_paused;
   logic                  take;
   group_t                take_group;
   logic                  again_valid;
@@ -129,6 +132,7 @@ module cbtm_group_return
   assign depart_offset = depart_eligible - now;
   assign depart_near = depart_offset >= AHEAD_WINDOW || depart_offset <= TIME_W'(release_lead);
   assign resumed = paused_before & ~class_paused;
+  assign newly_paused = class_paused & ~paused_before;
   assign in_return = in_pass;
 
   always_ff @(posedge clk) begin
@@ -144,8 +148,13 @@ module cbtm_group_return
       request <= '0;
       in_pass <= '0;
     end else begin
+      // A pause leaves the charges of its class out of the lower classes, so
+      // their parked heads may pass without any departure.
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if ((nonempty[g] & resumed) != '0) begin
+          request[g] <= 1'b1;
+        end
+        if (newly_paused != '0 && (nonempty[g] & ~class_paused) != '0) begin
           request[g] <= 1'b1;
         end
       end
@@ -173,6 +182,9 @@ module cbtm_group_return
       end
       if (admit_request_valid) begin
         request[admit_request_group] <= 1'b1;
+      end
+      if (retire_valid && nonempty[retire_group] != '0) begin
+        request[retire_group] <= 1'b1;
       end
       if (again_valid) begin
         request[again_group] <= 1'b1;
