@@ -510,8 +510,9 @@ Cycle  Pick-time lookup
 Dispatch writes the group state back two cycles after each handshake. The
 limiter takes that write only for an enabled group, so a disabled group keeps
 its state as if it had no departures. The group state has four copies written
-in lockstep (pick, side, admission and return), and the contract has three
-(pick, side with generation and τ, admission with *I_s*). The enable bits are
+in lockstep (pick, side, admission and return), and the contract has four
+(pick, side with generation and τ, admission with *I_s* and return with
+*I_s*). The enable bits are
 also kept in flops.
 
 A group commit is recorded at once and applied later (see "Commits and
@@ -999,7 +1000,10 @@ write heads in one cycle. A list's head select flop is cleared by an
 admission head write and set by a return head write.
 
 A charge sum never exceeds ``NUM_QUEUES`` charges of below 2\ :sup:`38`
-ticks, so 51 bits keep the difference of the two monotonic sums exact.
+ticks, so 51 bits keep the difference of the two monotonic sums exact. A
+group owes at most one charge per queue over all its classes, so the sum of
+these differences over any set of classes is also below 2\ :sup:`51` and
+exact modulo 2\ :sup:`51`.
 
 Projected group eligibility
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1019,14 +1023,26 @@ or paused class never holds another class back. *E_p* ignores the burst
 tolerance, so it errs on the late side.
 
 ``cbtm_group_project`` forms *E_p* − ``now`` from the three charge answers,
-the stored *E_g* and the full flag in four register stages: the class
-differences, two partial sums, the total with the *E_g* offset, and the last
-forwarded sends with the compare against *R*. No stage has more than one
-wide carry chain after a RAM read.
+the stored *E_g* and the full flag in three register stages, and each user
+registers the fourth:
 
-A charge is added in the cycle its send is decided, by admission in its
-stage 5 and by the return pipeline in its stage 5, each into a bank of its
-own. Departure updates and bounces retire charges into the third bank. A
+1. The counted classes (unpaused, at or above the entry's class) are
+   compressed in carry-save form modulo 2\ :sup:`51`, the retired sums as
+   complements, into two pairs of vectors. No class difference has a carry
+   chain of its own.
+2. The pairs and the ones of the complements are summed into the owed total.
+3. The total and the room (*R* less the total) with the *E_g* offset and the
+   forwarded sends.
+4. In the user: the sends of the last two cycles (``late_charge`` and
+   ``fresh_charge``) are added, and the room is compared with zero.
+
+The readers of the charge banks forward only add writes, from flops,
+because no reader is served before the init sweep ends. The init select
+therefore stays off the read path.
+
+A charge is added by admission in the cycle its send is decided (stage 5)
+and by the return pipeline one cycle after its decision (stage 6), each into
+a bank of its own. Departure updates and bounces retire charges into the third bank. A
 bounce retire waits in a register for a cycle without a departure update.
 Each bank reads its old sum in the cycle of the add, forwards and adds in
 the next, and writes the registered sum in the third, so every forward into a
@@ -1042,7 +1058,12 @@ cycle. A send in the decision cycle itself cannot be forwarded, so when
 admission and return decide a send of the same group in one cycle and the
 return's class counts for the admission entry, the admission entry parks and
 asks for a return pass. Two passes of one group are never in the return
-pipeline together, so returns need no such rule.
+pipeline together, so returns need no such rule. No send of a group is
+decided while a pass of it is in stages 1 to 4, because admission parks the
+group's entries and a group is taken only when none of its heads is in
+flight. The return side therefore leaves the late charges out of its stage 5
+registers, which keeps the admission decision off its carry chains, and a
+pass that sees a late charge all the same is held as over.
 
 The reads of *E_g*, full, *I_s* and the three charge sums in cycle *r* all
 show the state at the end of cycle *r* − 1. A departure update writes *E_g*
@@ -1092,7 +1113,9 @@ A group is put on the return request set by:
 
 - its timer
 - a departure update, when the group has parked entries and either no timer
-  is armed or its new *E_g* lies within *R*
+  is armed or its new *E_g* lies within *R*, or when an entry of the group
+  parks in the eight cycles after such an update, because that entry may
+  have read the group state before it
 - the resume of a class, for every group with a non-empty list of that class
 - an applied commit
 - an admission that parked behind older entries
@@ -1100,6 +1123,12 @@ A group is put on the return request set by:
   pending commit or a paused class
 - a pass that lost its stage 3 slot to a walk step
 - a timer that could not be armed because its arm FIFO was full
+- a bounce retire, when the group has parked entries, because the retired
+  charge can open the group without a departure
+- the pause of a class, for every group with a non-empty list of an
+  unpaused class, because the paused class's charges leave the projection of
+  the classes below it
+- a head whose charge changed at its send (below)
 
 =====  ==============================================================================
 Stage  Return
@@ -1107,9 +1136,10 @@ Stage  Return
 0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row
 1      choose the highest unpaused class with a non-empty list (any class when draining), read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, note whether *E_g* is behind ``now``
-3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step
-4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step
-5      send the head with its charge and write the new head (or clear non-empty), or arm the timer
+3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
+4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step, start ⌈\ *w* · *I_s*\ ⌉
+5      decide, write the new head (or clear non-empty), or arm the timer
+6      charge the head under the contract in force, add the charge, write the return FIFO
 =====  ==============================================================================
 
 Passes of different groups overlap, so the pipeline starts one pass per
@@ -1133,6 +1163,15 @@ its own heads exactly. A step is sent only when the element ahead of it was
 sent in the previous cycle, so a list leaves in order. A draining walk skips
 the room test.
 
+A head is charged in stage 6 under the group contract in force at its send,
+from its wire length and the interval read in stage 3 (a third copy of *I_s*
+in the group limiter). The charge stored at admission differs only when a
+commit of the group came after the head's admission. The step behind such a
+head was decided on the stored charge, so it is cancelled and the group asks
+again, and the next pass reads the sums with the new charge. The step
+decision in stage 4 keeps the stored charge, which is the recomputed one for
+every head admitted under the contract in force.
+
 The last element of a walk decides what follows:
 
 - sent with *E_p* plus its charge still within *R*, or draining: a return
@@ -1147,10 +1186,13 @@ reduces. A timer at its projection would fire again at once, so its timer is
 set at least 64 cycles (320,000 ticks) beyond *R*. Each departure update of
 the group asks again earlier, because the new *E_g* then lies within *R*.
 
-A group is not taken while it is in the pipeline or while one of its heads
-waits in the return FIFO. A head's charge is added at its insert, and a read
-in the next cycle sees it, so a new pass never misses the charges of the
-group's earlier heads. For admission a group is busy over the same time and
+A group is not taken while it is in the pipeline, while one of its heads
+waits in stage 6 or in the return FIFO, or while admission holds a charged
+send of it in its output FIFO (a ring of the groups of those sends), so a
+later entry of the same list cannot reach the scheduler first through a
+return. A head's charge is added in stage 6,
+and a read in the next cycle sees it, so a new pass never misses the charges
+of the group's earlier heads. For admission a group is busy over the same time and
 for eight cycles more, because admission decides five cycles after its read.
 Admission sees every list of a busy group as non-empty, so a new entry of the
 group is appended behind the heads on their way to the scheduler instead of
@@ -1297,8 +1339,9 @@ Departures from the reviewed plan
   decision cycle parks.
 - A bounce takes the admission pipeline, which does the push, and locks its
   group out of the return pipeline from the merge to the push.
-- A parked entry keeps the charge computed at its admission, also across a
-  commit, and a drained entry goes out with charge 0.
+- A returned head is charged again at its send, so a commit between its
+  admission and its return changes its charge. A drained entry goes out with
+  charge 0.
 - A departure update also asks for a return when its new *E_g* lies within
   *R*, even with a timer armed, because a bucket with burst room can leave the
   armed timer late.

@@ -406,26 +406,33 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        forwarding and can miss one write.
      - high
      - Each decision takes *E_g*, the full flag and the charge sums from one
-       cycle (``doc/interface.rst``, "Group parking"). Not built on the
-       main line.
-     - directed cases of ``group``. They pass on the main line's RTL, so no
-       test shows this fault yet
+       cycle (``doc/interface.rst``, "Group parking"). Charges are added at
+       the send decisions, and the projection forwards the sends decided
+       after its read.
+     - directed cases "stale admission read", "stale return read" and "stale
+       read after a commit" of ``group``. They passed on the earlier RTL as
+       well, so no test has shown this fault
    * - L4
      - A scrub write made between a commit's read and its write is
        overwritten by the commit, which can put back a time the scrub
        clamped. After a wrap that time reads as far ahead and holds the group.
      - high
      - A scrub visit and a commit switch of one group take effect one after
-       the other. Not built on the main line.
-     - directed case "scrub against commits" of ``group`` (fails and is
-       listed)
+       the other. The scrubber is not granted its read while the group is
+       switched, and a group is not switched from the scrubber's read to its
+       write.
+     - directed case "scrub against commits" of ``group`` (passes with seed
+       1)
    * - L5
      - A parked entry keeps the charge of its admission across a commit,
        while the specification charges the contract active when the entry is
        sent.
      - medium
-     - Recompute the charge at the send from the active contract. Not built.
-     - directed case of ``group`` (fails and is listed)
+     - The return pipeline charges each head again at its send, from its
+       wire length and the active *I_s*, and stops a walk behind a head
+       whose charge changed.
+     - directed case "charge across a commit" and the random traffic of
+       ``group`` (pass with seed 1)
    * - L6
      - A counter read or clear waits for a cycle without counter events, so
        under back-to-back departures the AXI4-Lite port stalls for hundreds

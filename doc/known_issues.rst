@@ -69,23 +69,29 @@ Failing tests
        while its bucket has burst room, so a group that falls behind its
        quarter of the link cannot catch up, and every cycle spent refilling
        its heap entries is lost. Found by reasoning, not measured.
-   * - ``group``
-     - The group limiter unit bench finds, with its default seed: entries
-       sent although entries of their list sent just ahead of them, still in
-       the limiter's output, put *E_p* beyond ``now`` + *R*; parked entries
-       that keep the charge of their admission across a commit; a parked
-       entry that reaches the scheduler ahead of an older entry of its list;
-       two groups that do not read full a scrub sweep after their buckets
-       fell behind ``now``, while their commits went on; and commits that
-       stay pending for up to 38,457 cycles while fifteen other groups keep
-       committing and nothing of the group is picked.
+   * - ``top_random_rejects``
+     - The model reports one earliest-due-date error at cycle 63,402: queue
+       229 is presented while queue 186 of group 2, with an earlier due date,
+       had been parked for more than the order window (102 cycles) after its
+       group opened (*E_g* 453,744 ticks behind ``now``, 28,160 ticks of
+       charges). The test passes on the line before the charge forwarding
+       and the return walk were merged. The cause has not been found.
+   * - ``dispatch``, ``dispatch-window-edge``
+     - The bench expects a bounced command to reach the scheduler again with
+       the charge it carried. The limiter charges it again at its send under
+       the contract in force, as ``doc/interface.rst`` ("Group parking")
+       requires, so the bench reports entries whose carried charge was 0
+       (cycle 627, queue 2, first case). The bench also reports commands that
+       never departed and are held by the limiter at the end of a phase (1 at
+       cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
+       The window edge run fails in the same earlier phases.
    * - ``group_seeds``
-     - The same bench with seeds 2 to 11 fails for the reasons of
-       ``group``. With seeds 3 and 7 the insert handshake of the group timer
-       wheel changes its data before ready (cycles 8,749 and 7,231), with
-       seeds 4, 5, 8 and 10 a group whose projection is within *R* returns
-       no parked entry for 576 cycles, and with seeds 4 and 9 a disabled
-       group keeps parked entries longer than the bench allows.
+     - With seeds 3, 4, 5, 6 and 10 the group limiter unit bench finds a
+       group whose projection has been within *R* for 576 cycles with
+       parked entries in unpaused classes and nothing returned (seed 4:
+       group 2 from about cycle 3,440, seed 10: group 10 three times). Seeds
+       2, 7, 8, 9 and 11 and the default seed of ``group`` pass. The cause
+       has not been found.
 
 Missed targets
 --------------
@@ -228,17 +234,12 @@ Design
   bits in the reduced build and 16 × 405 at full size, above the 4,096 bits
   that the layout flow accepts outside a RAM wrapper
   (``build/synth/flop_arrays.txt`` of ``make synth``).
-- One group returns at most one parked head per six cycles, which caps a
-  single over-rate group of 64-byte frames (``top_park_r2``).
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
-- A parked entry keeps the charge computed at its admission across a group
-  commit, although the specification takes the charge of the contract
-  active when the entry is sent.
-- A head sent by a return pass and an entry of the same list sent later by
-  admission wait in different output FIFOs, and the scheduler port can take
-  the later one first.
+- A returned head whose charge changed at its send, because a commit of its
+  group came after its admission, ends its walk, and the group needs a new
+  pass for the next head. This costs one pass per list after such a commit.
 - A commit switch of a group waits while the scrubber visits that group,
   and a visit that must write waits for a cycle without a departure or
   commit write, so under back-to-back departures of other groups the commit

@@ -371,6 +371,45 @@ init write in the charge forwarding (16 loads, 413 ps). The readers need no
 init forward, because no entry is read before the sweep ends, so that select
 can come from the add flops alone. Neither change has been made.
 
+Group limiter of the reduced build with the carry-save projection
+-----------------------------------------------------------------
+
+The projection now sums the counted classes in carry-save form modulo
+2^51, so no class difference has a carry chain of its own, and the charge
+readers forward add writes only, without the init select. The return side
+takes its stage 5 registers without the late charges, which it never has,
+so the admission decision no longer runs into its carry chains. We
+synthesized the group limiter of the reduced build as a part of its own by
+hand: the read step of ``make synth`` on ``rtl/cbtm_reduced.f``, then
+``syn/synth.tcl`` on the part ``group``, then ``syn/sta_unit.tcl`` on that
+netlist with ``syn/cbtm.sdc`` and ``syn/cbtm_unit.sdc``, with the macro
+models of the read step added to its libraries. The RTL was that of
+commit ``b116831``. The group timer wheel is a black box in that run, so
+paths through it are not timed. ``make synth`` has not been run on this
+RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path group
+     - Worst slack
+     - Path
+   * - register to register
+     - +196.0 ps
+     - ``u_commit.keep_now`` to the lookup response ``rsp_eligible``
+   * - input to register
+     - +446.9 ps
+     - ``class_paused`` to ``u_admit.room_4``
+   * - register to output
+     - +632.7 ps
+     - ``admit_rd_group`` to ``direct.ready``
+
+Before the return side dropped the late charges, the same run failed by
+-137.4 ps at 15 endpoints, all in the return pass registers
+(``pass_room_5``, ``pass_total_5``, ``pass_over_5``), on paths from the
+admission decision through the forwarded send of the same cycle into a
+56-bit carry chain.
+
 Class heap of the reduced build
 -------------------------------
 

@@ -771,6 +771,7 @@ module cbtm_group
       .return_send_group  (return_send_group),
       .return_send_class  (return_send_class),
       .return_send_charge (return_send_charge),
+      .admit_out_pop      (queued_valid && queued_ready && queued_data.charge != '0),
       .list_read_valid    (return_list_read_valid),
       .list_read_list     (return_list_read_list),
       .list_step          (return_list_step),

@@ -59,6 +59,9 @@ module cbtm_group_return
     input  class_t                                    return_send_class,
     input  charge_t                                   return_send_charge,
 
+    // Charged sends of admission leaving its output FIFO, in send order
+    input  logic                                      admit_out_pop,
+
     // Parked lists
     output logic                                      list_read_valid,
     output logic         [LIST_W-1:0]                 list_read_list,
@@ -130,6 +133,29 @@ module cbtm_group_return
   time_t depart_offset;
 
   assign depart_offset = depart_eligible - now;
+
+  // An entry that read the group state before a departure can park after it
+  // with a stale projection and leave no request behind when a timer is
+  // armed. A departure that would have asked is therefore kept for RECENT
+  // cycles and asks as soon as the group has a parked entry.
+  logic   [RECENT-1:0] depart_recent_valid;
+  group_t              depart_recent_group[RECENT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      depart_recent_valid <= '0;
+    end else begin
+      depart_recent_valid <= {depart_recent_valid[RECENT-2:0],
+                              depart_valid && (!armed[depart_group] || depart_near)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    depart_recent_group[0] <= depart_group;
+    for (int r = 1; r < RECENT; r++) begin
+      depart_recent_group[r] <= depart_recent_group[r-1];
+    end
+  end
   assign depart_near = depart_offset >= AHEAD_WINDOW || depart_offset <= TIME_W'(release_lead);
   assign resumed = paused_before & ~class_paused;
   assign newly_paused = class_paused & ~paused_before;
@@ -176,6 +202,11 @@ module cbtm_group_return
       end
       if (depart_valid && nonempty[depart_group] != '0 && (!armed[depart_group] || depart_near)) begin
         request[depart_group] <= 1'b1;
+      end
+      for (int r = 0; r < RECENT; r++) begin
+        if (depart_recent_valid[r] && nonempty[depart_recent_group[r]] != '0) begin
+          request[depart_recent_group[r]] <= 1'b1;
+        end
       end
       if (applied_valid) begin
         request[applied_group] <= 1'b1;
@@ -262,6 +293,54 @@ module cbtm_group_return
 
   assign busy = in_pass | flight_set | recent_set;
 
+  // ADMISSION SENDS IN FLIGHT
+  // A group is not taken while admission holds a charged send of it in its
+  // output FIFO, so that no later entry of the same list, parked and
+  // returned, reaches the scheduler first. The ring follows that FIFO, whose
+  // charged entries leave in the order of their sends.
+  localparam int ADMIT_DEPTH = 8;  // the admission output FIFO
+
+  group_t                           admit_group[ADMIT_DEPTH];
+  logic   [ADMIT_DEPTH-1:0]         admit_valid;
+  logic   [$clog2(ADMIT_DEPTH)-1:0] admit_write;
+  logic   [$clog2(ADMIT_DEPTH)-1:0] admit_read;
+  logic   [NUM_GROUPS-1:0]        admit_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_valid <= '0;
+      admit_write <= '0;
+      admit_read  <= '0;
+    end else begin
+      if (admit_send_valid) begin
+        admit_valid[admit_write] <= 1'b1;
+        admit_write <= admit_write + 1'b1;
+      end
+      if (admit_out_pop) begin
+        admit_valid[admit_read] <= 1'b0;
+        admit_read <= admit_read + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_send_valid) begin
+      admit_group[admit_write] <= admit_send_group;
+    end
+  end
+
+  always_comb begin
+    admit_set = '0;
+    for (int f = 0; f < ADMIT_DEPTH; f++) begin
+      if (admit_valid[f]) begin
+        admit_set[admit_group[f]] = 1'b1;
+      end
+    end
+    if (admit_send_valid) begin
+      admit_set[admit_send_group] = 1'b1;
+    end
+  end
+
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
   // within one round.
@@ -277,7 +356,7 @@ module cbtm_group_return
   logic [STAGES:1] stage_valid;
   pass_t stage_pass[STAGES+1];
 
-  assign ready_set = request & ~in_pass & ~flight_set & ~pending & ~locked;
+  assign ready_set = request & ~in_pass & ~flight_set & ~admit_set & ~pending & ~locked;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
