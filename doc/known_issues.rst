@@ -58,17 +58,22 @@ Failing tests
        the group, which the model reports as out of due-date order.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       98.81 % utilization and 294.06 Mpps (targets 99.5 % and 297.6 Mpps),
-       and the model finds presentations of an entry of one group and class
-       ahead of an older entry of the same list with an earlier due date.
-       Their cause has not been found.
+       98.16 % utilization and 291.87 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model reports 456 errors, among them presentations of an
+       entry of one group and class ahead of an older entry of the same list
+       (first at cycle 621,002, group 455). Their cause has not been found.
+       Measured on the RTL of commit ``6507712`` without its eight-cycle
+       departure request.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 98.77 % utilization
-       (target 99.5 %). Mixed lengths reach 100 %. The projection lets a
-       group hold at most *R* of charges in the heaps and in dispatch, also
-       while its bucket has burst room, so a group that falls behind its
-       quarter of the link cannot catch up, and every cycle spent refilling
-       its heap entries is lost. Found by reasoning, not measured.
+     - Four 50 Gb/s groups of 64-byte frames reach 96.98 % utilization and
+       288.68 Mpps (target 99.5 %), and the model reports priority and
+       earliest-due-date errors from cycle 41,401 (queue 65 of class 1
+       presented while queue 216 of class 0 had waited too long). Mixed
+       lengths reach 100 %. The projection lets a group hold at most *R* of
+       charges in the heaps and in dispatch, also while its bucket has burst
+       room, so a group that falls behind its quarter of the link cannot
+       catch up. Measured on the RTL of commit ``6507712`` without its
+       eight-cycle departure request.
    * - ``top_random_rejects``
      - The model reports one earliest-due-date error at cycle 63,402: queue
        229 is presented while queue 186 of group 2, with an earlier due date,
@@ -86,12 +91,12 @@ Failing tests
        cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
        The window edge run fails in the same earlier phases.
    * - ``group_seeds``
-     - With seeds 3, 4, 5, 6 and 10 the group limiter unit bench finds a
+     - With seeds 3, 5, 7, 8 and 10 the group limiter unit bench finds a
        group whose projection has been within *R* for 576 cycles with
-       parked entries in unpaused classes and nothing returned (seed 4:
-       group 2 from about cycle 3,440, seed 10: group 10 three times). Seeds
-       2, 7, 8, 9 and 11 and the default seed of ``group`` pass. The cause
-       has not been found.
+       parked entries in unpaused classes and nothing returned (seed 7:
+       group 0 at cycles 4,025 and 5,964, seed 8: group 54 at cycle
+       124,350). Seeds 2, 4, 6, 9 and 11 and the default seed of ``group``
+       pass. The cause has not been found.
 
 Missed targets
 --------------
@@ -112,7 +117,8 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
      - 99.5 %
-     - 98.81 % (S3, 294.06 Mpps), 98.77 % (R2)
+     - 98.16 % (S3, 291.87 Mpps), 96.98 % (R2) on this line, 98.81 % and
+       98.77 % on the return walk alone before the merge
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
