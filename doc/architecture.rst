@@ -510,8 +510,9 @@ Cycle  Pick-time lookup
 Dispatch writes the group state back two cycles after each handshake. The
 limiter takes that write only for an enabled group, so a disabled group keeps
 its state as if it had no departures. The group state has four copies written
-in lockstep (pick, side, admission and return), and the contract has three
-(pick, side with generation and τ, admission with *I_s*). The enable bits are
+in lockstep (pick, side, admission and return), and the contract has four
+(pick, side with generation and τ, admission with *I_s* and return with
+*I_s*). The enable bits are
 also kept in flops.
 
 A group commit is recorded at once and applied later (see "Commits and
@@ -519,8 +520,15 @@ disable" below). The switch reads the side copies, converts with the debt
 clamp, raises *E_g* and writes about four cycles later, in a cycle without a
 departure write. The side copies are shared by the commit switch, the
 ``GROUP_STATUS`` read and the group scrubber, in that order of priority, so
-none of them takes a lookup cycle. The scrubber drops its write when any
-other write to the same group came in between.
+none of them takes a lookup cycle. The scrubber drops its write when
+another write to the same group came between its read and its write. A
+write while it still waits for the side port is in the word it reads, so it
+does not count. A scrub visit and a commit switch of one group never
+overlap: the scrubber is not granted its read while the group is being
+switched, and a group is not selected for a switch from the scrubber's read
+to its write. So neither writes back a time or a full flag that the other
+has changed. A visit dropped for a departure write needs no retry, because
+that write leaves fresh times.
 
 The full flag marks a bucket with *S_g* + τ\ *_g* behind ``now``. Then
 max(*a* − τ\ *_g*, *S_g*) is *a* − τ\ *_g* at any departure and *E_g* is
@@ -972,10 +980,12 @@ tails                          4,096 × 13, 2 copies        RAM    tail queue, o
 links                          8,192 × 13                  RAM    next queue in a parked list
 payload                        8,192 × 412                 RAM    the parked ``sched_entry_t`` with its charge
 list non-empty                 4,096 bits                  flops  one per (group, class)
-charges added                  8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
+charges added by admission     8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
+charges added by returns       8 × 512 × 51, 3 copies      RAM    as above, for the sends of the return pipeline
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
 timer armed                    512 bits                    flops  a timer is in the arm FIFOs or the timer wheel
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
+returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
 in-flight picks                512 × 4                     flops  picks looked up and not yet departed or returned
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
@@ -990,7 +1000,10 @@ write heads in one cycle. A list's head select flop is cleared by an
 admission head write and set by a return head write.
 
 A charge sum never exceeds ``NUM_QUEUES`` charges of below 2\ :sup:`38`
-ticks, so 51 bits keep the difference of the two monotonic sums exact.
+ticks, so 51 bits keep the difference of the two monotonic sums exact. A
+group owes at most one charge per queue over all its classes, so the sum of
+these differences over any set of classes is also below 2\ :sup:`51` and
+exact modulo 2\ :sup:`51`.
 
 Projected group eligibility
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1002,27 +1015,64 @@ For an entry of class *c*:
 
 *E_g* is the group's eligible time after its last departure update.
 *Q_{g,k}* is the sum of the charges ⌈\ *w* · *I_s,g*\ ⌉ of the entries of
-group *g* and class *k* that went to a heap and whose departure update or
-bounce has not been taken. It is the difference of the added and retired
-sums. A lower class and a paused class are left out, because entries of the
+group *g* and class *k* that were sent to a heap and whose departure update
+or bounce has not been taken. It is the sum of the two added banks less the
+retired one. A lower class and a paused class are left out, because entries of the
 group in those heaps are served after the entry or not at all, so a starved
 or paused class never holds another class back. *E_p* ignores the burst
 tolerance, so it errs on the late side.
 
-``cbtm_group_project`` forms *E_p* − ``now`` from the two charge answers, the
-stored *E_g* and the full flag in three register stages: the class
-differences, two partial sums, then the total with the *E_g* offset. No stage
-has more than one wide adder after a RAM read.
+``cbtm_group_project`` forms *E_p* − ``now`` from the three charge answers,
+the stored *E_g* and the full flag in three register stages, and each user
+registers the fourth:
 
-The charge banks have one adder each, fed by the scheduler insert port
-(added) and by departure updates and bounces (retired). A bounce retire waits
-in a register for a cycle without a departure update. The adder reads in
-stage 0, forwards in stage 1 and writes in stage 2. A reader sees every write
-up to its answer cycle but misses an add still in the adder, and an entry
-waiting in an output FIFO is not counted yet. Neither is an entry sent by
-either pipeline after the read. An entry that follows other entries of its
-group closely can therefore be sent with its true *E_p* beyond ``now`` + *R*,
-which ``make test-group`` reports. No forwarding covers this yet.
+1. The counted classes (unpaused, at or above the entry's class) are
+   compressed in carry-save form modulo 2\ :sup:`51`, the retired sums as
+   complements, into two pairs of vectors. No class difference has a carry
+   chain of its own.
+2. The pairs and the ones of the complements are summed into the owed total.
+3. The total and the room (*R* less the total) with the *E_g* offset and the
+   forwarded sends.
+4. In the user: the sends of the last two cycles (``late_charge`` and
+   ``fresh_charge``) are added, and the room is compared with zero.
+
+The readers of the charge banks forward only add writes, from flops,
+because no reader is served before the init sweep ends. The init select
+therefore stays off the read path.
+
+A charge is added by admission in the cycle its send is decided (stage 5)
+and by the return pipeline one cycle after its decision (stage 6), each into
+a bank of its own. Departure updates and bounces retire charges into the third bank. A
+bounce retire waits in a register for a cycle without a departure update.
+Each bank reads its old sum in the cycle of the add, forwards and adds in
+the next, and writes the registered sum in the third, so every forward into a
+reader comes from a flop. A read in cycle *r* sees every add decided up to
+cycle *r* − 1.
+
+Every decision must see every earlier send of its group, so the projection
+forwards the sends decided from the read cycle to the cycle before the
+decision. Both pipelines broadcast their charged sends (group, class and
+charge), and each projection stage adds the counted sends of the previous
+cycle for its own entry. The last stage also takes the sends of its own
+cycle. A send in the decision cycle itself cannot be forwarded, so when
+admission and return decide a send of the same group in one cycle and the
+return's class counts for the admission entry, the admission entry parks and
+asks for a return pass. Two passes of one group are never in the return
+pipeline together, so returns need no such rule. No send of a group is
+decided while a pass of it is in stages 1 to 4, because admission parks the
+group's entries and a group is taken only when none of its heads is in
+flight. The return side therefore leaves the late charges out of its stage 5
+registers, which keeps the admission decision off its carry chains, and a
+pass that sees a late charge all the same is held as over.
+
+The reads of *E_g*, full, *I_s* and the three charge sums in cycle *r* all
+show the state at the end of cycle *r* − 1. A departure update writes *E_g*
+and retires its charge in the same cycle, so a decision sees both or
+neither. A commit switch written after the read would leave the entry with
+the old contract's charge and projection. Admission therefore parks an entry
+whose group was switched from its read cycle on, and the commit's return
+request brings it back. A switch never meets a return pass, because a
+pending group is not taken and a group in the pipeline is not switched.
 
 Admission
 ~~~~~~~~~
@@ -1030,18 +1080,20 @@ Admission
 =====  ==============================================================================
 Stage  Admission
 =====  ==============================================================================
-M      merge register, read admission copies of *E_g*, *I_s* and both charge sums
-1      forward the charge writes, start ⌈\ *w* · *I_s*\ ⌉, class differences
+M      merge register, read admission copies of *E_g*, *I_s* and the three charge sums
+1      start ⌈\ *w* · *I_s*\ ⌉, class differences
 2      partial sums
 3      total, read head, head select and tail of the (*g*, *c*) list
 4      compare with *R*, forward the list writes of this and the previous cycle
-5      decide with the live enable, pending, non-empty and armed flags, then append, push or send
+5      decide with the live enable, pending, non-empty and armed flags, then append, push or send and add the charge
 =====  ==============================================================================
 
 A new entry of a disabled group goes to its heap with charge 0. An entry of an
 enabled group is appended to its list while a commit is pending, while the
-list is not empty, or while *E_p* lies beyond ``now`` + *R*. Otherwise it
-goes to its heap with its charge. A parked entry leaves a timer or a request
+list is not empty, while *E_p* lies beyond ``now`` + *R*, while the
+return pipeline sends a counted head of its group in the same cycle, or when
+a commit of its group was switched after its reads. Otherwise it goes to its
+heap with its charge. A parked entry leaves a timer or a request
 behind:
 
 - projection beyond *R* and no timer armed: a timer at *E_p*
@@ -1061,35 +1113,96 @@ A group is put on the return request set by:
 
 - its timer
 - a departure update, when the group has parked entries and either no timer
-  is armed or its new *E_g* lies within *R*
+  is armed or its new *E_g* lies within *R*, or when an entry of the group
+  parks in the eight cycles after such an update, because that entry may
+  have read the group state before it
 - the resume of a class, for every group with a non-empty list of that class
 - an applied commit
 - an admission that parked behind older entries
-- the end of a pass that sent a head and left *E_p* within *R*
+- the end of a walk that left *E_p* within *R*, or that was stopped by a
+  pending commit or a paused class
+- a pass that lost its stage 3 slot to a walk step
 - a timer that could not be armed because its arm FIFO was full
+- a bounce retire, when the group has parked entries, because the retired
+  charge can open the group without a departure
+- the pause of a class, for every group with a non-empty list of an
+  unpaused class, because the paused class's charges leave the projection of
+  the classes below it
+- a head whose charge changed at its send (below)
 
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests that are not in return, pending or locked by a bounce, read the return copies of *E_g* and both charge sums, take the non-empty row
+0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row
 1      choose the highest unpaused class with a non-empty list (any class when draining), read its head, head select and tail, class differences
-2      partial sums, forward the tail writes
-3      total, read link and payload of the head
-4      compare with *R*, forward the link writes
-5      send the head with its charge and write the new head (or clear non-empty), or arm the timer
+2      partial sums, forward the tail writes, note whether *E_g* is behind ``now``
+3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
+4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step, start ⌈\ *w* · *I_s*\ ⌉
+5      decide, write the new head (or clear non-empty), or arm the timer
+6      charge the head under the contract in force, add the charge, write the return FIFO
 =====  ==============================================================================
 
-A pass takes one head, and a group is not taken again while it is in the
-pipeline. Passes of different groups overlap, so the pipeline starts one pass
-per cycle. After a head is sent the group asks again only when *E_p* plus the
-sent charge is still within *R*, otherwise its timer is armed, so a group
-over its rate needs one pass per packet. A group is taken only when the
-return FIFO has room for every pass in flight.
+Passes of different groups overlap, so the pipeline starts one pass per
+cycle, and a group is not taken again while it is busy. A pass that will send
+its head can walk on along the same list, one head per cycle. In stage 4 it
+starts a step on the successor of its head when all of these hold:
+
+- the head is not the tail that the walk's first pass saw in stage 4, so a
+  walk never sends an entry that reached the limiter after the walk read its
+  group state
+- the element in stage 4 passes its own test, its class is not paused and no
+  commit of the group is pending
+- the charge of its head, read from the payload RAM, fits in the room left
+  (``now`` + *R* − *E_p*)
+- the output FIFO has space for the step and for everything in the pipeline
+
+The step takes the stage 3 slot, and a pass found there goes back to the
+request set. A step does not take the projection pipeline. Its *E_p* is the
+*E_p* of the element ahead of it plus that element's charge, so a walk counts
+its own heads exactly. A step is sent only when the element ahead of it was
+sent in the previous cycle, so a list leaves in order. A draining walk skips
+the room test.
+
+A head is charged in stage 6 under the group contract in force at its send,
+from its wire length and the interval read in stage 3 (a third copy of *I_s*
+in the group limiter). The charge stored at admission differs only when a
+commit of the group came after the head's admission. The step behind such a
+head was decided on the stored charge, so it is cancelled and the group asks
+again, and the next pass reads the sums with the new charge. The step
+decision in stage 4 keeps the stored charge, which is the recomputed one for
+every head admitted under the contract in force.
+
+The last element of a walk decides what follows:
+
+- sent with *E_p* plus its charge still within *R*, or draining: a return
+  request
+- sent without room, or not sent because *E_p* lies beyond *R*: a timer at
+  that projection, when none is armed
+- not sent because of a pending commit or a paused class: a return request
+
+A pass (not a step) that fails while *E_g* is behind ``now`` waits only for
+the charges of the group's entries in the heaps, which time alone never
+reduces. A timer at its projection would fire again at once, so its timer is
+set at least 64 cycles (320,000 ticks) beyond *R*. Each departure update of
+the group asks again earlier, because the new *E_g* then lies within *R*.
+
+A group is not taken while it is in the pipeline, while one of its heads
+waits in stage 6 or in the return FIFO, or while admission holds a charged
+send of it in its output FIFO (a ring of the groups of those sends), so a
+later entry of the same list cannot reach the scheduler first through a
+return. A head's charge is added in stage 6,
+and a read in the next cycle sees it, so a new pass never misses the charges
+of the group's earlier heads. For admission a group is busy over the same time and
+for eight cycles more, because admission decides five cycles after its read.
+Admission sees every list of a busy group as non-empty, so a new entry of the
+group is appended behind the heads on their way to the scheduler instead of
+overtaking them or missing their charges, and it leaves a return request or
+a timer as any parked entry does.
 
 An append that meets the removal of the last entry of the same list in
-stage 5 becomes the new head, and the list stays non-empty. The head needs no
-forwarding, because a list that was non-empty at stage 0 changes its head
-only by this pass.
+stage 5 becomes the new head, and the list stays non-empty. The head of a
+pass needs no forwarding, because a list that was non-empty at stage 0
+changes its head only by its own walk while the group is busy.
 
 Bounce
 ~~~~~~
@@ -1118,7 +1231,9 @@ register, which holds the offer to the wheel stable until the wheel takes it.
 A timer that the wheel takes late fires early at worst, and the return pass
 it starts checks the projection again. The offset is capped at
 2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
-same group in one cycle the admission side gives way.
+same group in one cycle the admission side gives way. A register between the
+arm FIFOs and the wheel takes one timer at a time, fixes its time as it is
+loaded, and holds it stable until the wheel takes it.
 
 Scheduler port
 ~~~~~~~~~~~~~~
@@ -1126,7 +1241,7 @@ Scheduler port
 The merge register (fast path), the admission FIFO and the return FIFO share
 ``to_sched``. Returned heads and the admission side take turns, a side whose
 FIFO is full goes first, and an offer not taken keeps the port until it is.
-The added charge is written at the insert handshake.
+Charges were added at the send decisions, so the port adds nothing.
 
 Commits and disable
 ~~~~~~~~~~~~~~~~~~~
@@ -1136,9 +1251,12 @@ is set, so ``group_commit_ready`` is high whenever the init sweep is done.
 A later commit of the same group replaces it, and the generation grows by one
 at the switch. The limiter counts per group the picks whose lookup was made
 and that have not yet departed (``upd_valid``) or come back (``returned``).
-A pending group with a zero count that is not in the return pipeline is
-switched, and then put on the request set. A commit recorded during its own
-group's switch keeps the group pending for another switch.
+A pending group with a zero count that is neither in the return pipeline
+nor under a scrub visit is switched, and then put on the request set. The
+search takes such groups in round-robin order from the one after the last
+switched, so a group whose commits follow each other closely cannot hold
+back the others. A commit recorded during its own group's switch keeps the
+group pending for another switch.
 
 The switch reads the old state and contract and writes the converted state
 four cycles later. A pick of the group in that time, including one in the
@@ -1162,11 +1280,15 @@ Budget
 ~~~~~~
 
 With every group over its rate each packet costs one admission with an
-append, one timer insert and release, and one return pass with a send, so the
+append, one timer insert and release, and one returned head, so the
 admission and return pipelines, the timer wheel and the tail RAMs each carry
-about 0.93 operations per cycle at 64-byte line rate. Return passes that find
-*E_p* beyond *R* after a timer are the overhead above that. This has not been
-measured yet.
+about 0.93 operations per cycle at 64-byte line rate. A walk returns one
+head per cycle for one group, so a single group can take the whole link when
+its room allows. The overhead above one element per packet is the passes
+that fail after a timer, at most one per 64 cycles per group while *E_g* is
+behind ``now`` plus one per departure update, and the passes that lose
+their slot to a step. The measured figures are in ``doc/known_issues.rst``
+and the README (``make test-top_park_s3``, ``make test-top_park_r2``).
 
 Reset
 ~~~~~
@@ -1193,19 +1315,33 @@ Departures from the reviewed plan
 - *E_p* counts only the unpaused classes of the entry's class and above. The
   plan summed every unpaused class, which let a starved lower class hold back
   the higher ones.
-- A pass takes one head. The plan's pipeline stayed on one group and sent
-  heads until *E_p* failed, which cannot overlap passes of different groups.
-  A pass that sent a head asks again or arms the timer from *E_p* plus the
-  sent charge, so no failing pass is needed after a send.
+- The plan's pipeline stayed on one group and sent heads until *E_p*
+  failed, which cannot overlap passes of different groups. Passes of
+  different groups overlap, and a pass walks on along its list only while
+  the head in stage 4 leaves room for the next one, so no failing element is
+  needed after a send.
+- A group whose heads are in the return pipeline or the return FIFO is not
+  taken again, and admission parks its new entries until eight cycles after
+  the last of them is inserted, so that no decision misses a charge and no
+  entry overtakes an older one of its list.
+- A pass that fails with *E_g* behind ``now`` arms its timer at least 64
+  cycles beyond *R* and relies on departure updates, instead of retrying
+  at its projection.
 - The heads are kept in two RAMs with a select flop per list, because
   admission and returns both write heads in one cycle.
-- Charges are added at the scheduler insert port, the single place where
-  admission and returns meet, and the sums are 51 bits with three copies per
-  bank, because the adder needs a read port of its own.
+- Charges are added at the send decisions, not at the scheduler insert
+  port, so an entry waiting in an output FIFO is already counted. Admission
+  and returns can both send in one cycle, so each adds into a bank of its
+  own. The sums are 51 bits with three copies per bank, because the adder
+  needs a read port of its own.
+- The projection forwards the sends decided after its charge read, and an
+  admission entry that meets a counted return send of its group in the
+  decision cycle parks.
 - A bounce takes the admission pipeline, which does the push, and locks its
   group out of the return pipeline from the merge to the push.
-- A parked entry keeps the charge computed at its admission, also across a
-  commit, and a drained entry goes out with charge 0.
+- A returned head is charged again at its send, so a commit between its
+  admission and its return changes its charge. A drained entry goes out with
+  charge 0.
 - A departure update also asks for a return when its new *E_g* lies within
   *R*, even with a timer armed, because a bucket with burst room can leave the
   armed timer late.

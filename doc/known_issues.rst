@@ -63,36 +63,45 @@ Failing tests
        the group, which the model reports as out of due-date order.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       99.02 % utilization and 294.8 Mpps (targets 99.5 % and 297.6 Mpps),
-       and the model finds entries of one group and class presented ahead of
-       an older entry of the same list with an earlier due date.
+       98.16 % utilization and 291.87 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model reports 456 errors, among them presentations of an
+       entry of one group and class ahead of an older entry of the same list
+       (first at cycle 621,002, group 455). Their cause has not been found.
+       Measured on the RTL of commit ``6507712`` without its eight-cycle
+       departure request.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 71.7 % utilization
-       (target 99.5 %), because one group returns at most one parked head
-       per six cycles. The previous landing measured 85.7 %, and the cause of
-       the drop has not been found. Mixed lengths reach 100 %.
-   * - ``group``
-     - The group limiter unit bench finds, with its default seed: entries
-       sent although entries of their list sent just ahead of them, still in
-       the limiter's output, put *E_p* beyond ``now`` + *R*; parked entries
-       that keep the charge of their admission across a commit; a parked
-       entry that reaches the scheduler ahead of an older entry of its list;
-       two groups that do not read full a scrub sweep after their buckets
-       fell behind ``now``, while their commits went on; and commits that
-       stay pending for up to 38,457 cycles while fifteen other groups keep
-       committing and nothing of the group is picked. In the directed case
-       "return after a burst", a class 1 entry parked behind the charge of
-       a class 0 jumbo frame stays parked 11,869 cycles after its *E_p* came
-       within *R* (bound 576), because the jumbo's departure leaves *E_g*
-       ahead of ``now`` + *R* and asks for no return pass, so the entry
-       waits for the timer armed from the jumbo's charge.
+     - Four 50 Gb/s groups of 64-byte frames reach 96.98 % utilization and
+       288.68 Mpps (target 99.5 %), and the model reports priority and
+       earliest-due-date errors from cycle 41,401 (queue 65 of class 1
+       presented while queue 216 of class 0 had waited too long). Mixed
+       lengths reach 100 %. The projection lets a group hold at most *R* of
+       charges in the heaps and in dispatch, also while its bucket has burst
+       room, so a group that falls behind its quarter of the link cannot
+       catch up. Measured on the RTL of commit ``6507712`` without its
+       eight-cycle departure request.
+   * - ``top_random_rejects``
+     - The model reports one earliest-due-date error at cycle 63,402: queue
+       229 is presented while queue 186 of group 2, with an earlier due date,
+       had been parked for more than the order window (102 cycles) after its
+       group opened (*E_g* 453,744 ticks behind ``now``, 28,160 ticks of
+       charges). The test passes on the line before the charge forwarding
+       and the return walk were merged. The cause has not been found.
+   * - ``dispatch``, ``dispatch-window-edge``
+     - The bench expects a bounced command to reach the scheduler again with
+       the charge it carried. The limiter charges it again at its send under
+       the contract in force, as ``doc/interface.rst`` ("Group parking")
+       requires, so the bench reports entries whose carried charge was 0
+       (cycle 627, queue 2, first case). The bench also reports commands that
+       never departed and are held by the limiter at the end of a phase (1 at
+       cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
+       The window edge run fails in the same earlier phases.
    * - ``group_seeds``
-     - The same bench with seeds 2 to 11 fails for the reasons of
-       ``group``. With seeds 3 and 7 the insert handshake of the group timer
-       wheel changes its data before ready (cycles 8,749 and 7,231), with
-       seeds 4, 5, 8 and 10 a group whose projection is within *R* returns
-       no parked entry for 576 cycles, and with seeds 4 and 9 a disabled
-       group keeps parked entries longer than the bench allows.
+     - With seeds 3, 5, 7, 8 and 10 the group limiter unit bench finds a
+       group whose projection has been within *R* for 576 cycles with
+       parked entries in unpaused classes and nothing returned (seed 7:
+       group 0 at cycles 4,025 and 5,964, seed 8: group 54 at cycle
+       124,350). Seeds 2, 4, 6, 9 and 11 and the default seed of ``group``
+       pass. The cause has not been found.
 
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
@@ -129,7 +138,8 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
      - 99.5 %
-     - 99.02 % (S3, 294.8 Mpps), 71.7 % (R2)
+     - 98.16 % (S3, 291.87 Mpps), 96.98 % (R2) on this line, 98.81 % and
+       98.77 % on the return walk alone before the merge
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
@@ -252,28 +262,19 @@ Design
   queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
   group parking rule of the specification forbids. The group bench reports
   the same kind of send (row ``group`` above).
-- One group returns at most one parked head per six cycles, which caps a
-  single over-rate group of 64-byte frames (``top_park_r2``).
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
-- The projection misses charges still in the charge adder or waiting in an
-  output FIFO of the group limiter, so a burst can put a few more entries of
-  a group into the heaps than the projection allows.
-- A parked entry keeps the charge computed at its admission across a group
-  commit, although the specification takes the charge of the contract
-  active when the entry is sent.
+- A returned head whose charge changed at its send, because a commit of its
+  group came after its admission, ends its walk, and the group needs a new
+  pass for the next head. This costs one pass per list after such a commit.
+- A commit switch of a group waits while the scrubber visits that group,
+  and a visit that must write waits for a cycle without a departure or
+  commit write, so under back-to-back departures of other groups the commit
+  can wait as long as the visit. No test bounds this.
 - A commit switch is cancelled and retried when a pick of its group arrives
   during its four-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
-- The admission and return copies of the group state are read without
-  forwarding, so they can miss one write. No test shows it at the ports of
-  the limiter. The directed cases of ``group`` offer an entry, or resume a
-  class with a parked head, around one departure update, around two updates
-  in consecutive cycles, and around the first update after reset that
-  clears the full flag, and the limiter parks correctly in each.
-- A scrub write of the group state made between a commit's read and its
-  write is overwritten by the commit.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
   within the lookahead once the output freed. A bounce waits while the
@@ -520,6 +521,12 @@ Timing
   clock-to-output (218 ps in the stand-in model) ahead of their output
   registers, and in the group limiter's remainder the margin to the
   60,000-cell limit is 383 cells.
+- With charges added at the send decision and forwarded into the
+  projection, the group limiter of the reduced build, synthesized alone by
+  hand (``doc/synthesis.rst``), still fails: -738.5 ps on paths from the
+  ``class_paused`` input into the stage 3 sums of the projection, and
+  -100.1 ps from register to register into ``owed``, through the init
+  select of the charge forwarding. ``make synth`` has not been run on it.
 
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads

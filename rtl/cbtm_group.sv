@@ -70,6 +70,7 @@ module cbtm_group
   logic [NUM_GROUPS-1:0] pending;
   logic [NUM_GROUPS-1:0] armed;
   logic [NUM_GROUPS-1:0] in_return;
+  logic [NUM_GROUPS-1:0] return_busy;
   logic [NUM_GROUPS-1:0] locked;
   logic [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty;
 
@@ -155,6 +156,8 @@ module cbtm_group
   group_contract_t contract_rd;
   side_contract_t  side_contract_rd;
   interval_t       admit_sustain_rd;
+  group_t          return_sustain_group;
+  interval_t       return_sustain_rd;
 
   cbtm_ram_1r1w #(
       .DEPTH(NUM_GROUPS),
@@ -193,6 +196,19 @@ module cbtm_group
       .rd_en  (1'b1),
       .rd_addr(admit_rd_group),
       .rd_data(admit_sustain_rd)
+  );
+
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_GROUPS),
+      .WIDTH(INTERVAL_W)
+  ) u_return_sustain_ram (
+      .clk    (clk),
+      .wr_en  (contract_we),
+      .wr_addr(contract_wr_group),
+      .wr_data(contract_wr_data.sustain),
+      .rd_en  (1'b1),
+      .rd_addr(return_sustain_group),
+      .rd_data(return_sustain_rd)
   );
 
   cbtm_ram_1r1w #(
@@ -375,8 +391,18 @@ module cbtm_group
   logic   side_rd_en;  // the scrubber's read
   logic   scrub_read_wanted;
 
+  // A scrub visit and a commit switch of one group never overlap, so
+  // neither writes back a state that the other has changed. The scrubber
+  // waits for a switch of its group, and a switch for a visit.
+  logic                  switching;
+  group_t                switching_group;
+  logic                  scrub_checking;
+  logic                  scrub_visiting;
+  logic [NUM_GROUPS-1:0] scrub_visited;
+
   assign status_read = status_wait && !commit_side_read;
-  assign side_rd_en = scrub_read_wanted && !commit_side_read && !status_read;
+  assign side_rd_en = scrub_read_wanted && !commit_side_read && !status_read
+      && !(switching && switching_group == scrub_group);
   assign side_port_en = commit_side_read || status_read || side_rd_en;
   assign side_rd_group = commit_side_read ? commit_side_group
       : status_read ? status_group : scrub_group;
@@ -437,6 +463,7 @@ module cbtm_group
       .back_valid    (returned.valid && returned.ready),
       .back_group    (returned.data.item.entry.group),
       .in_return     (in_return),
+      .visited       (scrub_visited),
       .side_read     (commit_side_read),
       .side_group    (commit_side_group),
       .old_s_point   (side_state_rd.s_point),
@@ -457,24 +484,33 @@ module cbtm_group
       .write_tau     (commit_contract.tau),
       .pending       (pending),
       .applied_valid (applied_valid),
-      .applied_group (applied_group)
+      .applied_group (applied_group),
+      .switching     (switching),
+      .switching_group(switching_group)
   );
 
   // CHARGES
-  // Charges are added when an entry enters its heap and retired at its
-  // departure update or its bounce, so each bank set has one writer.
-  logic    add_valid;
-  group_t  add_group;
-  class_t  add_class;
-  charge_t add_charge;
+  // Charges are added at the send decisions of admission and of returns,
+  // each into a bank of its own, and retired at the departure update or the
+  // bounce of the entry.
+  logic    admit_send_valid;
+  group_t  admit_send_group;
+  class_t  admit_send_class;
+  charge_t admit_send_charge;
+  logic    return_send_valid;
+  group_t  return_send_group;
+  class_t  return_send_class;
+  charge_t return_send_charge;
   logic    retire_valid;
   logic    bounce_retire_valid;
   group_t  bounce_retire_group;
   class_t  bounce_retire_class;
   charge_t bounce_retire_charge;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_added;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_readded;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] admit_retired;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_added;
+  logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_readded;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_retired;
 
   assign retire_valid = grp.upd_valid || bounce_retire_valid;
@@ -486,16 +522,35 @@ module cbtm_group
       .rst_n       (rst_n),
       .init_valid  (!init_done),
       .init_group  (init_group),
-      .add_valid   (add_valid),
-      .add_group   (add_group),
-      .add_class   (add_class),
-      .add_charge  (add_charge),
+      .add_valid   (admit_send_valid),
+      .add_group   (admit_send_group),
+      .add_class   (admit_send_class),
+      .add_charge  (admit_send_charge),
       .first_valid (1'b1),
       .first_group (admit_rd_group),
       .first_sum   (admit_added),
       .second_valid(return_rd_en),
       .second_group(return_rd_group),
       .second_sum  (return_added)
+  );
+
+  cbtm_group_charge #(
+      .SUM_W(SUM_W)
+  ) u_readded (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_valid  (!init_done),
+      .init_group  (init_group),
+      .add_valid   (return_send_valid),
+      .add_group   (return_send_group),
+      .add_class   (return_send_class),
+      .add_charge  (return_send_charge),
+      .first_valid (1'b1),
+      .first_group (admit_rd_group),
+      .first_sum   (admit_readded),
+      .second_valid(return_rd_en),
+      .second_group(return_rd_group),
+      .second_sum  (return_readded)
   );
 
   cbtm_group_charge #(
@@ -526,6 +581,10 @@ module cbtm_group
   sched_entry_t        admit_list_op_item;
   logic                return_list_read_valid;
   logic   [LIST_W-1:0] return_list_read_list;
+  logic                return_list_step;
+  logic                return_list_more;
+  charge_t             return_list_charge;
+  len_t                return_list_wire_len;
   logic                return_list_remove;
   sched_entry_t        return_list_item;
 
@@ -540,10 +599,17 @@ module cbtm_group
       .admit_op_item    (admit_list_op_item),
       .return_read_valid(return_list_read_valid),
       .return_read_list (return_list_read_list),
+      .return_step      (return_list_step),
+      .return_more      (return_list_more),
+      .return_charge    (return_list_charge),
+      .return_wire_len  (return_list_wire_len),
       .return_remove    (return_list_remove),
       .return_item      (return_list_item),
       .nonempty         (nonempty)
   );
+
+  // A head removed from its list is sent. A drained head has charge 0, and
+  // its group stays disabled while it is in the return pipeline.
 
   // TIMERS
   logic   admit_arm_valid;
@@ -577,6 +643,9 @@ module cbtm_group
   );
 
   // ADMISSION
+  // Admission sees a group's lists as full while the return side holds heads
+  // of the group, so a new entry parks behind them instead of overtaking.
+  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] admit_nonempty;
   logic         admit_request_valid;
   group_t       admit_request_group;
   logic         fast_valid;
@@ -584,7 +653,6 @@ module cbtm_group
   logic         fast_ready;
   logic         queued_valid;
   sched_entry_t queued_data;
-  logic         queued_add;
   logic         queued_ready;
   logic         queued_full;
 
@@ -604,14 +672,25 @@ module cbtm_group
       .pending        (pending),
       .armed          (armed),
       .in_return      (in_return),
-      .nonempty       (nonempty),
+      .nonempty       (admit_nonempty),
       .locked         (locked),
       .read_group     (admit_rd_group),
       .read_sustain   (admit_sustain_rd),
       .read_eligible  (admit_state_rd.eligible),
       .read_full      (admit_state_rd.full),
-      .read_added     (admit_added),
+      .applied_valid  (applied_valid),
+      .applied_group  (applied_group),
+      .read_added_admit(admit_added),
+      .read_added_return(admit_readded),
       .read_retired   (admit_retired),
+      .send_valid     (admit_send_valid),
+      .send_group     (admit_send_group),
+      .send_class     (admit_send_class),
+      .send_charge    (admit_send_charge),
+      .return_send_valid(return_send_valid),
+      .return_send_group(return_send_group),
+      .return_send_class(return_send_class),
+      .return_send_charge(return_send_charge),
       .list_read_valid(admit_list_read_valid),
       .list_read_list (admit_list_read_list),
       .list_op_valid  (admit_list_op_valid),
@@ -634,15 +713,17 @@ module cbtm_group
       .fast_ready     (fast_ready),
       .queued_valid   (queued_valid),
       .queued_data    (queued_data),
-      .queued_add     (queued_add),
       .queued_ready   (queued_ready),
       .queued_full    (queued_full)
   );
 
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_admit_row
+    assign admit_nonempty[g] = nonempty[g] | {NUM_CLASSES{return_busy[g]}};
+  end
+
   // RETURN
   logic         head_valid;
   sched_entry_t head_data;
-  logic         head_add;
   logic         head_ready;
   logic         head_full;
 
@@ -664,29 +745,51 @@ module cbtm_group
       .applied_group      (applied_group),
       .admit_request_valid(admit_request_valid),
       .admit_request_group(admit_request_group),
+      .retire_valid       (bounce_retire_valid && !grp.upd_valid),
+      .retire_group       (bounce_retire_group),
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
       .armed              (armed),
       .nonempty           (nonempty),
       .in_return          (in_return),
+      .busy               (return_busy),
       .read_valid         (return_rd_en),
       .read_group         (return_rd_group),
       .read_eligible      (return_state_rd.eligible),
       .read_full          (return_state_rd.full),
-      .read_added         (return_added),
+      .read_added_admit   (return_added),
+      .read_added_return  (return_readded),
       .read_retired       (return_retired),
+      .sustain_group      (return_sustain_group),
+      .sustain            (return_sustain_rd),
+      .admit_send_valid   (admit_send_valid),
+      .admit_send_group   (admit_send_group),
+      .admit_send_class   (admit_send_class),
+      .admit_send_charge  (admit_send_charge),
+      .return_send_valid  (return_send_valid),
+      .return_send_group  (return_send_group),
+      .return_send_class  (return_send_class),
+      .return_send_charge (return_send_charge),
+      .admit_out_pop      (queued_valid && queued_ready && queued_data.charge != '0),
       .list_read_valid    (return_list_read_valid),
       .list_read_list     (return_list_read_list),
+      .list_step          (return_list_step),
+      .list_more          (return_list_more),
+      .list_charge        (return_list_charge),
+      .list_wire_len      (return_list_wire_len),
       .list_remove        (return_list_remove),
       .list_item          (return_list_item),
       .arm_valid          (return_arm_valid),
       .arm_group          (return_arm_group),
       .arm_offset         (return_arm_offset),
       .arm_space          (return_arm_space),
+      .sent_valid         (return_send_valid),
+      .sent_group         (return_send_group),
+      .sent_class         (return_send_class),
+      .sent_charge        (return_send_charge),
       .out_valid          (head_valid),
       .out_data           (head_data),
-      .out_add            (head_add),
       .out_ready          (head_ready),
       .out_full           (head_full)
   );
@@ -700,19 +803,13 @@ module cbtm_group
       .fast_ready  (fast_ready),
       .queued_valid(queued_valid),
       .queued_data (queued_data),
-      .queued_add  (queued_add),
       .queued_full (queued_full),
       .queued_ready(queued_ready),
       .head_valid  (head_valid),
       .head_data   (head_data),
-      .head_add    (head_add),
       .head_full   (head_full),
       .head_ready  (head_ready),
-      .to_sched    (to_sched),
-      .add_valid   (add_valid),
-      .add_group   (add_group),
-      .add_class   (add_class),
-      .add_charge  (add_charge)
+      .to_sched    (to_sched)
   );
 
   // SCRUBBER
@@ -722,6 +819,20 @@ module cbtm_group
   logic scrub_write_wanted;
 
   assign scrub_write = scrub_write_wanted && !scrub_cancel && !commit_write && !depart_write;
+  assign scrub_visiting = scrub_checking || scrub_write_wanted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_checking <= 1'b0;
+    end else begin
+      scrub_checking <= side_rd_en;
+    end
+  end
+
+  always_comb begin
+    scrub_visited = '0;
+    scrub_visited[scrub_group] = scrub_visiting;
+  end
 
   cbtm_group_scrub u_scrub (
       .clk           (clk),
