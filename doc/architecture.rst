@@ -488,7 +488,10 @@ there, and a returned entry keeps its tie stamp and carried descriptor. An
 entry of a disabled group with no pending commit, and a paused pick going
 back to its heap, leave the merge register straight for the scheduler, so
 their path is as short as before parking. Every other entry takes the
-admission pipeline of the group parking section.
+admission pipeline of the group parking section. An activation of an enabled
+group enters that pipeline from the activation lane instead, while its
+calculator works (see "Early admission" below), so it reaches the scheduler
+in the same cycle as an entry of a disabled group.
 
 The limiter holds the active group contracts (enable, generation, *I_s*,
 *I_p*, τ) and the group state (*S_g*, *E_g* and a full flag). Group contracts live here rather
@@ -775,6 +778,7 @@ activation taken to entry out of the calculator                     8
 entry out of the calculator to ``picked`` valid (direct path)        4
 pick to TVALID                                                      5
 enqueue handshake to TVALID, idle eligible queue, free wire         19
+the same for a queue of an enabled group (early admission)          19
 handshake to feedback granted on the write path                     1
 feedback granted to entry out of the calculator                     7
 entry out of the write path to ``picked`` valid                      3
@@ -785,7 +789,10 @@ pause input rising to the last new command of its class             13
 
 The enqueue-to-TVALID figure is also the arrival offset of the
 specification (19 cycles), so a change of this path must change
-``ARRIVAL_OFFSET_CYCLES`` in ``rtl/cbtm_pkg.sv`` with it.
+``ARRIVAL_OFFSET_CYCLES`` in ``rtl/cbtm_pkg.sv`` with it. The early op of an
+enabled group is placed so that both paths reach the scheduler in cycle 12,
+and ``ANNOUNCE_DELAY`` in ``rtl/cbtm_group_admit.sv`` follows
+``CALC_LATENCY``.
 
 RAMs
 ----
@@ -1085,6 +1092,47 @@ link to the old head (when the list was not empty) and the head. The merge
 takes an entry into stage 1 only when the output FIFO has room for it and for
 every entry in the pipeline, so the pipeline never stalls.
 
+Early admission
+~~~~~~~~~~~~~~~
+
+An activation's group, class and wire length are known when its op enters
+the calculator (``calc_activate.op_valid``), and only the entry's *E*, *D* and products come later. The group
+limiter watches that interface (port ``activation``, a monitor modport) and
+starts the admission of an entry of an enabled group, or of a group with a
+pending commit, as an early op in the admission pipeline. The reads are
+timed so that stage 5 falls one cycle after the calculator's result, which
+is the cycle in which a disabled group's entry would reach the merge
+register:
+
+=====  ==============================================================================
+Cycle  Early op (cycles after the enqueue handshake)
+=====  ==============================================================================
+4      activation op into the calculator, group, class and wire length taken
+6      early op into stage 1, read admission copies of *E_g*, *I_s* and the three charge sums
+10     entry out of the calculator, held with the route's test of *E* against ``now`` + *R*
+11     stage 5: the held entry is decided as a new entry, with tie stamp ``now``
+12     sent entry offered to the scheduler from the output FIFO
+=====  ==============================================================================
+
+The decision must see the group as it stands in the cycle before it, as a
+merge op sees it in its merge cycle. The sends decided after the read are
+forwarded by the projection as for every op. The early op also forwards the
+state writes of its group (departure, commit, scrub) and the retired charges
+of its counted classes from its read cycle to stage 4. The projection sums
+the charges with the group taken as full, and *E_g* − ``now`` of the
+decision cycle is formed in stage 4 from the forwarded *E_g*, so stage 5
+adds three registered terms and compares with *R*. A commit switch after
+the read parks the entry, as for a merge op.
+
+An early op is a bubble at stage 5 when the held entry went to the wheel.
+It is not started when the pipeline lacks room, or when the merge register
+holds an op that already waited a cycle for the previous early op, and its
+entry then takes the merge as before. The route still hands every claimed
+entry to the limiter one cycle or more after its claim. A flag per queue
+(``NUM_QUEUES`` flops) marks such a copy, which is taken off the route FIFO
+without a merge slot and dropped. A queue has one entry at a time, so the
+copy of a claim always arrives before the queue forms its next entry.
+
 Return
 ~~~~~~
 
@@ -1265,7 +1313,16 @@ class owes a negative charge at the admission reader, and that a group never
 has two timers. It also asserts that a commit is switched only with no pick
 of its group in flight and none in the switch cycle. ``cbtm_location_checker``
 follows every queue through the wheel, the group limiter, the parked lists,
-the heaps and dispatch.
+the heaps and dispatch, and counts a claim of the early lane as the entry's
+arrival in the limiter. ``cbtm_group_admit_checker`` asserts that an early
+op finds its calculator result at stage 5, that no copy of a claimed entry
+reaches the merge before its claim or is dropped without one, and that the
+merge never waits behind two early ops in a row. It also keeps its own
+*E_g*, full flag and owed charges per group and class from the write port,
+the send broadcasts and the retires, and checks every early decision of an
+enabled group against the projection computed from them (skipped for six
+cycles after a change of the pause mask, because the projection takes the
+mask stage by stage).
 
 Departures from the reviewed plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

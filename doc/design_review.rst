@@ -387,10 +387,16 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        after its enqueue handshake, because the five admission stages follow
        the calculator. One of 60 packets sent alone takes 64 cycles.
      - medium
-     - Start the group admission reads at the activation, beside the
-       calculator, and forward the charges that change in between. Not built.
-     - ``top_latency_group`` (1,189 samples from open groups with traffic,
-       fails and is listed)
+     - The group limiter watches the activation lane's calculator and starts
+       an early op in the admission pipeline, read four cycles before the
+       entry leaves the calculator. State writes and retired charges of the
+       group are forwarded from the read to the decision, which is taken one
+       cycle after the result, so the entry reaches the scheduler in the
+       cycle of a disabled group's entry. The 64-cycle sample was a packet
+       whose group was not eligible within *R* after two jumbo frames
+       (``doc/known_issues.rst``).
+     - ``top_latency_group`` (19 cycles in all 1,189 loaded and 60 lone
+       samples), ``cbtm_group_admit_checker``
    * - L2
      - A group commit waits until no pick of its group is in flight, and is
        cancelled whenever a pick meets its switch. While it is pending the

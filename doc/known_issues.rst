@@ -40,13 +40,6 @@ Failing tests
        that change. Whether the RTL breaks the order rules of the
        specification here, or the model reads them too strictly, has not
        been decided.
-   * - ``top_latency_group``
-     - An entry of an enabled group takes the five-stage admission pipeline
-       of the group limiter, so it is presented 25 cycles after its enqueue
-       handshake, in every one of the 1,189 samples taken from open groups
-       with other packets in flight. Since the queue commit response waits
-       for the commit, one of the 60 packets sent alone takes 64 cycles. Its
-       cause has not been found.
    * - ``top_group_commit_traffic``
      - The specification states no bound within which a group commit takes
        effect. The test measures up to 131 cycles from the write handshake
@@ -125,12 +118,6 @@ Missed targets
      - -10.7 ps at 1 endpoint, ``u_return.u_project.owed`` bit 3 of the group
        limiter, from the group commit's ready flop (commit ``7c40092``)
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
-   * - Enqueue handshake to TVALID of an idle, eligible queue of an enabled
-       group
-     - 20 cycles or fewer
-     - 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60
-       samples sent alone
-     - ``make test-top_latency_group``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -179,6 +166,18 @@ Weaknesses
 Design
 ~~~~~~
 
+- An activation of an enabled group is admitted early only when the
+  admission pipeline has room in the cycle of its read, and it gives way
+  when the merge register already waited a cycle for the previous one. Its
+  entry then takes the merge and the five admission stages, and reaches
+  TVALID 25 cycles after its enqueue handshake instead of 19. No test
+  loads the pipeline enough to measure how often this happens.
+- The early admission lane keeps a claim flag per queue (8,192 flops in the
+  default build) to drop the copy of a claimed entry that the route still
+  hands to the limiter. The copy costs no merge slot, but the test on the
+  route FIFO's output (a 13-bit select of the flags) lies on the path from
+  the calculator's result register through the route's output bypass into
+  the merge, which has not been timed in the whole design.
 - A queue commit's write response waits a fixed five cycles after the queue
   state table takes the commit, so every queue commit, pending ones too,
   answers five cycles later than before. The count rests on the calculator
@@ -326,6 +325,17 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The first phase of ``top_latency_group`` sends 60 packets one at a time
+  with lengths up to 9,216 bytes through a group of 100 Gb/s with a
+  2,000-byte burst, 150 to 250 cycles apart, which is faster than the group
+  sends jumbo frames (236 cycles each). A packet then finds its group not
+  eligible within *R*, parks and is presented shortly before *E_g*. This is
+  the 64-cycle sample measured before the early admission lane (queue 40 at
+  cycle 1,422 with seed 3, *E_g* 55.7 cycles ahead of ``now`` at its
+  admission, presented 2.7 cycles before *E_g*). With the early lane the
+  timing of that run moves and no sample of the phase exceeds 19 cycles,
+  but another seed can meet the same case, which is not a latency of an
+  idle, eligible queue.
 - The window-edge phase of the dispatch bench assumes the wire is idle when
   its probe is picked, but its drain step waits only until no command is
   left, not until the wire end is back within the lookahead. Traffic that

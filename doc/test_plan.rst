@@ -445,7 +445,7 @@ Top-level tests
        cycles on a queue with nothing out for 24 cycles, so that the packets
        before it are still in flight and update their group. Every packet is
        a sample and must reach TVALID within 20 cycles of its enqueue
-       handshake. 24,700 cycles (listed in ``dv/known_failures.txt``)
+       handshake. 24,000 cycles
    * - ``top_commit_latency``
      - reduced
      - eleven queues each enqueued 1 to 11 cycles after its commit response,

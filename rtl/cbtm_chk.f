@@ -16,6 +16,7 @@ rtl/chk/cbtm_regs_bind.sv
 rtl/chk/cbtm_dispatch_checker.sv
 rtl/chk/cbtm_dispatch_bind.sv
 rtl/chk/cbtm_group_checker.sv
+rtl/chk/cbtm_group_admit_checker.sv
 rtl/chk/cbtm_group_bind.sv
 rtl/chk/cbtm_wire_checker.sv
 rtl/chk/cbtm_wire_bind.sv

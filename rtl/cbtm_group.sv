@@ -7,6 +7,7 @@ module cbtm_group
           cbtm_entry_if.sink   direct,
           cbtm_entry_if.sink   released,
           cbtm_return_if.sink  returned,
+          cbtm_calc_if.monitor activation,
           cbtm_sched_entry_if.source to_sched,
           cbtm_group_if.group  grp,
           cbtm_cfg_if.group    cfg,
@@ -498,7 +499,14 @@ module cbtm_group
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_readded;
   logic    [NUM_CLASSES-1:0][SUM_W-1:0] return_retired;
 
+  group_t  retire_group;
+  class_t  retire_class;
+  charge_t retire_charge;
+
   assign retire_valid = grp.upd_valid || bounce_retire_valid;
+  assign retire_group = grp.upd_valid ? grp.upd_group : bounce_retire_group;
+  assign retire_class = grp.upd_valid ? grp.upd_class : bounce_retire_class;
+  assign retire_charge = grp.upd_valid ? grp.upd_charge : bounce_retire_charge;
 
   cbtm_group_charge #(
       .SUM_W(SUM_W)
@@ -546,9 +554,9 @@ module cbtm_group
       .init_valid  (!init_done),
       .init_group  (init_group),
       .add_valid   (retire_valid),
-      .add_group   (grp.upd_valid ? grp.upd_group : bounce_retire_group),
-      .add_class   (grp.upd_valid ? grp.upd_class : bounce_retire_class),
-      .add_charge  (grp.upd_valid ? grp.upd_charge : bounce_retire_charge),
+      .add_group   (retire_group),
+      .add_class   (retire_class),
+      .add_charge  (retire_charge),
       .first_valid (1'b1),
       .first_group (admit_rd_group),
       .first_sum   (admit_retired),
@@ -652,6 +660,21 @@ module cbtm_group
       .direct         (direct),
       .released       (released),
       .returned       (returned),
+      .announce_valid (activation.op_valid),
+      .announce_queue (activation.op.queue),
+      .announce_group (activation.op.group),
+      .announce_class (activation.op.cls),
+      .announce_wire  (activation.op.wire_len),
+      .result_valid   (activation.res_valid && activation.res.entry_valid),
+      .result_entry   (activation.res.entry),
+      .state_write_valid(state_we),
+      .state_write_group(state_wr_group),
+      .state_write_eligible(state_wr_data.eligible),
+      .state_write_full(state_wr_data.full),
+      .retired_valid  (retire_valid),
+      .retired_group  (retire_group),
+      .retired_class  (retire_class),
+      .retired_charge (retire_charge),
       .now            (tm.now),
       .class_paused   (tm.class_paused),
       .release_lead   (cfg.global_cfg.release_lead),

@@ -12,6 +12,25 @@ module cbtm_group_admit
            cbtm_entry_if.sink                         direct,
            cbtm_entry_if.sink                         released,
            cbtm_return_if.sink                        returned,
+
+    // Activation lane: the op entering the calculator, and its result
+    input  logic                                      announce_valid,
+    input  queue_t                                    announce_queue,
+    input  group_t                                    announce_group,
+    input  class_t                                    announce_class,
+    input  len_t                                      announce_wire,
+    input  logic                                      result_valid,
+    input  entry_t                                    result_entry,
+
+    // State writes and retired charges, forwarded into early reads
+    input  logic                                      state_write_valid,
+    input  group_t                                    state_write_group,
+    input  time_t                                     state_write_eligible,
+    input  logic                                      state_write_full,
+    input  logic                                      retired_valid,
+    input  group_t                                    retired_group,
+    input  class_t                                    retired_class,
+    input  charge_t                                   retired_charge,
     input  time_t                                     now,
     input  logic         [NUM_CLASSES-1:0]            class_paused,
     input  logic         [LEAD_W-1:0]                 release_lead,
@@ -82,10 +101,19 @@ module cbtm_group_admit
   localparam int STAGES = 5;
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
 
+  // An early op is read in the cycle that puts its decision one cycle after
+  // its result leaves the calculator, which is when a disabled group's entry
+  // would reach the merge register.
+  localparam int ANNOUNCE_DELAY = CALC_LATENCY + 1 - STAGES;
+
+  typedef logic [TOTAL_W-1:0] total_t;
+  typedef logic signed [TOTAL_W+1:0] room_t;
+
   typedef enum logic [1:0] {
     OP_NEW,
     OP_BOUNCE,
-    OP_PAUSED
+    OP_PAUSED,
+    OP_EARLY
   } op_kind_e;
 
   typedef struct packed {
@@ -111,6 +139,9 @@ module cbtm_group_admit
   group_t   merge_group;
   logic     returned_bounce;
   group_t   returned_group;
+  logic     direct_live;
+  logic     direct_claimed;  // the direct entry is a copy of one the early lane has claimed
+  logic     inject;
 
   logic     retire_pending;
   group_t   retire_group_q;
@@ -122,12 +153,12 @@ module cbtm_group_admit
   assign merge_group = merge_op.item.entry.group;
   assign merge_fast = (merge_op.kind == OP_PAUSED)
       || (merge_op.kind == OP_NEW && !enabled[merge_group] && !pending[merge_group]);
-  assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room);
+  assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room && !inject);
   assign merge_take = init_done && (!merge_valid || merge_advance);
   assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending);
-  assign take_released = released.valid && (!direct.valid || prefer_released);
+  assign take_released = released.valid && (!direct_live || prefer_released);
   assign returned.ready = merge_take && !bounce_blocked;
-  assign direct.ready = merge_take && !returned.valid && !take_released;
+  assign direct.ready = direct_claimed || (merge_take && !returned.valid && !take_released);
   assign released.ready = merge_take && !returned.valid && take_released;
 
   always_ff @(posedge clk) begin
@@ -136,8 +167,8 @@ module cbtm_group_admit
       prefer_released <= 1'b0;
     end else if (merge_take) begin
       merge_valid <= (returned.valid && !bounce_blocked)
-          || (!returned.valid && (direct.valid || released.valid));
-      if (!returned.valid && direct.valid && released.valid) begin
+          || (!returned.valid && (direct_live || released.valid));
+      if (!returned.valid && direct_live && released.valid) begin
         prefer_released <= !take_released;
       end
     end
@@ -168,7 +199,93 @@ module cbtm_group_admit
 
   assign fast_valid = merge_valid && merge_fast;
   assign fast_data  = merge_op.item;
-  assign read_group = merge_group;
+
+  // EARLY LANE
+  // An activation of an enabled group, or of one with a commit pending, is
+  // read here while its calculator works, and is decided when its result
+  // comes out. The merge waits for the cycle of the read. An early op that
+  // finds no room, or meets a merge op that already waited for the previous
+  // one, is dropped and its entry takes the merge.
+  logic   [ANNOUNCE_DELAY-1:0] announce_pipe;
+  queue_t                      announce_queue_q[ANNOUNCE_DELAY];
+  group_t                      announce_group_q[ANNOUNCE_DELAY];
+  class_t                      announce_class_q[ANNOUNCE_DELAY];
+  len_t                        announce_wire_q [ANNOUNCE_DELAY];
+  logic                        early_want;
+  logic                        injected;
+  op_t                         early_op;
+  group_t                      early_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      announce_pipe <= '0;
+      injected      <= 1'b0;
+    end else begin
+      announce_pipe[0] <= announce_valid;
+      for (int d = 1; d < ANNOUNCE_DELAY; d++) begin
+        announce_pipe[d] <= announce_pipe[d-1];
+      end
+      injected <= inject;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    announce_queue_q[0] <= announce_queue;
+    announce_group_q[0] <= announce_group;
+    announce_class_q[0] <= announce_class;
+    announce_wire_q[0]  <= announce_wire;
+    for (int d = 1; d < ANNOUNCE_DELAY; d++) begin
+      announce_queue_q[d] <= announce_queue_q[d-1];
+      announce_group_q[d] <= announce_group_q[d-1];
+      announce_class_q[d] <= announce_class_q[d-1];
+      announce_wire_q[d]  <= announce_wire_q[d-1];
+    end
+  end
+
+  assign early_group = announce_group_q[ANNOUNCE_DELAY-1];
+  assign early_want = init_done && announce_pipe[ANNOUNCE_DELAY-1]
+      && (enabled[early_group] || pending[early_group]);
+  assign inject = early_want && pipe_room
+      && !(injected && merge_valid && !merge_fast);
+
+  always_comb begin
+    early_op = '0;
+    early_op.kind = OP_EARLY;
+    early_op.item.entry.queue = announce_queue_q[ANNOUNCE_DELAY-1];
+    early_op.item.entry.group = early_group;
+    early_op.item.entry.cls = announce_class_q[ANNOUNCE_DELAY-1];
+    early_op.item.entry.wire_len = announce_wire_q[ANNOUNCE_DELAY-1];
+  end
+
+  // The result is held for the decision one cycle later, with the route's
+  // test of the release lead, so the early lane claims exactly the entries
+  // that the route sends to the limiter.
+  time_t  lead_ref;
+  logic   result_q_valid;
+  logic   result_q_direct;
+  entry_t result_q;
+  time_t  result_ahead;
+
+  assign result_ahead = result_entry.eligible - lead_ref;
+
+  always_ff @(posedge clk) begin
+    lead_ref <= now + TIME_W'(release_lead);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_q_valid <= 1'b0;
+    end else begin
+      result_q_valid <= result_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    result_q        <= result_entry;
+    result_q_direct <= (result_ahead == '0) || (result_ahead >= AHEAD_WINDOW);
+  end
+
+  assign read_group = inject ? early_group : merge_group;
 
   // BOUNCE RETIRE
   always_ff @(posedge clk) begin
@@ -213,15 +330,23 @@ module cbtm_group_admit
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
-      stage_valid[1] <= merge_advance && !merge_fast;
+      stage_valid[1] <= inject || (merge_advance && !merge_fast);
       for (int s = 2; s <= STAGES; s++) begin
         stage_valid[s] <= stage_valid[s-1];
       end
     end
   end
 
+  logic [STAGES:1] stage_early;
+
+  always_comb begin
+    for (int s = 1; s <= STAGES; s++) begin
+      stage_early[s] = stage_op[s].kind == OP_EARLY;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    stage_op[1] <= merge_op;
+    stage_op[1] <= inject ? early_op : merge_op;
     for (int s = 2; s <= STAGES; s++) begin
       stage_op[s] <= stage_op[s-1];
     end
@@ -232,7 +357,7 @@ module cbtm_group_admit
   logic [STAGES:1] switched;
 
   always_ff @(posedge clk) begin
-    switched[1] <= applied_valid && applied_group == merge_group;
+    switched[1] <= applied_valid && applied_group == read_group;
     for (int s = 2; s <= STAGES; s++) begin
       switched[s] <= switched[s-1]
           || (applied_valid && applied_group == stage_op[s-1].item.entry.group);
@@ -294,7 +419,7 @@ module cbtm_group_admit
       .cls               (stage_op[1].item.entry.cls),
       .paused            (class_paused),
       .eligible          (read_eligible),
-      .full              (read_full),
+      .full              (read_full || stage_early[1]),
       .now               (now),
       .release_lead      (release_lead),
       .admit_send_valid  (send_valid),
@@ -315,6 +440,86 @@ module cbtm_group_admit
     over_5  <= room_4 < $signed({1'b0, late_charge_4});
   end
 
+  // EARLY FORWARDING
+  // An early op is read several cycles before its entry reaches the limiter.
+  // Every state write and retired charge of its group since the read is
+  // applied here, so its decision takes E_g, the full flag and the charges as
+  // they stand in the cycle before it, as a merge op does. The projection
+  // sums its charges with the group taken as full, and E_g joins at the end.
+  time_t  fwd_eligible[STAGES-1:2];
+  logic   fwd_full    [STAGES-1:2];
+  total_t fwd_retired [STAGES:1];
+  logic   fwd_hit_1;
+  time_t  fwd_hit_eligible_1;
+  logic   fwd_hit_full_1;
+  time_t  cur_eligible[STAGES-1:1];
+  logic   cur_full    [STAGES-1:1];
+  group_t last_group;
+  time_t  last_eligible;
+  logic   last_full;
+  time_t  last_offset;
+  time_t  base_5;
+  total_t early_total;
+  room_t  early_room;
+  logic   early_over;
+  time_t  early_wait;
+
+  function automatic logic written(group_t g);
+    return state_write_valid && state_write_group == g;
+  endfunction
+
+  function automatic total_t counted_retire(group_t g, class_t c);
+    if (retired_valid && retired_group == g && retired_class <= c && !class_paused[retired_class]) begin
+      return TOTAL_W'(retired_charge);
+    end
+    return '0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    fwd_hit_1          <= written(read_group);
+    fwd_hit_eligible_1 <= state_write_eligible;
+    fwd_hit_full_1     <= state_write_full;
+    fwd_retired[1]     <= counted_retire(read_group, early_op.item.entry.cls);
+  end
+
+  always_comb begin
+    cur_eligible[1] = fwd_hit_1 ? fwd_hit_eligible_1 : read_eligible;
+    cur_full[1]     = fwd_hit_1 ? fwd_hit_full_1 : read_full;
+    for (int s = 2; s < STAGES; s++) begin
+      cur_eligible[s] = fwd_eligible[s];
+      cur_full[s]     = fwd_full[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 1; s < STAGES - 1; s++) begin
+      fwd_eligible[s+1] <= written(stage_op[s].item.entry.group) ? state_write_eligible
+          : cur_eligible[s];
+      fwd_full[s+1] <= written(stage_op[s].item.entry.group) ? state_write_full : cur_full[s];
+    end
+    for (int s = 1; s < STAGES; s++) begin
+      fwd_retired[s+1] <= fwd_retired[s]
+          + counted_retire(stage_op[s].item.entry.group, stage_op[s].item.entry.cls);
+    end
+  end
+
+  // The last stage before the decision takes the offset from now against the
+  // now of the decision cycle, so the decision adds three registered terms.
+  assign last_group = stage_op[STAGES-1].item.entry.group;
+  assign last_eligible = written(last_group) ? state_write_eligible : cur_eligible[STAGES-1];
+  assign last_full = written(last_group) ? state_write_full : cur_full[STAGES-1];
+  assign last_offset = last_eligible - (now + time_t'(TICKS_PER_CYCLE));
+
+  always_ff @(posedge clk) begin
+    base_5 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
+  end
+
+  assign early_total = total_5 + TOTAL_W'(base_5) - fwd_retired[STAGES];
+  assign early_room = room_t'(release_lead) - room_t'(total_5) - room_t'(base_5)
+      + room_t'(fwd_retired[STAGES]);
+  assign early_over = early_room < 0;
+  assign early_wait = TIME_W'((early_total > ARM_CAP) ? ARM_CAP : early_total);
+
   assign wait_5 = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);
 
   // LIST READ
@@ -328,18 +533,25 @@ module cbtm_group_admit
   // after its reads parks as well, because its charge and projection are of
   // the old contract. A parked entry leaves a timer or a return request
   // behind, so it is never forgotten.
-  op_t    op_5;
-  group_t group_5;
-  class_t class_5;
-  logic   enabled_5;
-  logic   pending_5;
-  logic   filled_5;
-  logic   armed_5;
-  logic   yield_5;
-  logic   park_5;
-  logic   send_5;
-  logic   push_5;
-  time_t  bounce_offset;
+  op_t          op_5;
+  sched_entry_t item_5;
+  group_t       group_5;
+  class_t       class_5;
+  logic         early_5;
+  logic         claim_5;
+  logic         fresh_5;  // a new entry, from the merge or claimed by the early lane
+  logic         live_5;
+  logic         enabled_5;
+  logic         pending_5;
+  logic         filled_5;
+  logic         armed_5;
+  logic         over_d;
+  time_t        wait_d;
+  logic         yield_5;
+  logic         park_5;
+  logic         send_5;
+  logic         push_5;
+  time_t        bounce_offset;
 
   assign op_5 = stage_op[STAGES];
   assign group_5 = op_5.item.entry.group;
@@ -350,17 +562,36 @@ module cbtm_group_admit
   assign armed_5 = armed[group_5];
   assign push_5 = stage_valid[STAGES] && op_5.kind == OP_BOUNCE;
 
+  // An early op whose entry went to the wheel ends here with no effect.
+  assign early_5 = stage_valid[STAGES] && stage_early[STAGES];
+  assign claim_5 = early_5 && result_q_valid && result_q_direct
+      && result_q.queue == op_5.item.entry.queue;
+  assign fresh_5 = (stage_valid[STAGES] && op_5.kind == OP_NEW) || claim_5;
+  assign live_5 = stage_valid[STAGES] && (!stage_early[STAGES] || claim_5);
+  assign over_d = stage_early[STAGES] ? early_over : over_5;
+  assign wait_d = stage_early[STAGES] ? early_wait : wait_5;
+
+  always_comb begin
+    item_5 = op_5.item;
+    if (stage_early[STAGES]) begin
+      item_5 = '{entry: result_q, tie: now, charge: '0, desc: '0};
+    end
+    if (fresh_5) begin
+      item_5.charge = enabled_5 ? charge_5 : '0;
+    end
+  end
+
   // A return send of the group in this cycle that counts for the entry is
   // not in its projection, so the entry parks and asks for a return pass.
   assign yield_5 = return_send_valid && return_send_group == group_5
       && return_send_class <= class_5 && !class_paused[return_send_class];
-  assign park_5 = stage_valid[STAGES] && op_5.kind == OP_NEW
-      && (pending_5 || switched[STAGES] || (enabled_5 && (filled_5 || over_5 || yield_5)));
-  assign send_5 = stage_valid[STAGES] && !push_5 && !park_5;
+  assign park_5 = fresh_5
+      && (pending_5 || switched[STAGES] || (enabled_5 && (filled_5 || over_d || yield_5)));
+  assign send_5 = live_5 && !push_5 && !park_5;
 
   // The charge of a send is added here, so the next decision of the group
   // already counts it.
-  assign send_valid  = send_5 && op_5.kind == OP_NEW && enabled_5;
+  assign send_valid  = send_5 && fresh_5 && enabled_5;
   assign send_group  = group_5;
   assign send_class  = class_5;
   assign send_charge = charge_5;
@@ -369,19 +600,13 @@ module cbtm_group_admit
 
   assign list_op_valid = push_5 || park_5;
   assign list_op_push  = push_5;
-  assign list_op_queue = op_5.item.entry.queue;
-
-  always_comb begin
-    list_op_item = op_5.item;
-    if (op_5.kind == OP_NEW) begin
-      list_op_item.charge = enabled_5 ? charge_5 : '0;
-    end
-  end
+  assign list_op_queue = item_5.entry.queue;
+  assign list_op_item  = item_5;
 
   always_comb begin
     arm_valid     = 1'b0;
     arm_group     = group_5;
-    arm_offset    = wait_5;
+    arm_offset    = wait_d;
     request_valid = 1'b0;
     request_group = group_5;
     if (!pending_5 && !armed_5) begin
@@ -389,29 +614,45 @@ module cbtm_group_admit
         arm_valid = arm_space;
         arm_offset = bounce_offset;
         request_valid = !arm_space;
-      end else if (park_5 && over_5) begin
+      end else if (park_5 && over_d) begin
         arm_valid = arm_space;
         request_valid = !arm_space;
       end else if (park_5) begin
         request_valid = 1'b1;
       end
-    end else if (park_5 && !pending_5 && !over_5) begin
+    end else if (park_5 && !pending_5 && !over_d) begin
       request_valid = 1'b1;
+    end
+  end
+
+  // CLAIMED ENTRIES
+  // The route still hands a claimed entry to the limiter, at the earliest in
+  // the cycle of its claim. One flag per queue marks the copy, which is
+  // dropped on arrival. A queue has one entry at a time, so its copy always
+  // arrives before the queue forms another.
+  logic [NUM_QUEUES-1:0] claimed;
+
+  assign direct_claimed = direct.valid && (claimed[direct.data.queue]
+      || (claim_5 && direct.data.queue == result_q.queue));
+  assign direct_live = direct.valid && !direct_claimed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      claimed <= '0;
+    end else begin
+      if (claim_5) begin
+        claimed[result_q.queue] <= 1'b1;
+      end
+      if (direct_claimed) begin
+        claimed[direct.data.queue] <= 1'b0;
+      end
     end
   end
 
   // OUTPUT FIFO
   // Room for every operation in the pipeline is reserved at the merge, so
   // the pipeline never stalls.
-  logic         out_in_ready;
-  sched_entry_t send_item;
-
-  always_comb begin
-    send_item = op_5.item;
-    if (op_5.kind == OP_NEW) begin
-      send_item.charge = enabled_5 ? charge_5 : '0;
-    end
-  end
+  logic out_in_ready;
 
   cbtm_fifo #(
       .WIDTH($bits(sched_entry_t)),
@@ -421,7 +662,7 @@ module cbtm_group_admit
       .rst_n    (rst_n),
       .in_valid (send_5),
       .in_ready (out_in_ready),
-      .in_data  (send_item),
+      .in_data  (item_5),
       .out_valid(queued_valid),
       .out_ready(queued_ready),
       .out_data (queued_data),

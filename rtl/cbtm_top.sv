@@ -199,6 +199,7 @@ module cbtm_top #(
       .direct  (to_group),
       .released(released),
       .returned(returned),
+      .activation(calc_activate),
       .to_sched(to_sched),
       .grp     (grp),
       .cfg     (cfg),

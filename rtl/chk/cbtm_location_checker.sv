@@ -13,6 +13,8 @@ module cbtm_location_checker
     input logic   form_group_valid,
     input logic   form_group_ready,
     input queue_t form_group_queue,
+    input logic   claim_valid,  // an activation entry taken by the early admission lane
+    input queue_t claim_queue,
     input logic   park_valid,
     input queue_t park_queue,
     input logic   unpark_valid,
@@ -64,6 +66,9 @@ module cbtm_location_checker
       if (feedback_valid) begin
         location[feedback_queue] <= AT_NONE;
       end
+      if (claim_valid) begin
+        location[claim_queue] <= AT_GROUP;
+      end
       if (pick) begin
         location[pick_queue] <= AT_DISPATCH;
       end
@@ -111,7 +116,16 @@ module cbtm_location_checker
   else $error("queue %0d released from the wheel without an entry there", release_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      park_valid |-> location[park_queue] == AT_GROUP)
+      claim_valid |-> location[claim_queue] == AT_NONE)
+  else $error("queue %0d claimed by the early lane with an entry elsewhere", claim_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(claim_valid && form_group && claim_queue == form_group_queue))
+  else $error("queue %0d claimed and formed in one cycle", claim_queue);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid |-> location[park_queue] == AT_GROUP
+      || (claim_valid && claim_queue == park_queue))
   else $error("queue %0d parked without an entry in the group limiter", park_queue);
 
   assert property (@(posedge clk) disable iff (!rst_n)

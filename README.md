@@ -139,7 +139,7 @@ are the requirements' figures.
 |---|---|---|---|
 | Enqueue handshake to TVALID, idle eligible queue | 20 cycles or fewer | 19 cycles | `make test-top_latency` |
 | Enqueue handshake to TVALID, 1 to 11 cycles after the queue's commit response | 20 cycles or fewer | 19 cycles | `make test-top_commit_latency` |
-| Enqueue handshake to TVALID, idle eligible queue of an enabled group | 20 cycles or fewer | 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60 samples sent alone (missed) | `make test-top_latency_group` |
+| Enqueue handshake to TVALID, idle eligible queue of an enabled group | 20 cycles or fewer | 19 cycles in all 1,189 samples under traffic and all 60 samples sent alone | `make test-top_latency_group` |
 | Counter read or clear, 64-byte frames at full load, largest lookahead | 16 cycles (specification's bound) | 7 cycles over 1,525 accesses | `make test-top_counter_load` |
 | Throughput, 64-byte frames, 8,192 backlogged queues in one class | 297.6 Mpps | 297.63 Mpps | `make test-top_r8_one_class` |
 | Throughput, every packet finding its queue empty | 297.6 Mpps | 297.62 Mpps | `make test-top_r6_empty` |
