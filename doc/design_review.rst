@@ -404,9 +404,13 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        bound on the wait is stated.
      - medium
      - State a bound in the specification and keep the group sending at its
-       contract across the commit. Not built, and no bound is stated yet.
-     - ``top_group_commit_traffic`` (up to 131 cycles to apply, 85.43 % of
-       the contracts across an enabling commit, fails and is listed)
+       contract across the commit. Not built, and no bound is stated yet. A
+       switch that does not wait for the picks in flight needs the
+       generation of each command's lookup on dispatch's departure update
+       and return, so that writes of commands looked up before the switch
+       can be told apart.
+     - ``top_group_commit_traffic`` (up to 129 cycles to apply, 86.28 % of
+       the contracts across the enabling commit, fails and is listed)
    * - L3
      - The admission and return copies of the group state are read without
        forwarding and can miss one write.

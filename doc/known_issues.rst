@@ -42,13 +42,19 @@ Failing tests
        been decided.
    * - ``top_group_commit_traffic``
      - The specification states no bound within which a group commit takes
-       effect. The test measures up to 131 cycles from the write handshake
-       to the first command under the new generation. While a commit waits,
-       the group's commands go back to their parked list, so across a commit
-       that enables the group it delivers 85.43 % of its contracts (99 %
-       required). After a commit that disables the group, its parked entries
-       reach their heaps more than an order window after newer entries of
-       the group, which the model reports as out of due-date order.
+       effect. A commit is switched only when no pick of its group is in
+       flight, and while it waits the group's commands go back to their
+       parked list at the load. Five of the six commits of the test take 46
+       to 55 cycles from the write handshake to the first command under the
+       new generation and deliver 99.28 % or more of their contracts. The
+       commit that enables the group after a disable takes 129 cycles and
+       delivers 86.28 % (99 % required). While the group is disabled its
+       entries go straight to their heaps, so more of them are picked and
+       bounced before no pick is in flight (by reasoning, not traced). A switch
+       that does not wait needs the generation of each command's lookup on
+       the departure update and the return of dispatch, so that the limiter
+       can give new lookups the new contract at once and tell the writes of
+       older commands apart. That is not built, so no bound is stated.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.81 % utilization and 294.06 Mpps (targets 99.5 % and 297.6 Mpps),
@@ -63,7 +69,10 @@ Failing tests
        quarter of the link cannot catch up, and every cycle spent refilling
        its heap entries is lost. Found by reasoning, not measured.
    * - ``group``
-     - The group limiter unit bench finds, with its default seed: entries
+     - The bench does not connect the limiter's ``activation`` port (the
+       activation lane's calculator interface, watched by the early
+       admission lane), so it does not build. Before that port, the group
+       limiter unit bench found, with its default seed: entries
        sent although entries of their list sent just ahead of them, still in
        the limiter's output, put *E_p* beyond ``now`` + *R*; parked entries
        that keep the charge of their admission across a commit; a parked
