@@ -519,7 +519,7 @@ also kept in flops.
 
 A group commit is recorded at once and applied later (see "Commits and
 disable" below). The switch reads the side copies, converts with the debt
-clamp, raises *E_g* and writes about four cycles later, in a cycle without a
+clamp, raises *E_g* and writes about five cycles later, in a cycle without a
 departure write. The side copies are shared by the commit switch, the
 ``GROUP_STATUS`` read and the group scrubber, in that order of priority, so
 none of them takes a lookup cycle. The scrubber drops its write when
@@ -1265,7 +1265,8 @@ back the others. A commit recorded during its own group's switch keeps the
 group pending for another switch.
 
 The switch reads the old state and contract and writes the converted state
-four cycles later. A pick of the group in that time, including one in the
+five cycles later. The raised *E_g* is registered before the write, so the
+write port and everything that forwards it start from flops. A pick of the group in that time, including one in the
 write cycle, or a departure of the group drops the write. The group then
 stays pending and is selected again once its count is back to zero. This
 keeps every lookup of the group either before the switch or after it.

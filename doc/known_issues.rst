@@ -252,7 +252,7 @@ Design
   commit write, so under back-to-back departures of other groups the commit
   can wait as long as the visit. No test bounds this.
 - A commit switch is cancelled and retried when a pick of its group arrives
-  during its four-cycle window, so a group that keeps being picked delays
+  during its five-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been

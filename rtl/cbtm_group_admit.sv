@@ -442,10 +442,13 @@ module cbtm_group_admit
 
   // EARLY FORWARDING
   // An early op is read several cycles before its entry reaches the limiter.
-  // Every state write and retired charge of its group since the read is
-  // applied here, so its decision takes E_g, the full flag and the charges as
-  // they stand in the cycle before it, as a merge op does. The projection
-  // sums its charges with the group taken as full, and E_g joins at the end.
+  // Every state write and retired charge of its group from the read to stage
+  // 3 is applied here, so its decision takes E_g, the full flag and the
+  // retired charges as they stand in the cycle its entry leaves the
+  // calculator, as a merge op takes them in its merge cycle. Sends are
+  // forwarded by the projection up to the cycle before the decision. The
+  // projection sums the charges with the group taken as full, and E_g joins
+  // at the end.
   time_t  fwd_eligible[STAGES-1:2];
   logic   fwd_full    [STAGES-1:2];
   total_t fwd_retired [STAGES:1];
@@ -454,7 +457,6 @@ module cbtm_group_admit
   logic   fwd_hit_full_1;
   time_t  cur_eligible[STAGES-1:1];
   logic   cur_full    [STAGES-1:1];
-  group_t last_group;
   time_t  last_eligible;
   logic   last_full;
   time_t  last_offset;
@@ -497,17 +499,19 @@ module cbtm_group_admit
           : cur_eligible[s];
       fwd_full[s+1] <= written(stage_op[s].item.entry.group) ? state_write_full : cur_full[s];
     end
-    for (int s = 1; s < STAGES; s++) begin
+    for (int s = 1; s < STAGES - 1; s++) begin
       fwd_retired[s+1] <= fwd_retired[s]
           + counted_retire(stage_op[s].item.entry.group, stage_op[s].item.entry.cls);
     end
+    fwd_retired[STAGES] <= fwd_retired[STAGES-1];
   end
 
-  // The last stage before the decision takes the offset from now against the
-  // now of the decision cycle, so the decision adds three registered terms.
-  assign last_group = stage_op[STAGES-1].item.entry.group;
-  assign last_eligible = written(last_group) ? state_write_eligible : cur_eligible[STAGES-1];
-  assign last_full = written(last_group) ? state_write_full : cur_full[STAGES-1];
+  // Stage 4 takes the offset from now against the now of the decision cycle,
+  // from flops only, so the decision adds three registered terms. A write in
+  // the stage 4 cycle would put the write port's muxes in front of this
+  // subtract.
+  assign last_eligible = cur_eligible[STAGES-1];
+  assign last_full = cur_full[STAGES-1];
   assign last_offset = last_eligible - (now + time_t'(TICKS_PER_CYCLE));
 
   always_ff @(posedge clk) begin

@@ -65,6 +65,7 @@ module cbtm_group_commit
     APPLY_READ,
     APPLY_CONVERT,
     APPLY_CLAMP,
+    APPLY_RAISE,
     APPLY_WRITE
   } apply_state_e;
 
@@ -225,6 +226,7 @@ module cbtm_group_commit
   logic signed  [WIDE_W-1:0] distance;
   logic signed  [WIDE_W-1:0] limit;
   spoint_t                   new_s_point;
+  time_t                     raised_eligible;
   spoint_t                   old_offset;
   logic signed  [WIDE_W-1:0] old_distance;
   logic signed  [WIDE_W-1:0] tau_change;
@@ -261,7 +263,8 @@ module cbtm_group_commit
         end
         APPLY_READ: state_q <= APPLY_CONVERT;
         APPLY_CONVERT: state_q <= APPLY_CLAMP;
-        APPLY_CLAMP: state_q <= APPLY_WRITE;
+        APPLY_CLAMP: state_q <= APPLY_RAISE;
+        APPLY_RAISE: state_q <= APPLY_WRITE;
         APPLY_WRITE: begin
           if (write_ready || !write_valid) begin
             state_q <= APPLY_IDLE;
@@ -294,6 +297,11 @@ module cbtm_group_commit
         new_s_point <= {keep_now, FRAC_W'(0)} + ((distance > limit) ?
             SPOINT_W'(unsigned'(limit)) : SPOINT_W'(unsigned'(distance)));
       end
+      // The raised E_g is registered, so that the write port, and the
+      // forwarding behind it, start from flops.
+      APPLY_RAISE: begin
+        raised_eligible <= not_before(keep_eligible, s_ceil, keep_now) ? keep_eligible : s_ceil;
+      end
       APPLY_IDLE, APPLY_WRITE: ;
       default: ;
     endcase
@@ -303,7 +311,7 @@ module cbtm_group_commit
   assign write_group = apply_group;
   assign write_s_point = new_s_point;
   assign write_full = keep_full;
-  assign write_eligible = not_before(keep_eligible, s_ceil, keep_now) ? keep_eligible : s_ceil;
+  assign write_eligible = raised_eligible;
   assign write_enable = keep_record.enable;
   assign write_gen = keep_gen + 1'b1;
   assign write_sustain = keep_record.sustain;

@@ -92,9 +92,35 @@ module cbtm_group_admit_checker
   // REFERENCE PROJECTION
   // E_g, the full flag and the owed charge of every group and class, kept from
   // the write port, the two send broadcasts and the retires. In the cycle of a
-  // decision they stand as at the end of the cycle before, which is the rule
-  // the early lane must follow.
+  // decision the sends stand as at the end of the cycle before, and the writes
+  // and retires as at the end of the cycle before that, when the entry left
+  // the calculator. That is the rule the early lane must follow.
   localparam int OWED_W = 64;
+
+  logic    write_q;
+  group_t  write_group_q;
+  time_t   write_eligible_q;
+  logic    write_full_q;
+  logic    retire_q;
+  group_t  retire_group_q;
+  class_t  retire_class_q;
+  charge_t retire_charge_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retire_q <= 1'b0;
+      write_q  <= 1'b0;
+    end else begin
+      retire_q <= retire_valid;
+      write_q  <= state_write_valid;
+    end
+    write_group_q    <= state_write_group;
+    write_eligible_q <= state_write_eligible;
+    write_full_q     <= state_write_full;
+    retire_group_q   <= retire_group;
+    retire_class_q   <= retire_class;
+    retire_charge_q  <= retire_charge;
+  end
 
   time_t                     ref_eligible[NUM_GROUPS];
   logic                      ref_full    [NUM_GROUPS];
@@ -118,17 +144,17 @@ module cbtm_group_admit_checker
                  ? OWED_W'(admit_send_charge) : '0)
               + ((return_send_valid && return_send_group == group_t'(g) && return_send_class == class_t'(c))
                  ? OWED_W'(return_send_charge) : '0)
-              - ((retire_valid && retire_group == group_t'(g) && retire_class == class_t'(c))
-                 ? OWED_W'(retire_charge) : '0);
+              - ((retire_q && retire_group_q == group_t'(g) && retire_class_q == class_t'(c))
+                 ? OWED_W'(retire_charge_q) : '0);
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_write_valid) begin
-      ref_eligible[state_write_group] <= state_write_eligible;
-      ref_full[state_write_group]     <= state_write_full;
+    if (write_q) begin
+      ref_eligible[write_group_q] <= write_eligible_q;
+      ref_full[write_group_q]     <= write_full_q;
     end
   end
 
