@@ -1114,15 +1114,16 @@ Cycle  Early op (cycles after the enqueue handshake)
 12     sent entry offered to the scheduler from the output FIFO
 =====  ==============================================================================
 
-The decision must see the group as it stands in the cycle before it, as a
-merge op sees it in its merge cycle. The sends decided after the read are
-forwarded by the projection as for every op. The early op also forwards the
-state writes of its group (departure, commit, scrub) and the retired charges
-of its counted classes from its read cycle to stage 4. The projection sums
-the charges with the group taken as full, and *E_g* − ``now`` of the
-decision cycle is formed in stage 4 from the forwarded *E_g*, so stage 5
-adds three registered terms and compares with *R*. A commit switch after
-the read parks the entry, as for a merge op.
+The decision must see *E_g*, the full flag and the retired charges as they
+stand in the cycle in which the entry leaves the calculator, as a merge op
+sees them in its merge cycle. The early op therefore forwards the state
+writes of its group (departure, commit, scrub) and the retired charges of
+its counted classes from its read cycle to stage 3. The sends decided after
+the read are forwarded by the projection up to the cycle before the
+decision, as for every op. The projection sums the charges with the group
+taken as full, and *E_g* − ``now`` of the decision cycle is formed in stage
+4 from flops, so stage 5 adds three registered terms and compares with *R*.
+A commit switch after the read parks the entry, as for a merge op.
 
 An early op is a bubble at stage 5 when the held entry went to the wheel.
 It is not started when the pipeline lacks room, or when the merge register
@@ -1320,8 +1321,9 @@ op finds its calculator result at stage 5, that no copy of a claimed entry
 reaches the merge before its claim or is dropped without one, and that the
 merge never waits behind two early ops in a row. It also keeps its own
 *E_g*, full flag and owed charges per group and class from the write port,
-the send broadcasts and the retires, and checks every early decision of an
-enabled group against the projection computed from them (skipped for six
+the send broadcasts and the retires (writes and retires one cycle later than
+sends), and checks every early decision of an enabled group against the
+projection computed from them (skipped for six
 cycles after a change of the pause mask, because the projection takes the
 mask stage by stage).
 

@@ -390,9 +390,10 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - The group limiter watches the activation lane's calculator and starts
        an early op in the admission pipeline, read four cycles before the
        entry leaves the calculator. State writes and retired charges of the
-       group are forwarded from the read to the decision, which is taken one
-       cycle after the result, so the entry reaches the scheduler in the
-       cycle of a disabled group's entry. The 64-cycle sample was a packet
+       group are forwarded from the read to the cycle in which the entry
+       leaves the calculator, and the decision is taken one cycle later, so
+       the entry reaches the scheduler in the cycle of a disabled group's
+       entry. The 64-cycle sample was a packet
        whose group was not eligible within *R* after two jumbo frames
        (``doc/known_issues.rst``).
      - ``top_latency_group`` (19 cycles in all 1,189 loaded and 60 lone
@@ -409,7 +410,7 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        generation of each command's lookup on dispatch's departure update
        and return, so that writes of commands looked up before the switch
        can be told apart.
-     - ``top_group_commit_traffic`` (up to 129 cycles to apply, 86.28 % of
+     - ``top_group_commit_traffic`` (up to 132 cycles to apply, 85.17 % of
        the contracts across the enabling commit, fails and is listed)
    * - L3
      - The admission and return copies of the group state are read without

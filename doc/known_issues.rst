@@ -44,11 +44,11 @@ Failing tests
      - The specification states no bound within which a group commit takes
        effect. A commit is switched only when no pick of its group is in
        flight, and while it waits the group's commands go back to their
-       parked list at the load. Five of the six commits of the test take 46
-       to 55 cycles from the write handshake to the first command under the
-       new generation and deliver 99.28 % or more of their contracts. The
-       commit that enables the group after a disable takes 129 cycles and
-       delivers 86.28 % (99 % required). While the group is disabled its
+       parked list at the load. Five of the six commits of the test take 52
+       to 58 cycles from the write handshake to the first command under the
+       new generation and deliver 99.22 % or more of their contracts. The
+       commit that enables the group after a disable takes 132 cycles and
+       delivers 85.17 % (99 % required). While the group is disabled its
        entries go straight to their heaps, so more of them are picked and
        bounced before no pick is in flight (by reasoning, not traced). A switch
        that does not wait needs the generation of each command's lookup on

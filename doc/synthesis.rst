@@ -371,6 +371,45 @@ init write in the charge forwarding (16 loads, 413 ps). The readers need no
 init forward, because no entry is read before the sweep ends, so that select
 can come from the add flops alone. Neither change has been made.
 
+Group limiter of the reduced build with early admission
+--------------------------------------------------------
+
+We timed the group limiter of the reduced build after the early admission
+lane was added, in the same way as above: the read step of ``make synth`` on
+``rtl/cbtm_reduced.f``, ``syn/synth.tcl`` on the parts ``group_timer_wheel``
+and ``group``, then ``syn/sta_unit.tcl`` (the SDC of ``make synth-unit``) on
+the two netlists, all run by hand at 3,125 ps. The RTL was that of commit
+``66f498a``, the merge of the charge and return work with the early lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops of the remainder (timer wheel apart)
+     - 96,462, 16,019
+   * - Worst slack, register to register
+     - -1,231.1 ps
+   * - Worst slack, input to register
+     - -1,161.8 ps
+   * - Total negative slack
+     - -127,431.2 ps at 275 register endpoints
+
+The early lane's own failures were 43 endpoints of ``base_5`` and 40 of the
+forwarded *E_g* registers. Their worst path started at the commit switch's
+state, ran through the combinational raise of *E_g* in
+``cbtm_group_commit``, the write port's mux and the forward into stage 4,
+and ended after the 48-bit offset from ``now``. Commit ``635b57c`` takes the
+forwarded *E_g* from flops only (the state as it stands when the entry
+leaves the calculator) and registers the raised *E_g* of the switch, which
+also starts the state RAMs' write data and the pick lookup's forwarding
+from flops. The other failing endpoints were registers named ``total_5``
+and ``over_5`` in admission (35), ``pass_room_5``, ``pass_total_5`` and
+``pass_over_5`` of the return walk (66), both projections' ``owed`` (37),
+the pick lookup's forwarded state (22) and the state RAMs' write data (32).
+We did not trace those further. The projection change of ``8b7e1f3`` came
+after this run.
+
 Class heap of the reduced build
 -------------------------------
 
