@@ -466,6 +466,13 @@ Verification
 Timing
 ~~~~~~
 
+- The group limiter of the reduced build with early admission, timed alone
+  by hand at 3,125 ps (``doc/synthesis.rst``), fails by -895.2 ps at 32
+  endpoints, 30 of them admission's ``total_5``. The early decision's
+  compare at stage 5 lies in front of the send decision, whose charge the
+  projection forwards into the next entry's stage 5 sum in the same cycle.
+  The compare has to move into stage 4. ``make synth`` has not been run on
+  this RTL.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``cdf2550`` measured -613.1 ps (total -35,363.7 ps) at 149 endpoints, the
   ``owed`` registers of the admission and return projections, on a path from

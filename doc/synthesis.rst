@@ -410,6 +410,37 @@ the pick lookup's forwarded state (22) and the state RAMs' write data (32).
 We did not trace those further. The projection change of ``8b7e1f3`` came
 after this run.
 
+The same procedure on commit ``7ec74aa`` (the early decision from flops,
+the registered raise of the commit switch, and ``8b7e1f3``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops of the remainder (timer wheel apart)
+     - 101,007, 16,635
+   * - Worst slack, register to register
+     - -895.2 ps
+   * - Worst slack, input to register
+     - -868.7 ps (from ``RELEASE_LEAD``)
+   * - Total negative slack
+     - -17,784.7 ps at 32 register endpoints
+
+Thirty of the 32 failing endpoints are admission's ``total_5``, one is
+admission's ``over_5`` and one the return walk's ``pass_over_5``. The worst
+path starts at ``total_5`` and ends at ``total_5``. Our reading, from the
+RTL and not traced cell by cell, is that it runs through the early
+decision's compare at stage 5 (``early_room``), the send decision, the
+projection's forward of a send decided in the same cycle
+(``fresh_charge``) and the stage 5 sum of the next entry. Before the early
+lane that decision started from the registered ``over_5``. The fix we
+expect to work is to register the early decision's compare at stage 4 as
+``over_5`` is registered: the offset of *E_g* formed in stage 3 (with a
+write of that cycle forwarded), then ``room_4`` less that offset plus the
+retired charges, compared with the late and fresh charges. It has not been
+made.
+
 Class heap of the reduced build
 -------------------------------
 
