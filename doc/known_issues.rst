@@ -45,22 +45,21 @@ Failing tests
        entries, because it counted the charges of the group's lower
        classes, which stayed far beyond *R*. The directed case "return
        after a burst" of ``group`` shows the same fault.
-   * - ``top_latency_group``
-     - An entry of an enabled group takes the five-stage admission pipeline
-       of the group limiter, so it is presented 25 cycles after its enqueue
-       handshake, in every one of the 1,189 samples taken from open groups
-       with other packets in flight. Since the queue commit response waits
-       for the commit, one of the 60 packets sent alone takes 64 cycles. Its
-       cause has not been found.
    * - ``top_group_commit_traffic``
      - The specification states no bound within which a group commit takes
-       effect. The test measures up to 131 cycles from the write handshake
-       to the first command under the new generation. While a commit waits,
-       the group's commands go back to their parked list, so across a commit
-       that enables the group it delivers 85.43 % of its contracts (99 %
-       required). After a commit that disables the group, its parked entries
-       reach their heaps more than an order window after newer entries of
-       the group, which the model reports as out of due-date order.
+       effect. A commit is switched only when no pick of its group is in
+       flight, and while it waits the group's commands go back to their
+       parked list at the load. Five of the six commits of the test take 52
+       to 58 cycles from the write handshake to the first command under the
+       new generation and deliver 99.22 % or more of their contracts. The
+       commit that enables the group after a disable takes 132 cycles and
+       delivers 85.17 % (99 % required). While the group is disabled its
+       entries go straight to their heaps, so more of them are picked and
+       bounced before no pick is in flight (by reasoning, not traced). A switch
+       that does not wait needs the generation of each command's lookup on
+       the departure update and the return of dispatch, so that the limiter
+       can give new lookups the new contract at once and tell the writes of
+       older commands apart. That is not built, so no bound is stated.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.16 % utilization and 291.87 Mpps (targets 99.5 % and 297.6 Mpps),
@@ -161,12 +160,6 @@ Missed targets
      - -10.7 ps at 1 endpoint, ``u_return.u_project.owed`` bit 3 of the group
        limiter, from the group commit's ready flop (commit ``7c40092``)
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
-   * - Enqueue handshake to TVALID of an idle, eligible queue of an enabled
-       group
-     - 20 cycles or fewer
-     - 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60
-       samples sent alone
-     - ``make test-top_latency_group``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -216,6 +209,18 @@ Weaknesses
 Design
 ~~~~~~
 
+- An activation of an enabled group is admitted early only when the
+  admission pipeline has room in the cycle of its read, and it gives way
+  when the merge register already waited a cycle for the previous one. Its
+  entry then takes the merge and the five admission stages, and reaches
+  TVALID 25 cycles after its enqueue handshake instead of 19. No test
+  loads the pipeline enough to measure how often this happens.
+- The early admission lane keeps a claim flag per queue (8,192 flops in the
+  default build) to drop the copy of a claimed entry that the route still
+  hands to the limiter. The copy costs no merge slot, but the test on the
+  route FIFO's output (a 13-bit select of the flags) lies on the path from
+  the calculator's result register through the route's output bypass into
+  the merge, which has not been timed in the whole design.
 - A queue commit's write response waits a fixed five cycles after the queue
   state table takes the commit, so every queue commit, pending ones too,
   answers five cycles later than before. The count rests on the calculator
@@ -273,7 +278,7 @@ Design
   commit write, so under back-to-back departures of other groups the commit
   can wait as long as the visit. No test bounds this.
 - A commit switch is cancelled and retried when a pick of its group arrives
-  during its four-cycle window, so a group that keeps being picked delays
+  during its five-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
@@ -355,6 +360,17 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The first phase of ``top_latency_group`` sends 60 packets one at a time
+  with lengths up to 9,216 bytes through a group of 100 Gb/s with a
+  2,000-byte burst, 150 to 250 cycles apart, which is faster than the group
+  sends jumbo frames (236 cycles each). A packet then finds its group not
+  eligible within *R*, parks and is presented shortly before *E_g*. This is
+  the 64-cycle sample measured before the early admission lane (queue 40 at
+  cycle 1,422 with seed 3, *E_g* 55.7 cycles ahead of ``now`` at its
+  admission, presented 2.7 cycles before *E_g*). With the early lane the
+  timing of that run moves and no sample of the phase exceeds 19 cycles,
+  but another seed can meet the same case, which is not a latency of an
+  idle, eligible queue.
 - The window-edge phase of the dispatch bench assumes the wire is idle when
   its probe is picked, but its drain step waits only until no command is
   left, not until the wire end is back within the lookahead. Traffic that
@@ -507,6 +523,13 @@ Verification
 Timing
 ~~~~~~
 
+- The group limiter of the reduced build with early admission, timed alone
+  by hand at 3,125 ps (``doc/synthesis.rst``), fails by -895.2 ps at 32
+  endpoints, 30 of them admission's ``total_5``. The early decision's
+  compare at stage 5 lies in front of the send decision, whose charge the
+  projection forwards into the next entry's stage 5 sum in the same cycle.
+  The compare has to move into stage 4. ``make synth`` has not been run on
+  this RTL.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``3033987`` measured -538.5 ps (total -31,983.0 ps) at 157 endpoints, the
   ``owed`` registers of the admission and return projections, on a path from

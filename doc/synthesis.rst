@@ -523,6 +523,76 @@ Before the return side dropped the late charges, the same run failed by
 admission decision through the forwarded send of the same cycle into a
 56-bit carry chain.
 
+Group limiter of the reduced build with early admission
+--------------------------------------------------------
+
+We timed the group limiter of the reduced build after the early admission
+lane was added, in the same way as above: the read step of ``make synth`` on
+``rtl/cbtm_reduced.f``, ``syn/synth.tcl`` on the parts ``group_timer_wheel``
+and ``group``, then ``syn/sta_unit.tcl`` (the SDC of ``make synth-unit``) on
+the two netlists, all run by hand at 3,125 ps. The RTL was that of commit
+``66f498a``, the merge of the charge and return work with the early lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops of the remainder (timer wheel apart)
+     - 96,462, 16,019
+   * - Worst slack, register to register
+     - -1,231.1 ps
+   * - Worst slack, input to register
+     - -1,161.8 ps
+   * - Total negative slack
+     - -127,431.2 ps at 275 register endpoints
+
+The early lane's own failures were 43 endpoints of ``base_5`` and 40 of the
+forwarded *E_g* registers. Their worst path started at the commit switch's
+state, ran through the combinational raise of *E_g* in
+``cbtm_group_commit``, the write port's mux and the forward into stage 4,
+and ended after the 48-bit offset from ``now``. Commit ``635b57c`` takes the
+forwarded *E_g* from flops only (the state as it stands when the entry
+leaves the calculator) and registers the raised *E_g* of the switch, which
+also starts the state RAMs' write data and the pick lookup's forwarding
+from flops. The other failing endpoints were registers named ``total_5``
+and ``over_5`` in admission (35), ``pass_room_5``, ``pass_total_5`` and
+``pass_over_5`` of the return walk (66), both projections' ``owed`` (37),
+the pick lookup's forwarded state (22) and the state RAMs' write data (32).
+We did not trace those further. The projection change of ``8b7e1f3`` came
+after this run.
+
+The same procedure on commit ``7ec74aa`` (the early decision from flops,
+the registered raise of the commit switch, and ``8b7e1f3``) gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops of the remainder (timer wheel apart)
+     - 101,007, 16,635
+   * - Worst slack, register to register
+     - -895.2 ps
+   * - Worst slack, input to register
+     - -868.7 ps (from ``RELEASE_LEAD``)
+   * - Total negative slack
+     - -17,784.7 ps at 32 register endpoints
+
+Thirty of the 32 failing endpoints are admission's ``total_5``, one is
+admission's ``over_5`` and one the return walk's ``pass_over_5``. The worst
+path starts at ``total_5`` and ends at ``total_5``. Our reading, from the
+RTL and not traced cell by cell, is that it runs through the early
+decision's compare at stage 5 (``early_room``), the send decision, the
+projection's forward of a send decided in the same cycle
+(``fresh_charge``) and the stage 5 sum of the next entry. Before the early
+lane that decision started from the registered ``over_5``. The fix we
+expect to work is to register the early decision's compare at stage 4 as
+``over_5`` is registered: the offset of *E_g* formed in stage 3 (with a
+write of that cycle forwarded), then ``room_4`` less that offset plus the
+retired charges, compared with the late and fresh charges. It has not been
+made.
+
 Class heap of the reduced build
 -------------------------------
 
