@@ -6,6 +6,7 @@ module cbtm_group_model
           cbtm_entry_if.sink         direct,
           cbtm_entry_if.sink         released,
           cbtm_return_if.sink        returned,
+          cbtm_calc_if.monitor       activation,
           cbtm_sched_entry_if.source to_sched,
           cbtm_group_if.group        grp,
           cbtm_cfg_if.group          cfg,

@@ -111,6 +111,7 @@ module cbtm_group_tb;
   cbtm_entry_if direct ();
   cbtm_entry_if released ();
   cbtm_return_if returned ();
+  cbtm_calc_if activation ();
   cbtm_sched_entry_if to_sched ();
   cbtm_group_if grp ();
   cbtm_cfg_if cfg ();
@@ -121,15 +122,16 @@ module cbtm_group_tb;
 `else
   cbtm_group u_group (
 `endif
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .direct  (direct),
-      .released(released),
-      .returned(returned),
-      .to_sched(to_sched),
-      .grp     (grp),
-      .cfg     (cfg),
-      .tm      (tm)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .direct    (direct),
+      .released  (released),
+      .returned  (returned),
+      .activation(activation),
+      .to_sched  (to_sched),
+      .grp       (grp),
+      .cfg       (cfg),
+      .tm        (tm)
   );
 
   logic sys_ready;
@@ -1053,6 +1055,10 @@ module cbtm_group_tb;
     released.data = '0;
     returned.valid = 1'b0;
     returned.data = '0;
+    activation.op_valid = 1'b0;
+    activation.op = '0;
+    activation.res_valid = 1'b0;
+    activation.res = '0;
     to_sched.ready = 1'b0;
     grp.check_valid = 1'b0;
     grp.check_group = '0;
