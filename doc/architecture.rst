@@ -990,7 +990,7 @@ list non-empty                 4,096 bits                  flops  one per (group
 charges added by admission     8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
 charges added by returns       8 × 512 × 51, 3 copies      RAM    as above, for the sends of the return pipeline
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
-timer armed                    512 bits                    flops  a timer is in the arm FIFOs or the timer wheel
+timer armed, tight             512 bits each               flops  a timer is in the skid buffer or the timer wheel, the timer was set from the charges
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
 returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
@@ -998,7 +998,7 @@ in-flight picks                512 × 4                     flops  picks looked 
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
 group timers                   ``cbtm_wheel``, 512 nodes   RAMs   a second wheel instance, node number in the queue field
 output FIFOs                   8 × 413, 2                  flops  admission and return sides in front of the scheduler port
-arm FIFOs                      4 × 57, 2                   flops  admission and return sides in front of the timer wheel
+arm skid buffer                2 × 57                      flops  timers of the return side in front of the timer wheel
 =============================  ==========================  =====  ============================================================
 
 Every list holds queue numbers and a queue has at most one entry, so no list
@@ -1100,12 +1100,12 @@ enabled group is appended to its list while a commit is pending, while the
 list is not empty, while *E_p* lies beyond ``now`` + *R*, while the
 return pipeline sends a counted head of its group in the same cycle, or when
 a commit of its group was switched after its reads. Otherwise it goes to its
-heap with its charge. A parked entry leaves a timer or a request
-behind:
-
-- projection beyond *R* and no timer armed: a timer at *E_p*
-- projection within *R* (older entries are parked): a return request
-- pending commit: nothing, the commit requests a return when applied
+heap with its charge. A parked entry leaves a request behind unless its group
+has a timer armed or a commit pending. The pending commit requests a return
+when it is applied. Admission arms no timer itself, because a timer set from
+its projection could lie after the time at which a later departure lets the
+group send. The return pass that the request starts arms the timer by the
+rule below.
 
 An append writes the payload, the old tail's link (or the head when the list
 was empty) and both tail copies. A push writes the payload, the new queue's
@@ -1161,19 +1161,20 @@ Return
 A group is put on the return request set by:
 
 - its timer
-- a departure update, when the group has parked entries and either no timer
-  is armed or its new *E_g* lies within *R*, or when an entry of the group
-  parks in the eight cycles after such an update, because that entry may
-  have read the group state before it
+- a departure update, when the group has parked entries and no timer is
+  armed, its timer was set from the charges, or its new *E_g* lies within
+  *R*, or when an entry of the group parks in the eight cycles after such an
+  update, because that entry may have read the group state before it
 - the resume of a class, for every group with a non-empty list of that class
 - an applied commit
 - an admission that parked behind older entries
 - the end of a walk that left *E_p* within *R*, or that was stopped by a
   pending commit or a paused class
 - a pass that lost its stage 3 slot to a walk step
-- a timer that could not be armed because its arm FIFO was full
-- a bounce retire, when the group has parked entries, because the retired
-  charge can open the group without a departure
+- a timer that could not be armed because its skid buffer was full
+- a bounce retire, because the retired charge can open the group without a
+  departure (the group is locked until the bounced entry is pushed, so the
+  pass sees it)
 - the pause of a class, for every group with a non-empty list of an
   unpaused class, because the paused class's charges leave the projection of
   the classes below it
@@ -1184,7 +1185,7 @@ Stage  Return
 =====  ==============================================================================
 0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row
 1      choose the highest unpaused class with a non-empty list (any class when draining), read its head, head select and tail, class differences
-2      partial sums, forward the tail writes, note whether *E_g* is behind ``now``
+2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
 4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step, start ⌈\ *w* · *I_s*\ ⌉
 5      decide, write the new head (or clear non-empty), or arm the timer
@@ -1225,15 +1226,30 @@ The last element of a walk decides what follows:
 
 - sent with *E_p* plus its charge still within *R*, or draining: a return
   request
-- sent without room, or not sent because *E_p* lies beyond *R*: a timer at
-  that projection, when none is armed
+- sent without room, or not sent because *E_p* lies beyond *R*: a timer,
+  when none is armed, by the rule below
 - not sent because of a pending commit or a paused class: a return request
 
-A pass (not a step) that fails while *E_g* is behind ``now`` waits only for
-the charges of the group's entries in the heaps, which time alone never
-reduces. A timer at its projection would fire again at once, so its timer is
-set at least 64 cycles (320,000 ticks) beyond *R*. Each departure update of
-the group asks again earlier, because the new *E_g* then lies within *R*.
+A timer that fires later than the time at which the group can send holds
+its parked heads, and a wheel entry cannot be moved, so the timer is set to
+the earliest time that no later event can bring forward:
+
+- *E_g* beyond ``now`` + *R*: a timer at *E_g*. *E_g* only grows (a
+  departure, a commit and the stamp floor all keep it or raise it) and the
+  charges are never negative, so no later event lets the group send before
+  *E_g* − *R*. A pass started by the timer checks the charges again.
+- *E_g* within ``now`` + *R* and charges at most *R* (*E_p* less the part of
+  *E_g* ahead of ``now``): a timer at *E_p*. Such a timer lies at most *R*
+  ahead, and it is marked tight, so every departure update of the group asks
+  for a pass while it is armed.
+- charges above *R*: no timer. Time alone never reduces the charges, and
+  every departure update and bounce retire of a group without a timer asks
+  for a pass.
+
+A step that sends takes the charges after its head. The offset of *E_g* is
+taken at stage 1 from the same read as the projection, and the test of the
+charges compares the stage 5 slack (*R* plus that offset less the total)
+with the head's charge, as the room test does.
 
 A group is not taken while it is in the pipeline, while one of its heads
 waits in stage 6 or in the return FIFO, or while admission holds a charged
@@ -1259,8 +1275,7 @@ Bounce
 A command returned with ``bounce`` = 1 enters the merge and takes the
 admission pipeline as a push to the head of its (*g*, *c*) list, keeping its
 due date, tie stamp, charge and descriptor. Its charge is retired at the
-merge. The push arms the group's timer at the bounce's ``group_eligible``
-when none is armed. The bounce is not taken while its group is in the return
+merge, and the retire asks for a return pass. The bounce is not taken while its group is in the return
 pipeline, and from the merge to the push the group is locked out of the
 return pipeline, so a push and a removal never meet on one list. A returned
 pick with ``bounce`` = 0 goes straight to its heap with its charge, which
@@ -1272,17 +1287,15 @@ Timers
 The timers run on a second ``cbtm_wheel`` with ``NUM_GROUPS`` nodes. The
 group number goes in the queue field and *E_p* (or *E_g*) in the eligible
 field, and the wheel releases the timer the release lead ahead, as for
-queues. The armed flag is set when a timer enters an arm FIFO and cleared at
-its release, which puts the group on the request set. A timer waits in its
-arm FIFO as an offset from ``now`` and gets its time when it leaves the FIFO,
-so a wait in the FIFO can only make it later. It then waits in an insert
-register, which holds the offer to the wheel stable until the wheel takes it.
-A timer that the wheel takes late fires early at worst, and the return pass
-it starts checks the projection again. The offset is capped at
-2\ :sup:`43` − 1 ticks, inside the wheel's reach. When both sides arm the
-same group in one cycle the admission side gives way. A register between the
-arm FIFOs and the wheel takes one timer at a time, fixes its time as it is
-loaded, and holds it stable until the wheel takes it.
+queues. Only the return pipeline arms timers. The armed flag is set when a
+timer enters the arm skid buffer and cleared at its release, which puts the
+group on the request set. A timer waits in the skid buffer as an offset from
+``now`` and gets its time when it leaves it, so a wait there can only make it
+later. It then waits in an insert register, which fixes its time as it is
+loaded and holds the offer to the wheel stable until the wheel takes it. A
+timer that the wheel takes late fires early at worst, and the return pass it
+starts checks the projection again. The offset is capped at
+2\ :sup:`43` − 1 ticks, inside the wheel's reach.
 
 Scheduler port
 ~~~~~~~~~~~~~~
@@ -1335,9 +1348,10 @@ admission and return pipelines, the timer wheel and the tail RAMs each carry
 about 0.93 operations per cycle at 64-byte line rate. A walk returns one
 head per cycle for one group, so a single group can take the whole link when
 its room allows. The overhead above one element per packet is the passes
-that fail after a timer, at most one per 64 cycles per group while *E_g* is
-behind ``now`` plus one per departure update, and the passes that lose
-their slot to a step. The measured figures are in ``doc/known_issues.rst``
+that fail after a timer (a timer at *E_g* fires before the charges allow a
+send when the group has entries in the heaps), the passes of departure
+updates of groups without a timer or with a tight one, and the passes that
+lose their slot to a step. The measured figures are in ``doc/known_issues.rst``
 and the README (``make test-top_park_s3``, ``make test-top_park_r2``).
 
 Reset
@@ -1384,9 +1398,12 @@ Departures from the reviewed plan
   taken again, and admission parks its new entries until eight cycles after
   the last of them is inserted, so that no decision misses a charge and no
   entry overtakes an older one of its list.
-- A pass that fails with *E_g* behind ``now`` arms its timer at least 64
-  cycles beyond *R* and relies on departure updates, instead of retrying
-  at its projection.
+- A timer is never set from a projection that a later departure can bring
+  forward by more than *R*. It is set at *E_g* while *E_g* lies beyond *R*,
+  at the projection only while the charges are at most *R*, and not at all
+  otherwise, and admission asks for a pass instead of arming one. The plan
+  set every timer at *E_p*, which held the heads of a group with burst room
+  after a departure retired a large charge.
 - The heads are kept in two RAMs with a select flop per list, because
   admission and returns both write heads in one cycle.
 - Charges are added at the send decisions, not at the scheduler insert
@@ -1403,8 +1420,7 @@ Departures from the reviewed plan
   admission and its return changes its charge. A drained entry goes out with
   charge 0.
 - A departure update also asks for a return when its new *E_g* lies within
-  *R*, even with a timer armed, because a bucket with burst room can leave the
-  armed timer late.
+  *R* or the armed timer is tight.
 - Departure writes of a disabled group are dropped.
 
 Same-queue runs (planned)
@@ -2220,7 +2236,7 @@ with the real wire delays of the heap ports. Where it fails, the heap inputs
 are driven from flops, without a new stage on the entry path, because the
 20-cycle latency has one cycle of margin.
 
-The timer wheel takes timers from the two arm FIFOs of ``cbtm_group_timer``
+The timer wheel takes timers from the arm skid buffer of ``cbtm_group_timer``
 and returns released groups to its armed flags and the request set. Its
 ports are the ``ins`` and ``released`` streams of ``cbtm_wheel`` with the
 time base and configuration.

@@ -78,13 +78,6 @@ Failing tests
        room, so a group that falls behind its quarter of the link cannot
        catch up. Measured on the RTL of commit ``6507712`` without its
        eight-cycle departure request.
-   * - ``top_random_rejects``
-     - The model reports one earliest-due-date error at cycle 63,402: queue
-       229 is presented while queue 186 of group 2, with an earlier due date,
-       had been parked for more than the order window (102 cycles) after its
-       group opened (*E_g* 453,744 ticks behind ``now``, 28,160 ticks of
-       charges). The test passes on the line before the charge forwarding
-       and the return walk were merged. The cause has not been found.
    * - ``dispatch``, ``dispatch-window-edge``
      - The bench expects a bounced command to reach the scheduler again with
        the charge it carried. The limiter charges it again at its send under
@@ -94,14 +87,6 @@ Failing tests
        never departed and are held by the limiter at the end of a phase (1 at
        cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
        The window edge run fails in the same earlier phases.
-   * - ``group_seeds``
-     - With seeds 3, 5, 7, 8 and 10 the group limiter unit bench finds a
-       group whose projection has been within *R* for 576 cycles with
-       parked entries in unpaused classes and nothing returned (seed 7:
-       group 0 at cycles 4,025 and 5,964, seed 8: group 54 at cycle
-       124,350). Seeds 2, 4, 6, 9 and 11 and the default seed of ``group``
-       pass. The cause has not been found.
-
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -255,13 +240,16 @@ Design
   behind its contract, with burst room, cannot send faster than that to
   catch up. This was found by reasoning while the return walk was tried and
   may explain part of the ``top_park_r2`` gap. It has not been measured.
-- A departure that leaves the group's *E_g* ahead of ``now`` + *R* but
-  before its armed timer asks for no return pass, so a parked head can wait
-  for the later timer or for the group's next admission. A trial of changed
-  admission RTL showed it as an earliest-due-date order error of the model in
-  ``top_random_rejects`` (group 2, *E_g* 1,286,256 ticks ahead, timer at
-  2,703,680). On the main line it is the cause of the two order errors of
-  ``top_random_default``.
+- A group timer set from the charges (*E_g* within *R* of ``now`` and
+  charges of at most *R*) cannot be moved. A departure or bounce retire that
+  brings the projection forward without bringing it within *R* leaves the
+  parked heads to that timer, which can then fire up to *R* (32 cycles at
+  the reset value) after the group could send them. Found by reasoning, not
+  seen in a test.
+- Every departure update of a group with parked entries and no timer, or a
+  timer set from the charges, starts a return pass, and most of them fail.
+  Under heavy parking these passes take return pipeline slots from passes
+  that would send. Not measured on its own.
 - Tracing the dispatch bench with the group limiter of the main line shows
   an entry sent to its heap with its projection beyond *R* (cycle 37,633,
   queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
@@ -434,6 +422,13 @@ Verification
   four or six cycles after a departure update, and an entry offered once
   ``GROUP_STATUS`` shows a commit applied) pass on the RTL that showed the
   hazard in review, so the bench has not shown that hazard at the ports.
+- The dispatch stand-in of the ``group`` bench keeps its own *S_g* and
+  *E_g*, which no commit conversion reaches, and its bounce carries that
+  *E_g* even for a full group. A directed phase that waits for its group to
+  become eligible after random traffic can therefore offer an entry while
+  a commit has left *E_g* far ahead. With seed 1 on the line before the
+  return side armed every timer, "stale admission read" failed this way
+  (group 5, *E_g* 22.3 M ticks ahead at cycle 17,127).
 - The ``group`` unit bench infers parking from bounds of the projected
   eligible time and does not judge entries near the bounds. Its return bound
   is checked only for groups with τ = 0, its order, pause and pending checks

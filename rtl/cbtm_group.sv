@@ -620,10 +620,6 @@ module cbtm_group
   // its group stays disabled while it is in the return pipeline.
 
   // TIMERS
-  logic   admit_arm_valid;
-  group_t admit_arm_group;
-  time_t  admit_arm_offset;
-  logic   admit_arm_space;
   logic   return_arm_valid;
   group_t return_arm_group;
   time_t  return_arm_offset;
@@ -634,14 +630,10 @@ module cbtm_group
   cbtm_group_timer u_timer (
       .clk         (clk),
       .rst_n       (rst_n),
-      .admit_valid (admit_arm_valid),
-      .admit_group (admit_arm_group),
-      .admit_offset(admit_arm_offset),
-      .admit_space (admit_arm_space),
-      .return_valid(return_arm_valid),
-      .return_group(return_arm_group),
-      .return_offset(return_arm_offset),
-      .return_space(return_arm_space),
+      .arm_valid   (return_arm_valid),
+      .arm_group   (return_arm_group),
+      .arm_offset  (return_arm_offset),
+      .arm_space   (return_arm_space),
       .armed       (armed),
       .fire_valid  (timer_valid),
       .fire_group  (timer_group),
@@ -720,10 +712,6 @@ module cbtm_group
       .list_op_push   (admit_list_op_push),
       .list_op_queue  (admit_list_op_queue),
       .list_op_item   (admit_list_op_item),
-      .arm_valid      (admit_arm_valid),
-      .arm_group      (admit_arm_group),
-      .arm_offset     (admit_arm_offset),
-      .arm_space      (admit_arm_space),
       .request_valid  (admit_request_valid),
       .request_group  (admit_request_group),
       .retire_valid   (bounce_retire_valid),

@@ -72,11 +72,7 @@ module cbtm_group_admit
     output queue_t                                    list_op_queue,
     output sched_entry_t                              list_op_item,
 
-    // Timers and return requests
-    output logic                                      arm_valid,
-    output group_t                                    arm_group,
-    output time_t                                     arm_offset,
-    input  logic                                      arm_space,
+    // Return requests
     output logic                                      request_valid,
     output group_t                                    request_group,
 
@@ -99,7 +95,6 @@ module cbtm_group_admit
 
   localparam int OUT_DEPTH = 8;
   localparam int STAGES = 5;
-  localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
 
   // An early op is read in the cycle that puts its decision one cycle after
   // its result leaves the calculator, which is when a disabled group's entry
@@ -119,7 +114,6 @@ module cbtm_group_admit
   typedef struct packed {
     op_kind_e     kind;
     sched_entry_t item;
-    time_t        group_eligible;
   } op_t;
 
   // MERGE
@@ -179,8 +173,7 @@ module cbtm_group_admit
       if (returned.valid) begin
         merge_op <= '{
             kind: returned_bounce ? OP_BOUNCE : OP_PAUSED,
-            item: returned.data.item,
-            group_eligible: returned.data.group_eligible
+            item: returned.data.item
         };
       end else begin
         merge_op <= '{
@@ -190,8 +183,7 @@ module cbtm_group_admit
                 tie: now,
                 charge: '0,
                 desc: '0
-            },
-            group_eligible: '0
+            }
         };
       end
     end
@@ -406,7 +398,6 @@ module cbtm_group_admit
   logic        [TOTAL_W-1:0] fresh_charge_4;
   logic        [TOTAL_W-1:0] total_5;
   logic                      over_5;
-  time_t                     wait_5;
 
   cbtm_group_project #(
       .SUM_W(SUM_W)
@@ -463,10 +454,8 @@ module cbtm_group_admit
   logic   last_full;
   time_t  last_offset;
   time_t  base_5;
-  total_t early_total;
   room_t  early_room;
   logic   early_over;
-  time_t  early_wait;
 
   function automatic logic written(group_t g);
     return state_write_valid && state_write_group == g;
@@ -520,13 +509,9 @@ module cbtm_group_admit
     base_5 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
   end
 
-  assign early_total = total_5 + TOTAL_W'(base_5) - fwd_retired[STAGES];
   assign early_room = room_t'(release_lead) - room_t'(total_5) - room_t'(base_5)
       + room_t'(fwd_retired[STAGES]);
   assign early_over = early_room < 0;
-  assign early_wait = TIME_W'((early_total > ARM_CAP) ? ARM_CAP : early_total);
-
-  assign wait_5 = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);
 
   // LIST READ
   assign list_read_valid = stage_valid[3];
@@ -537,8 +522,8 @@ module cbtm_group_admit
   // commit is pending, while the list holds older entries, or while the
   // projection is beyond the release lead. An entry whose group was switched
   // after its reads parks as well, because its charge and projection are of
-  // the old contract. A parked entry leaves a timer or a return request
-  // behind, so it is never forgotten.
+  // the old contract. A parked entry leaves a return request behind unless
+  // its group has a timer or a pending commit, so it is never forgotten.
   op_t          op_5;
   sched_entry_t item_5;
   group_t       group_5;
@@ -552,12 +537,10 @@ module cbtm_group_admit
   logic         filled_5;
   logic         armed_5;
   logic         over_d;
-  time_t        wait_d;
   logic         yield_5;
   logic         park_5;
   logic         send_5;
   logic         push_5;
-  time_t        bounce_offset;
 
   assign op_5 = stage_op[STAGES];
   assign group_5 = op_5.item.entry.group;
@@ -575,7 +558,6 @@ module cbtm_group_admit
   assign fresh_5 = (stage_valid[STAGES] && op_5.kind == OP_NEW) || claim_5;
   assign live_5 = stage_valid[STAGES] && (!stage_early[STAGES] || claim_5);
   assign over_d = stage_early[STAGES] ? early_over : over_5;
-  assign wait_d = stage_early[STAGES] ? early_wait : wait_5;
 
   always_comb begin
     item_5 = op_5.item;
@@ -601,35 +583,16 @@ module cbtm_group_admit
   assign send_group  = group_5;
   assign send_class  = class_5;
   assign send_charge = charge_5;
-  assign bounce_offset = (op_5.group_eligible - now >= AHEAD_WINDOW) ? '0
-      : op_5.group_eligible - now;
 
   assign list_op_valid = push_5 || park_5;
   assign list_op_push  = push_5;
   assign list_op_queue = item_5.entry.queue;
   assign list_op_item  = item_5;
 
-  always_comb begin
-    arm_valid     = 1'b0;
-    arm_group     = group_5;
-    arm_offset    = wait_d;
-    request_valid = 1'b0;
-    request_group = group_5;
-    if (!pending_5 && !armed_5) begin
-      if (push_5) begin
-        arm_valid = arm_space;
-        arm_offset = bounce_offset;
-        request_valid = !arm_space;
-      end else if (park_5 && over_d) begin
-        arm_valid = arm_space;
-        request_valid = !arm_space;
-      end else if (park_5) begin
-        request_valid = 1'b1;
-      end
-    end else if (park_5 && !pending_5 && !over_d) begin
-      request_valid = 1'b1;
-    end
-  end
+  // Returns arm every timer, so a parked entry of a group without one asks
+  // for a pass instead.
+  assign request_valid = !pending_5 && (park_5 || push_5) && (!armed_5 || (park_5 && !over_d));
+  assign request_group = group_5;
 
   // CLAIMED ENTRIES
   // The route still hands a claimed entry to the limiter, at the earliest in

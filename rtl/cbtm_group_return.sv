@@ -95,7 +95,6 @@ module cbtm_group_return
   localparam int STAGES = 5;
   localparam int RECENT = 8;  // cycles from an insert until every admission decision has read its charge
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
-  localparam logic [TOTAL_W-1:0] RETRY_GAP = TOTAL_W'(64 * TICKS_PER_CYCLE);
 
   typedef logic [TOTAL_W-1:0] total_t;
   typedef logic signed [TOTAL_W:0] room_t;
@@ -106,7 +105,6 @@ module cbtm_group_return
     logic   drain;   // the group is disabled, so its lists go out without the test
     logic   found;
     logic   step;    // follows the element one stage ahead in the same list
-    logic   behind;  // E_g was behind now at the read
   } pass_t;
 
   // REQUEST SET
@@ -127,12 +125,18 @@ module cbtm_group_return
   logic                  recharged_valid;
   group_t                recharged_group;
 
-  // A departure that leaves E_g within the release lead asks even when a
-  // timer is armed, because a bucket with burst room can make the timer late.
-  logic  depart_near;
-  time_t depart_offset;
+  // A timer armed while E_g is beyond the lead fires at E_g - R, which no
+  // later departure can bring forward, because E_g only grows. A timer armed
+  // from the charges can be overtaken, so a departure of a group with such a
+  // timer asks for a pass, as does one that leaves E_g within the lead.
+  logic  [NUM_GROUPS-1:0] tight;  // the armed timer was set from the charges
+  logic                   depart_asks;
+  logic                   depart_near;
+  time_t                  depart_offset;
 
   assign depart_offset = depart_eligible - now;
+  assign depart_asks = depart_valid
+      && (!armed[depart_group] || tight[depart_group] || depart_near);
 
   // An entry that read the group state before a departure can park after it
   // with a stale projection and leave no request behind when a timer is
@@ -145,8 +149,7 @@ module cbtm_group_return
     if (!rst_n) begin
       depart_recent_valid <= '0;
     end else begin
-      depart_recent_valid <= {depart_recent_valid[RECENT-2:0],
-                              depart_valid && (!armed[depart_group] || depart_near)};
+      depart_recent_valid <= {depart_recent_valid[RECENT-2:0], depart_asks};
     end
   end
 
@@ -200,7 +203,7 @@ module cbtm_group_return
       if (timer_valid) begin
         request[timer_group] <= 1'b1;
       end
-      if (depart_valid && nonempty[depart_group] != '0 && (!armed[depart_group] || depart_near)) begin
+      if (depart_asks && nonempty[depart_group] != '0) begin
         request[depart_group] <= 1'b1;
       end
       for (int r = 0; r < RECENT; r++) begin
@@ -214,7 +217,10 @@ module cbtm_group_return
       if (admit_request_valid) begin
         request[admit_request_group] <= 1'b1;
       end
-      if (retire_valid && nonempty[retire_group] != '0) begin
+      // A bounce asks even when its group has no parked entry, because the
+      // bounced entry is pushed back after its retire. The group stays
+      // locked until the push, so the pass sees it.
+      if (retire_valid) begin
         request[retire_group] <= 1'b1;
       end
       if (again_valid) begin
@@ -443,22 +449,30 @@ module cbtm_group_return
   assign list_read_valid = stage_valid[1] && found_1;
   assign list_read_list  = {stage_pass[1].group, class_1};
 
-  // STAGE 2: GROUP BEHIND NOW
-  time_t eligible_2;
-  logic  full_2;
-  time_t offset_2;
-  pass_t pass_2;
+  // STAGE 2: E_G AHEAD OF NOW
+  // The offset of E_g is taken as the projection takes it, and a pass that
+  // fails arms its timer from it while it lies beyond the lead.
+  time_t  offset_1;
+  time_t  base_2;
+  time_t  base_3;
+  time_t  base_4;
+  time_t  base_5;
+  logic   far_3;
+  logic   far_4;
+  logic   far_5;
+
+  assign offset_1 = read_eligible - now;
 
   always_ff @(posedge clk) begin
-    eligible_2 <= read_eligible;
-    full_2     <= read_full;
-  end
-
-  assign offset_2 = eligible_2 - now;
-
-  always_comb begin
-    pass_2 = stage_pass[2];
-    pass_2.behind = full_2 || offset_2 >= AHEAD_WINDOW;
+    base_2 <= (read_full || offset_1 >= AHEAD_WINDOW) ? '0 : offset_1;
+    base_3 <= base_2;
+    far_3  <= base_2 > TIME_W'(release_lead);
+    if (!spawn) begin
+      base_4 <= base_3;
+      far_4  <= far_3;
+    end
+    base_5 <= base_4;
+    far_5  <= far_4;
   end
 
   // WALK STEP
@@ -477,24 +491,22 @@ module cbtm_group_return
   assign kill_group = stage_pass[3].group;
 
   always_ff @(posedge clk) begin
-    stage_pass[1] <= '{group: take_group, cls: '0, drain: 1'b0, found: 1'b0, step: 1'b0, behind: 1'b0};
+    stage_pass[1] <= '{group: take_group, cls: '0, drain: 1'b0, found: 1'b0, step: 1'b0};
     stage_pass[2] <= '{
         group: stage_pass[1].group,
         cls: class_1,
         drain: drain_1,
         found: found_1,
-        step: 1'b0,
-        behind: 1'b0
+        step: 1'b0
     };
-    stage_pass[3] <= pass_2;
+    stage_pass[3] <= stage_pass[2];
     if (spawn) begin
       stage_pass[4] <= '{
           group: pass_4.group,
           cls: pass_4.cls,
           drain: pass_4.drain,
           found: 1'b1,
-          step: 1'b1,
-          behind: pass_4.behind
+          step: 1'b1
       };
     end else begin
       stage_pass[4] <= stage_pass[3];
@@ -520,6 +532,9 @@ module cbtm_group_return
   logic    over_5;
   room_t   room_next;
   logic    over_next;
+  room_t   pass_slack_5;  // E_g offset and lead less the total
+  room_t   step_slack_5;
+  room_t   slack_5;
   charge_t charge_5;
   logic    after_over_5;
   logic    room_left_4;
@@ -564,6 +579,7 @@ module cbtm_group_return
   assign total_5 = pass_5.step ? step_total_5 : pass_total_5;
   assign room_5  = pass_5.step ? step_room_5 : pass_room_5;
   assign over_5  = pass_5.step ? step_over_5 : pass_over_5;
+  assign slack_5 = pass_5.step ? step_slack_5 : pass_slack_5;
 
   always_comb begin
     if (pass_4.step) begin
@@ -582,15 +598,14 @@ module cbtm_group_return
     step_total_5 <= total_5 + TOTAL_W'(charge_5);
     step_room_5  <= room_5 - room_t'(charge_5);
     step_over_5  <= after_over_5;
+    pass_slack_5 <= room_4 + room_t'(base_4);
+    step_slack_5 <= slack_5 - room_t'(charge_5);
   end
 
   // STAGE 5: DECISION
   // A head goes out while its group has room, and a step only behind a head
   // that went out, so each list leaves in order. The last element of a walk
-  // asks again when room is left, or arms the timer. A pass that finds its
-  // group with E_g behind now and only its charges in the way waits at least
-  // RETRY_GAP beyond the lead, because only a departure can change that, and
-  // a departure asks again by itself.
+  // asks again when room is left, or arms the timer.
   logic   valid_5;
   logic   recharged_6;
   logic   cancelled_5;
@@ -598,9 +613,10 @@ module cbtm_group_return
   logic   stop_5;
   logic   held_5;
   logic   last_5;
+  logic   timer_wanted;
+  logic   reachable_5;
   total_t after_5;
   total_t wait_5;
-  total_t retry_floor;
 
   assign pass_5 = stage_pass[STAGES];
   assign valid_5 = stage_valid[STAGES];
@@ -625,19 +641,25 @@ module cbtm_group_return
   assign done_valid = last_5;
   assign done_group = pass_5.group;
 
-  always_ff @(posedge clk) begin
-    retry_floor <= TOTAL_W'(release_lead) + RETRY_GAP;
-  end
+  // TIMER
+  // While E_g lies beyond the lead the timer is set to E_g alone. Otherwise
+  // it is set to the projection, but only when time alone can bring the
+  // projection within the lead, that is when the charges are at most R.
+  // Charges above that can only be retired by a departure or a bounce, and
+  // each of those asks for a pass.
+  assign reachable_5 = far_5 || (send_5 ? !(room_t'(charge_5) > slack_5) : slack_5 >= 0);
 
   always_comb begin
-    if (send_5) begin
+    if (far_5) begin
+      wait_5 = TOTAL_W'(base_5);
+    end else if (send_5) begin
       wait_5 = after_5;
-    end else if (!pass_5.step && pass_5.behind && total_5 < retry_floor) begin
-      wait_5 = retry_floor;
     end else begin
       wait_5 = total_5;
     end
   end
+
+  assign timer_wanted = (send_5 && last_5) || (live_5 && !send_5);
 
   always_comb begin
     again_valid = 1'b0;
@@ -649,9 +671,17 @@ module cbtm_group_return
       again_valid = 1'b1;
     end else if (stop_5 || held_5) begin
       again_valid = 1'b1;
-    end else if (((send_5 && last_5) || (live_5 && !send_5)) && !armed[pass_5.group]) begin
+    end else if (timer_wanted && reachable_5 && !armed[pass_5.group]) begin
       arm_valid   = arm_space;
       again_valid = !arm_space;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tight <= '0;
+    end else if (arm_valid) begin
+      tight[arm_group] <= !far_5;
     end
   end
 

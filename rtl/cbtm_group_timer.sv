@@ -4,14 +4,10 @@ module cbtm_group_timer
 (
     input  logic                  clk,
     input  logic                  rst_n,
-    input  logic                  admit_valid,
-    input  group_t                admit_group,
-    input  time_t                 admit_offset,  // from now
-    output logic                  admit_space,
-    input  logic                  return_valid,
-    input  group_t                return_group,
-    input  time_t                 return_offset,
-    output logic                  return_space,
+    input  logic                  arm_valid,
+    input  group_t                arm_group,
+    input  time_t                 arm_offset,  // from now
+    output logic                  arm_space,
     output logic [NUM_GROUPS-1:0] armed,
     output logic                  fire_valid,
     output group_t                fire_group,
@@ -21,57 +17,30 @@ module cbtm_group_timer
 );
 
   localparam int ARM_W = GROUP_W + TIME_W;
-  localparam int ARM_DEPTH = 4;
 
   // ARMING
-  // Timers wait in the FIFOs as offsets and get their time on the way out,
-  // which keeps the adder off the arming path and can only make them later.
-  // Both sides may arm the same group in one cycle, and the admission side
-  // then gives way. Each side has a small FIFO in front of the wheel, and a
-  // side without room turns its timer into a return request instead.
-  logic   admit_push;
-  logic   return_push;
-  logic   admit_fifo_valid;
-  logic   return_fifo_valid;
-  logic   [ARM_W-1:0] admit_fifo_data;
-  logic   [ARM_W-1:0] return_fifo_data;
-  logic   admit_fifo_ready;
-  logic   return_fifo_ready;
-  logic   [$clog2(ARM_DEPTH+1)-1:0] admit_count;
-  logic   [$clog2(ARM_DEPTH+1)-1:0] return_count;
+  // Timers wait in a skid buffer as offsets and get their time on the way
+  // out, which keeps the adder off the arming path and can only make them
+  // later. The return side turns a timer that finds no room into a return
+  // request.
+  logic               arm_push;
+  logic               arm_out_valid;
+  logic   [ARM_W-1:0] arm_out_data;
+  logic               arm_out_ready;
 
-  assign return_push = return_valid && !armed[return_group];
-  assign admit_push = admit_valid && !armed[admit_group]
-      && !(return_push && return_group == admit_group);
+  assign arm_push = arm_valid && !armed[arm_group];
 
-  cbtm_fifo #(
-      .WIDTH(ARM_W),
-      .DEPTH(ARM_DEPTH)
-  ) u_admit_fifo (
+  cbtm_skid #(
+      .WIDTH(ARM_W)
+  ) u_arm_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (admit_push),
-      .in_ready (admit_space),
-      .in_data  ({admit_group, admit_offset}),
-      .out_valid(admit_fifo_valid),
-      .out_ready(admit_fifo_ready),
-      .out_data (admit_fifo_data),
-      .count    (admit_count)
-  );
-
-  cbtm_fifo #(
-      .WIDTH(ARM_W),
-      .DEPTH(ARM_DEPTH)
-  ) u_return_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (return_push),
-      .in_ready (return_space),
-      .in_data  ({return_group, return_offset}),
-      .out_valid(return_fifo_valid),
-      .out_ready(return_fifo_ready),
-      .out_data (return_fifo_data),
-      .count    (return_count)
+      .in_valid (arm_push),
+      .in_ready (arm_space),
+      .in_data  ({arm_group, arm_offset}),
+      .out_valid(arm_out_valid),
+      .out_ready(arm_out_ready),
+      .out_data (arm_out_data)
   );
 
   // WHEEL INSERT
@@ -109,49 +78,33 @@ module cbtm_group_timer
   assign timer_cfg.reject_event = 1'b0;
   assign timer_cfg.late_event = 1'b0;
 
-  logic   turn;
-  logic   take_return;
   logic   insert_load;
   logic   insert_valid;
   entry_t insert_data;
   entry_t insert_next;
 
-  // The fuller FIFO goes first, and equal ones take turns.
-  assign take_return = return_fifo_valid && (!admit_fifo_valid || return_count > admit_count
-      || (return_count == admit_count && turn));
-
   // INSERT REGISTER
-  // A timer gets its time when it leaves its FIFO and is held in this
+  // A timer gets its time when it leaves the skid buffer and is held in this
   // register until the wheel takes it, so the offer stays stable while ready
   // is low.
-  assign insert_load = (admit_fifo_valid || return_fifo_valid) && (!insert_valid || timer_in.ready);
-  assign admit_fifo_ready = insert_load && !take_return;
-  assign return_fifo_ready = insert_load && take_return;
+  assign insert_load = arm_out_valid && (!insert_valid || timer_in.ready);
+  assign arm_out_ready = insert_load;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       insert_valid <= 1'b0;
-      turn         <= 1'b0;
-    end else begin
-      if (insert_load) begin
-        insert_valid <= 1'b1;
-      end else if (timer_in.ready) begin
-        insert_valid <= 1'b0;
-      end
-      if (insert_load && admit_fifo_valid && return_fifo_valid) begin
-        turn <= !turn;
-      end
+    end else if (insert_load) begin
+      insert_valid <= 1'b1;
+    end else if (timer_in.ready) begin
+      insert_valid <= 1'b0;
     end
   end
 
   always_comb begin
     insert_next = '0;
-    insert_next.queue = QUEUE_W'(take_return ? return_fifo_data[ARM_W-1:TIME_W]
-        : admit_fifo_data[ARM_W-1:TIME_W]);
-    insert_next.group = take_return ? return_fifo_data[ARM_W-1:TIME_W]
-        : admit_fifo_data[ARM_W-1:TIME_W];
-    insert_next.eligible = tm.now + (take_return ? return_fifo_data[TIME_W-1:0]
-        : admit_fifo_data[TIME_W-1:0]);
+    insert_next.queue = QUEUE_W'(arm_out_data[ARM_W-1:TIME_W]);
+    insert_next.group = arm_out_data[ARM_W-1:TIME_W];
+    insert_next.eligible = tm.now + arm_out_data[TIME_W-1:0];
     insert_next.due = insert_next.eligible;
   end
 
@@ -187,11 +140,8 @@ module cbtm_group_timer
       if (fire_valid) begin
         armed[fire_group] <= 1'b0;
       end
-      if (admit_push) begin
-        armed[admit_group] <= 1'b1;
-      end
-      if (return_push) begin
-        armed[return_group] <= 1'b1;
+      if (arm_push) begin
+        armed[arm_group] <= 1'b1;
       end
     end
   end

@@ -23,10 +23,8 @@ bind cbtm_group cbtm_group_checker u_group_checker (
     .added_admit     (admit_added),
     .added_return    (admit_readded),
     .retired         (admit_retired),
-    .arm_first_valid (u_timer.admit_push),
-    .arm_first_group (u_timer.admit_group),
-    .arm_second_valid(u_timer.return_push),
-    .arm_second_group(u_timer.return_group),
+    .arm_valid       (u_timer.arm_push),
+    .arm_group       (u_timer.arm_group),
     .fire_valid      (timer_valid),
     .fire_group      (timer_group)
 );

@@ -28,10 +28,8 @@ module cbtm_group_checker
     input logic         [NUM_CLASSES-1:0][SUM_W-1:0] added_admit,
     input logic         [NUM_CLASSES-1:0][SUM_W-1:0] added_return,
     input logic         [NUM_CLASSES-1:0][SUM_W-1:0] retired,
-    input logic                                      arm_first_valid,
-    input group_t                                    arm_first_group,
-    input logic                                      arm_second_valid,
-    input group_t                                    arm_second_group,
+    input logic                                      arm_valid,
+    input group_t                                    arm_group,
     input logic                                      fire_valid,
     input group_t                                    fire_group
 );
@@ -153,27 +151,15 @@ module cbtm_group_checker
       if (fire_valid) begin
         timer_out[fire_group] <= 1'b0;
       end
-      if (arm_first_valid) begin
-        timer_out[arm_first_group] <= 1'b1;
-      end
-      if (arm_second_valid) begin
-        timer_out[arm_second_group] <= 1'b1;
+      if (arm_valid) begin
+        timer_out[arm_group] <= 1'b1;
       end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      arm_first_valid |-> !timer_out[arm_first_group] || (fire_valid && fire_group == arm_first_group))
-  else $error("second timer armed for group %0d", arm_first_group);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arm_second_valid |-> !timer_out[arm_second_group]
-      || (fire_valid && fire_group == arm_second_group))
-  else $error("second timer armed for group %0d", arm_second_group);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arm_first_valid && arm_second_valid |-> arm_first_group != arm_second_group)
-  else $error("two timers armed for group %0d in one cycle", arm_first_group);
+      arm_valid |-> !timer_out[arm_group] || (fire_valid && fire_group == arm_group))
+  else $error("second timer armed for group %0d", arm_group);
 
   assert property (@(posedge clk) disable iff (!rst_n) fire_valid |-> timer_out[fire_group])
   else $error("timer of group %0d fired without being armed", fire_group);

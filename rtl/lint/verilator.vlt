@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_seed_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'group'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'cls'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'charge'*"
+// A bounce's E_g on the return stream is not read, because the group
+// limiter arms its timers from its own state. Dispatch still drives it.
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_return_if.sv" -match "*'data'[47:0]*"
