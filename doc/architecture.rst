@@ -1164,7 +1164,11 @@ A group is put on the return request set by:
 - a departure update, when the group has parked entries and no timer is
   armed, its timer was set from the charges, or its new *E_g* lies within
   *R*, or when an entry of the group parks in the eight cycles after such an
-  update, because that entry may have read the group state before it
+  update, because that entry may have read the group state before it. A
+  departure that leaves *E_g* beyond *R* for an enabled group with parked
+  entries and no timer arms the timer at the new *E_g* itself instead (a
+  pass arming in the same cycle goes first), which saves a pass per packet
+  of a group that sends one head per timer
 - the resume of a class, for every group with a non-empty list of that class
 - an applied commit
 - an admission that parked behind older entries
@@ -1287,7 +1291,8 @@ Timers
 The timers run on a second ``cbtm_wheel`` with ``NUM_GROUPS`` nodes. The
 group number goes in the queue field and *E_p* (or *E_g*) in the eligible
 field, and the wheel releases the timer the release lead ahead, as for
-queues. Only the return pipeline arms timers. The armed flag is set when a
+queues. Only the return side arms timers, from its pipeline and from
+departure updates. The armed flag is set when a
 timer enters the arm skid buffer and cleared at its release, which puts the
 group on the request set. A timer waits in the skid buffer as an offset from
 ``now`` and gets its time when it leaves it, so a wait there can only make it
@@ -1343,7 +1348,8 @@ Budget
 ~~~~~~
 
 With every group over its rate each packet costs one admission with an
-append, one timer insert and release, and one returned head, so the
+append, one timer insert (armed by the departure update) and release, and
+one returned head, so the
 admission and return pipelines, the timer wheel and the tail RAMs each carry
 about 0.93 operations per cycle at 64-byte line rate. A walk returns one
 head per cycle for one group, so a single group can take the whole link when

@@ -30,21 +30,6 @@ Failing tests
        100 Mb/s queues of its class sends one packet per 16.4 cycles
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
-   * - ``top_random_default``
-     - A parked head waits for a group timer armed from an older, larger
-       projection. Groups 1 to 4 have a burst tolerance of 30,000 bytes, so
-       a departure that retires a large charge raises *E_g* by its peak term
-       only, and the group can send its parked head within *R* long before
-       the timer. The departure asks for no return pass. Queue 540 (group 1,
-       class 1) could be sent from cycle 195,886 and was presented in cycle
-       196,323, so the model reports queue 920 with a later due date
-       presented at cycle 196,045. Queue 966 (group 2, class 3) is held the
-       same way, and queue 646 of class 4 is presented ahead of it at cycle
-       282,213. The model follows the parking rule of the specification
-       here. The model before the per-class judgment never judged these
-       entries, because it counted the charges of the group's lower
-       classes, which stayed far beyond *R*. The directed case "return
-       after a burst" of ``group`` shows the same fault.
    * - ``top_group_commit_traffic``
      - The specification states no bound within which a group commit takes
        effect. A commit is switched only when no pick of its group is in
@@ -62,22 +47,17 @@ Failing tests
        older commands apart. That is not built, so no bound is stated.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       98.16 % utilization and 291.87 Mpps (targets 99.5 % and 297.6 Mpps),
-       and the model reports 456 errors, among them presentations of an
-       entry of one group and class ahead of an older entry of the same list
-       (first at cycle 621,002, group 455). Their cause has not been found.
-       Measured on the RTL of commit ``6507712`` without its eight-cycle
-       departure request.
+       98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model reports 50 errors, all presentations of an entry of one
+       group and class ahead of an older entry of the same list (first at
+       cycle 621,088, group 455: queue 7288 presented while queue 7280
+       reached the limiter first). Their cause has not been found.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 96.98 % utilization and
-       288.68 Mpps (target 99.5 %), and the model reports priority and
-       earliest-due-date errors from cycle 41,401 (queue 65 of class 1
-       presented while queue 216 of class 0 had waited too long). Mixed
-       lengths reach 100 %. The projection lets a group hold at most *R* of
-       charges in the heaps and in dispatch, also while its bucket has burst
-       room, so a group that falls behind its quarter of the link cannot
-       catch up. Measured on the RTL of commit ``6507712`` without its
-       eight-cycle departure request.
+     - Four 50 Gb/s groups of 64-byte frames reach 97.26 % utilization and
+       289.55 Mpps (target 99.5 %). The model reports no error. Mixed lengths
+       reach 100 %. The projection lets a group hold at most *R* of charges
+       in the heaps and in dispatch, also while its bucket has burst room, so
+       a group that falls behind its quarter of the link cannot catch up.
    * - ``dispatch``, ``dispatch-window-edge``
      - The bench expects a bounced command to reach the scheduler again with
        the charge it carried. The limiter charges it again at its send under
@@ -87,6 +67,23 @@ Failing tests
        never departed and are held by the limiter at the end of a phase (1 at
        cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
        The window edge run fails in the same earlier phases.
+   * - ``group_seeds``
+     - Seeds 4 and 9 of the group limiter unit bench fail, and seeds 2, 3, 5
+       to 8, 10 and 11 and the default seed of ``group`` pass. Seed 4 stops at
+       cycle 8,987 on the handshake checker of ``to_sched`` ("valid dropped
+       before ready"). By reading, not traced: admission offers a disabled
+       group's entry on the fast path with the live pending and enable
+       flags, so a commit recorded while the offer waits withdraws it.
+       Seed 9 reports group 7 (τ = 0) eligible for 576 cycles with nothing
+       returned (cycles 11,256 and 11,989). The bench's dispatch stand-in
+       writes a departure update computed from its own *S_g* and *E_g*,
+       which miss the raise of *E_g* by a commit at cycle 9,040, so the
+       update lowers *E_g*. The limiter's timer, set from the raised *E_g*,
+       then fires about 3,000 cycles after the lowered one. The
+       specification never lowers *E_g*, and no timer that cannot move can
+       follow one that falls. Both seeds passed before a departure update
+       armed the timer itself, which changed their timing.
+
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -122,7 +119,7 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
      - 99.5 %
-     - 98.16 % (S3, 291.87 Mpps), 96.98 % (R2) on this line, 98.81 % and
+     - 98.20 % (S3, 292.63 Mpps), 97.26 % (R2) on this line, 98.81 % and
        98.77 % on the return walk alone before the merge
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking

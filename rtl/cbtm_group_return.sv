@@ -129,14 +129,21 @@ module cbtm_group_return
   // later departure can bring forward, because E_g only grows. A timer armed
   // from the charges can be overtaken, so a departure of a group with such a
   // timer asks for a pass, as does one that leaves E_g within the lead.
+  // A departure that leaves E_g beyond the lead, for a group with parked
+  // entries and no timer, arms the timer at the new E_g itself and saves
+  // the pass.
   logic  [NUM_GROUPS-1:0] tight;  // the armed timer was set from the charges
   logic                   depart_asks;
   logic                   depart_near;
+  logic                   depart_arm;
+  logic                   pass_arm;
   time_t                  depart_offset;
 
   assign depart_offset = depart_eligible - now;
   assign depart_asks = depart_valid
       && (!armed[depart_group] || tight[depart_group] || depart_near);
+  assign depart_arm = depart_valid && enabled[depart_group] && !depart_near
+      && !armed[depart_group] && nonempty[depart_group] != '0 && !pass_arm && arm_space;
 
   // An entry that read the group state before a departure can park after it
   // with a stale projection and leave no request behind when a timer is
@@ -149,7 +156,7 @@ module cbtm_group_return
     if (!rst_n) begin
       depart_recent_valid <= '0;
     end else begin
-      depart_recent_valid <= {depart_recent_valid[RECENT-2:0], depart_asks};
+      depart_recent_valid <= {depart_recent_valid[RECENT-2:0], depart_asks && !depart_arm};
     end
   end
 
@@ -203,7 +210,7 @@ module cbtm_group_return
       if (timer_valid) begin
         request[timer_group] <= 1'b1;
       end
-      if (depart_asks && nonempty[depart_group] != '0) begin
+      if (depart_asks && nonempty[depart_group] != '0 && !depart_arm) begin
         request[depart_group] <= 1'b1;
       end
       for (int r = 0; r < RECENT; r++) begin
@@ -664,16 +671,26 @@ module cbtm_group_return
   always_comb begin
     again_valid = 1'b0;
     again_group = pass_5.group;
-    arm_valid   = 1'b0;
-    arm_group   = pass_5.group;
-    arm_offset  = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
+    pass_arm    = 1'b0;
     if (send_5 && last_5 && (pass_5.drain || !after_over_5)) begin
       again_valid = 1'b1;
     end else if (stop_5 || held_5) begin
       again_valid = 1'b1;
     end else if (timer_wanted && reachable_5 && !armed[pass_5.group]) begin
-      arm_valid   = arm_space;
+      pass_arm    = arm_space;
       again_valid = !arm_space;
+    end
+  end
+
+  // The pass goes first, and a departure that finds the port taken asks
+  // for a pass instead.
+  always_comb begin
+    arm_valid  = pass_arm || depart_arm;
+    arm_group  = pass_5.group;
+    arm_offset = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
+    if (!pass_arm) begin
+      arm_group  = depart_group;
+      arm_offset = depart_offset;
     end
   end
 
@@ -681,7 +698,7 @@ module cbtm_group_return
     if (!rst_n) begin
       tight <= '0;
     end else if (arm_valid) begin
-      tight[arm_group] <= !far_5;
+      tight[arm_group] <= pass_arm && !far_5;
     end
   end
 

@@ -155,8 +155,8 @@ are the requirements' figures.
 | Utilization with a parked 1 Mb/s group beside full load (S1) | 99.5 % | 100 % | `make test-top_park_s1` |
 | Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
 | Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
-| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.16 %, 291.87 Mpps (missed) | `make test-top_park_s3` |
-| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 96.98 % (missed), mixed 100 % | `make test-top_park_r2` |
+| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.20 %, 292.63 Mpps (missed) | `make test-top_park_s3` |
+| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 97.26 % (missed), mixed 100 % | `make test-top_park_r2` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles | `make test-top_turnaround` |
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
 | 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
