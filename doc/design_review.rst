@@ -387,10 +387,17 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        after its enqueue handshake, because the five admission stages follow
        the calculator. One of 60 packets sent alone takes 64 cycles.
      - medium
-     - Start the group admission reads at the activation, beside the
-       calculator, and forward the charges that change in between. Not built.
-     - ``top_latency_group`` (1,189 samples from open groups with traffic,
-       fails and is listed)
+     - The group limiter watches the activation lane's calculator and starts
+       an early op in the admission pipeline, read four cycles before the
+       entry leaves the calculator. State writes and retired charges of the
+       group are forwarded from the read to the cycle in which the entry
+       leaves the calculator, and the decision is taken one cycle later, so
+       the entry reaches the scheduler in the cycle of a disabled group's
+       entry. The 64-cycle sample was a packet
+       whose group was not eligible within *R* after two jumbo frames
+       (``doc/known_issues.rst``).
+     - ``top_latency_group`` (19 cycles in all 1,189 loaded and 60 lone
+       samples), ``cbtm_group_admit_checker``
    * - L2
      - A group commit waits until no pick of its group is in flight, and is
        cancelled whenever a pick meets its switch. While it is pending the
@@ -398,36 +405,45 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        bound on the wait is stated.
      - medium
      - State a bound in the specification and keep the group sending at its
-       contract across the commit. Not built, and no bound is stated yet.
-     - ``top_group_commit_traffic`` (up to 131 cycles to apply, 85.43 % of
-       the contracts across an enabling commit, fails and is listed)
+       contract across the commit. Not built, and no bound is stated yet. A
+       switch that does not wait for the picks in flight needs the
+       generation of each command's lookup on dispatch's departure update
+       and return, so that writes of commands looked up before the switch
+       can be told apart.
+     - ``top_group_commit_traffic`` (up to 132 cycles to apply, 85.17 % of
+       the contracts across the enabling commit, fails and is listed)
    * - L3
      - The admission and return copies of the group state are read without
        forwarding and can miss one write.
      - high
      - Each decision takes *E_g*, the full flag and the charge sums from one
-       cycle (``doc/interface.rst``, "Group parking"). Not built on the
-       main line.
-     - directed cases of ``group`` around one departure update, two
-       updates in consecutive cycles and the update that clears the full
-       flag after reset. They pass on the main line's RTL, so no test shows
-       this fault yet
+       cycle (``doc/interface.rst``, "Group parking"). Charges are added at
+       the send decisions, and the projection forwards the sends decided
+       after its read.
+     - directed cases "stale admission read", "stale return read" and "stale
+       read after a commit" of ``group``. They passed on the earlier RTL as
+       well, so no test has shown this fault
    * - L4
      - A scrub write made between a commit's read and its write is
        overwritten by the commit, which can put back a time the scrub
        clamped. After a wrap that time reads as far ahead and holds the group.
      - high
      - A scrub visit and a commit switch of one group take effect one after
-       the other. Not built on the main line.
-     - directed case "scrub against commits" of ``group`` (fails and is
-       listed)
+       the other. The scrubber is not granted its read while the group is
+       switched, and a group is not switched from the scrubber's read to its
+       write.
+     - directed case "scrub against commits" of ``group`` (passes with seed
+       1)
    * - L5
      - A parked entry keeps the charge of its admission across a commit,
        while the specification charges the contract active when the entry is
        sent.
      - medium
-     - Recompute the charge at the send from the active contract. Not built.
-     - directed case of ``group`` (fails and is listed)
+     - The return pipeline charges each head again at its send, from its
+       wire length and the active *I_s*, and stops a walk behind a head
+       whose charge changed.
+     - directed case "charge across a commit" and the random traffic of
+       ``group`` (pass with seed 1)
    * - L6
      - A counter read or clear waits for a cycle without counter events, so
        under back-to-back departures the AXI4-Lite port stalls for hundreds

@@ -499,6 +499,11 @@ nonconforming.
   as they stand together in one cycle, no earlier than the cycle in which the
   entry reached the limiter. A departure update is therefore seen with both
   its new *E_g* and its charge retired, or with neither.
+- An entry that its group could send within *R* may still park when a
+  parked head of the same group, in its class or a class above it, is sent
+  in the cycle of its decision, or when a commit of its group is applied
+  while the entry is being admitted. A return pass then sends it a few
+  cycles later.
 - Group timers run on a wheel of their own, so group-limited traffic costs one
   queue-wheel drain per packet.
 - Parked entries of a paused class stay parked. A pause of one class, or a

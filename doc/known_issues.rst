@@ -30,69 +30,59 @@ Failing tests
        100 Mb/s queues of its class sends one packet per 16.4 cycles
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
-   * - ``top_random_default``
-     - A parked head waits for a group timer armed from an older, larger
-       projection. Groups 1 to 4 have a burst tolerance of 30,000 bytes, so
-       a departure that retires a large charge raises *E_g* by its peak term
-       only, and the group can send its parked head within *R* long before
-       the timer. The departure asks for no return pass. Queue 540 (group 1,
-       class 1) could be sent from cycle 195,886 and was presented in cycle
-       196,323, so the model reports queue 920 with a later due date
-       presented at cycle 196,045. Queue 966 (group 2, class 3) is held the
-       same way, and queue 646 of class 4 is presented ahead of it at cycle
-       282,213. The model follows the parking rule of the specification
-       here. The model before the per-class judgment never judged these
-       entries, because it counted the charges of the group's lower
-       classes, which stayed far beyond *R*. The directed case "return
-       after a burst" of ``group`` shows the same fault.
-   * - ``top_latency_group``
-     - An entry of an enabled group takes the five-stage admission pipeline
-       of the group limiter, so it is presented 25 cycles after its enqueue
-       handshake, in every one of the 1,189 samples taken from open groups
-       with other packets in flight. Since the queue commit response waits
-       for the commit, one of the 60 packets sent alone takes 64 cycles. Its
-       cause has not been found.
    * - ``top_group_commit_traffic``
      - The specification states no bound within which a group commit takes
-       effect. The test measures up to 131 cycles from the write handshake
-       to the first command under the new generation. While a commit waits,
-       the group's commands go back to their parked list, so across a commit
-       that enables the group it delivers 85.43 % of its contracts (99 %
-       required). After a commit that disables the group, its parked entries
-       reach their heaps more than an order window after newer entries of
-       the group, which the model reports as out of due-date order.
+       effect. A commit is switched only when no pick of its group is in
+       flight, and while it waits the group's commands go back to their
+       parked list at the load. Five of the six commits of the test take 52
+       to 58 cycles from the write handshake to the first command under the
+       new generation and deliver 99.22 % or more of their contracts. The
+       commit that enables the group after a disable takes 132 cycles and
+       delivers 85.17 % (99 % required). While the group is disabled its
+       entries go straight to their heaps, so more of them are picked and
+       bounced before no pick is in flight (by reasoning, not traced). A switch
+       that does not wait needs the generation of each command's lookup on
+       the departure update and the return of dispatch, so that the limiter
+       can give new lookups the new contract at once and tell the writes of
+       older commands apart. That is not built, so no bound is stated.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       99.02 % utilization and 294.8 Mpps (targets 99.5 % and 297.6 Mpps),
-       and the model finds entries of one group and class presented ahead of
-       an older entry of the same list with an earlier due date.
+       98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps),
+       and the model reports 50 errors, all presentations of an entry of one
+       group and class ahead of an older entry of the same list (first at
+       cycle 621,088, group 455: queue 7288 presented while queue 7280
+       reached the limiter first). Their cause has not been found.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 71.7 % utilization
-       (target 99.5 %), because one group returns at most one parked head
-       per six cycles. The previous landing measured 85.7 %, and the cause of
-       the drop has not been found. Mixed lengths reach 100 %.
-   * - ``group``
-     - The group limiter unit bench finds, with its default seed: entries
-       sent although entries of their list sent just ahead of them, still in
-       the limiter's output, put *E_p* beyond ``now`` + *R*; parked entries
-       that keep the charge of their admission across a commit; a parked
-       entry that reaches the scheduler ahead of an older entry of its list;
-       two groups that do not read full a scrub sweep after their buckets
-       fell behind ``now``, while their commits went on; and commits that
-       stay pending for up to 38,457 cycles while fifteen other groups keep
-       committing and nothing of the group is picked. In the directed case
-       "return after a burst", a class 1 entry parked behind the charge of
-       a class 0 jumbo frame stays parked 11,869 cycles after its *E_p* came
-       within *R* (bound 576), because the jumbo's departure leaves *E_g*
-       ahead of ``now`` + *R* and asks for no return pass, so the entry
-       waits for the timer armed from the jumbo's charge.
+     - Four 50 Gb/s groups of 64-byte frames reach 97.26 % utilization and
+       289.55 Mpps (target 99.5 %). The model reports no error. Mixed lengths
+       reach 100 %. The projection lets a group hold at most *R* of charges
+       in the heaps and in dispatch, also while its bucket has burst room, so
+       a group that falls behind its quarter of the link cannot catch up.
+   * - ``dispatch``, ``dispatch-window-edge``
+     - The bench expects a bounced command to reach the scheduler again with
+       the charge it carried. The limiter charges it again at its send under
+       the contract in force, as ``doc/interface.rst`` ("Group parking")
+       requires, so the bench reports entries whose carried charge was 0
+       (cycle 627, queue 2, first case). The bench also reports commands that
+       never departed and are held by the limiter at the end of a phase (1 at
+       cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
+       The window edge run fails in the same earlier phases.
    * - ``group_seeds``
-     - The same bench with seeds 2 to 11 fails for the reasons of
-       ``group``. With seeds 3 and 7 the insert handshake of the group timer
-       wheel changes its data before ready (cycles 8,749 and 7,231), with
-       seeds 4, 5, 8 and 10 a group whose projection is within *R* returns
-       no parked entry for 576 cycles, and with seeds 4 and 9 a disabled
-       group keeps parked entries longer than the bench allows.
+     - Seeds 4 and 9 of the group limiter unit bench fail, and seeds 2, 3, 5
+       to 8, 10 and 11 and the default seed of ``group`` pass. Seed 4 stops at
+       cycle 8,987 on the handshake checker of ``to_sched`` ("valid dropped
+       before ready"). By reading, not traced: admission offers a disabled
+       group's entry on the fast path with the live pending and enable
+       flags, so a commit recorded while the offer waits withdraws it.
+       Seed 9 reports group 7 (τ = 0) eligible for 576 cycles with nothing
+       returned (cycles 11,256 and 11,989). The bench's dispatch stand-in
+       writes a departure update computed from its own *S_g* and *E_g*,
+       which miss the raise of *E_g* by a commit at cycle 9,040, so the
+       update lowers *E_g*. The limiter's timer, set from the raised *E_g*,
+       then fires about 3,000 cycles after the lowered one. The
+       specification never lowers *E_g*, and no timer that cannot move can
+       follow one that falls. Both seeds passed before a departure update
+       armed the timer itself, which changed their timing.
 
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
@@ -129,7 +119,8 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
      - 99.5 %
-     - 99.02 % (S3, 294.8 Mpps), 71.7 % (R2)
+     - 98.20 % (S3, 292.63 Mpps), 97.26 % (R2) on this line, 98.81 % and
+       98.77 % on the return walk alone before the merge
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
@@ -151,12 +142,6 @@ Missed targets
      - -10.7 ps at 1 endpoint, ``u_return.u_project.owed`` bit 3 of the group
        limiter, from the group commit's ready flop (commit ``7c40092``)
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
-   * - Enqueue handshake to TVALID of an idle, eligible queue of an enabled
-       group
-     - 20 cycles or fewer
-     - 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60
-       samples sent alone
-     - ``make test-top_latency_group``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -206,6 +191,18 @@ Weaknesses
 Design
 ~~~~~~
 
+- An activation of an enabled group is admitted early only when the
+  admission pipeline has room in the cycle of its read, and it gives way
+  when the merge register already waited a cycle for the previous one. Its
+  entry then takes the merge and the five admission stages, and reaches
+  TVALID 25 cycles after its enqueue handshake instead of 19. No test
+  loads the pipeline enough to measure how often this happens.
+- The early admission lane keeps a claim flag per queue (8,192 flops in the
+  default build) to drop the copy of a claimed entry that the route still
+  hands to the limiter. The copy costs no merge slot, but the test on the
+  route FIFO's output (a 13-bit select of the flags) lies on the path from
+  the calculator's result register through the route's output bypass into
+  the merge, which has not been timed in the whole design.
 - A queue commit's write response waits a fixed five cycles after the queue
   state table takes the commit, so every queue commit, pending ones too,
   answers five cycles later than before. The count rests on the calculator
@@ -240,40 +237,34 @@ Design
   behind its contract, with burst room, cannot send faster than that to
   catch up. This was found by reasoning while the return walk was tried and
   may explain part of the ``top_park_r2`` gap. It has not been measured.
-- A departure that leaves the group's *E_g* ahead of ``now`` + *R* but
-  before its armed timer asks for no return pass, so a parked head can wait
-  for the later timer or for the group's next admission. A trial of changed
-  admission RTL showed it as an earliest-due-date order error of the model in
-  ``top_random_rejects`` (group 2, *E_g* 1,286,256 ticks ahead, timer at
-  2,703,680). On the main line it is the cause of the two order errors of
-  ``top_random_default``.
+- A group timer set from the charges (*E_g* within *R* of ``now`` and
+  charges of at most *R*) cannot be moved. A departure or bounce retire that
+  brings the projection forward without bringing it within *R* leaves the
+  parked heads to that timer, which can then fire up to *R* (32 cycles at
+  the reset value) after the group could send them. Found by reasoning, not
+  seen in a test.
+- Every departure update of a group with parked entries and no timer, or a
+  timer set from the charges, starts a return pass, and most of them fail.
+  Under heavy parking these passes take return pipeline slots from passes
+  that would send. Not measured on its own.
 - Tracing the dispatch bench with the group limiter of the main line shows
   an entry sent to its heap with its projection beyond *R* (cycle 37,633,
   queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
   group parking rule of the specification forbids. The group bench reports
   the same kind of send (row ``group`` above).
-- One group returns at most one parked head per six cycles, which caps a
-  single over-rate group of 64-byte frames (``top_park_r2``).
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
-- The projection misses charges still in the charge adder or waiting in an
-  output FIFO of the group limiter, so a burst can put a few more entries of
-  a group into the heaps than the projection allows.
-- A parked entry keeps the charge computed at its admission across a group
-  commit, although the specification takes the charge of the contract
-  active when the entry is sent.
+- A returned head whose charge changed at its send, because a commit of its
+  group came after its admission, ends its walk, and the group needs a new
+  pass for the next head. This costs one pass per list after such a commit.
+- A commit switch of a group waits while the scrubber visits that group,
+  and a visit that must write waits for a cycle without a departure or
+  commit write, so under back-to-back departures of other groups the commit
+  can wait as long as the visit. No test bounds this.
 - A commit switch is cancelled and retried when a pick of its group arrives
-  during its four-cycle window, so a group that keeps being picked delays
+  during its five-cycle window, so a group that keeps being picked delays
   its commit until its picks stop. No test bounds this.
-- The admission and return copies of the group state are read without
-  forwarding, so they can miss one write. No test shows it at the ports of
-  the limiter. The directed cases of ``group`` offer an entry, or resume a
-  class with a parked head, around one departure update, around two updates
-  in consecutive cycles, and around the first update after reset that
-  clears the full flag, and the limiter parks correctly in each.
-- A scrub write of the group state made between a commit's read and its
-  write is overwritten by the commit.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
   within the lookahead once the output freed. A bounce waits while the
@@ -354,6 +345,17 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The first phase of ``top_latency_group`` sends 60 packets one at a time
+  with lengths up to 9,216 bytes through a group of 100 Gb/s with a
+  2,000-byte burst, 150 to 250 cycles apart, which is faster than the group
+  sends jumbo frames (236 cycles each). A packet then finds its group not
+  eligible within *R*, parks and is presented shortly before *E_g*. This is
+  the 64-cycle sample measured before the early admission lane (queue 40 at
+  cycle 1,422 with seed 3, *E_g* 55.7 cycles ahead of ``now`` at its
+  admission, presented 2.7 cycles before *E_g*). With the early lane the
+  timing of that run moves and no sample of the phase exceeds 19 cycles,
+  but another seed can meet the same case, which is not a latency of an
+  idle, eligible queue.
 - The window-edge phase of the dispatch bench assumes the wire is idle when
   its probe is picked, but its drain step waits only until no command is
   left, not until the wire end is back within the lookahead. Traffic that
@@ -417,6 +419,13 @@ Verification
   four or six cycles after a departure update, and an entry offered once
   ``GROUP_STATUS`` shows a commit applied) pass on the RTL that showed the
   hazard in review, so the bench has not shown that hazard at the ports.
+- The dispatch stand-in of the ``group`` bench keeps its own *S_g* and
+  *E_g*, which no commit conversion reaches, and its bounce carries that
+  *E_g* even for a full group. A directed phase that waits for its group to
+  become eligible after random traffic can therefore offer an entry while
+  a commit has left *E_g* far ahead. With seed 1 on the line before the
+  return side armed every timer, "stale admission read" failed this way
+  (group 5, *E_g* 22.3 M ticks ahead at cycle 17,127).
 - The ``group`` unit bench infers parking from bounds of the projected
   eligible time and does not judge entries near the bounds. Its return bound
   is checked only for groups with τ = 0, its order, pause and pending checks
@@ -506,6 +515,13 @@ Verification
 Timing
 ~~~~~~
 
+- The group limiter of the reduced build with early admission, timed alone
+  by hand at 3,125 ps (``doc/synthesis.rst``), fails by -895.2 ps at 32
+  endpoints, 30 of them admission's ``total_5``. The early decision's
+  compare at stage 5 lies in front of the send decision, whose charge the
+  projection forwards into the next entry's stage 5 sum in the same cycle.
+  The compare has to move into stage 4. ``make synth`` has not been run on
+  this RTL.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``3033987`` measured -538.5 ps (total -31,983.0 ps) at 157 endpoints, the
   ``owed`` registers of the admission and return projections, on a path from
@@ -520,6 +536,12 @@ Timing
   clock-to-output (218 ps in the stand-in model) ahead of their output
   registers, and in the group limiter's remainder the margin to the
   60,000-cell limit is 383 cells.
+- With charges added at the send decision and forwarded into the
+  projection, the group limiter of the reduced build, synthesized alone by
+  hand (``doc/synthesis.rst``), still fails: -738.5 ps on paths from the
+  ``class_paused`` input into the stage 3 sums of the projection, and
+  -100.1 ps from register to register into ``owed``, through the init
+  select of the charge forwarding. ``make synth`` has not been run on it.
 
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads

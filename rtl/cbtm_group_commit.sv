@@ -19,6 +19,7 @@ module cbtm_group_commit
     input  logic                  back_valid,
     input  group_t                back_group,
     input  logic [NUM_GROUPS-1:0] in_return,
+    input  logic [NUM_GROUPS-1:0] visited,  // the scrubber has read the group and not yet written it
 
     // Old state and contract, read one cycle after side_read
     output logic                  side_read,
@@ -44,7 +45,9 @@ module cbtm_group_commit
 
     output logic [NUM_GROUPS-1:0] pending,
     output logic                  applied_valid,
-    output group_t                applied_group
+    output group_t                applied_group,
+    output logic                  switching,  // a switch is between its read and its write
+    output group_t                switching_group
 );
 
   localparam int FLIGHT_W = 4;  // dispatch holds at most eight picks
@@ -62,6 +65,7 @@ module cbtm_group_commit
     APPLY_READ,
     APPLY_CONVERT,
     APPLY_CLAMP,
+    APPLY_RAISE,
     APPLY_WRITE
   } apply_state_e;
 
@@ -154,21 +158,53 @@ module cbtm_group_commit
   assign apply_go = write_valid && write_ready;
 
   // SELECT
-  // A group is switched when it has no pick in flight and no return pass.
+  // A group is switched when it has no pick in flight, no return pass and no
+  // scrub visit under way. Groups at or above the pointer go first, so a
+  // group that keeps committing cannot hold back the others.
   logic [NUM_GROUPS-1:0] ready_set;
+  logic [NUM_GROUPS-1:0] upper_set;
+  group_t                pointer;
+  logic                  upper_found;
+  group_t                upper_group;
+  logic                  any_group_found;
+  group_t                any_group;
 
-  assign ready_set = pending & idle & ~in_return;
+  assign ready_set = pending & idle & ~in_return & ~visited;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
+    end
+  end
+
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_upper_first (
+      .bits (upper_set),
+      .found(upper_found),
+      .index(upper_group)
+  );
 
   cbtm_first_set #(
       .WIDTH(NUM_GROUPS)
   ) u_ready_first (
       .bits (ready_set),
-      .found(found),
-      .index(found_group)
+      .found(any_group_found),
+      .index(any_group)
   );
 
-  assign side_read  = init_done && (state_q == APPLY_IDLE) && found;
-  assign side_group = found_group;
+  assign found       = any_group_found;
+  assign found_group = upper_found ? upper_group : any_group;
+  assign side_read   = init_done && (state_q == APPLY_IDLE) && found;
+  assign side_group  = found_group;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer <= '0;
+    end else if (side_read) begin
+      pointer <= found_group + 1'b1;
+    end
+  end
 
   // CONVERSION
   // The debt clamp needs the converted point without wrapping, because
@@ -190,6 +226,7 @@ module cbtm_group_commit
   logic signed  [WIDE_W-1:0] distance;
   logic signed  [WIDE_W-1:0] limit;
   spoint_t                   new_s_point;
+  time_t                     raised_eligible;
   spoint_t                   old_offset;
   logic signed  [WIDE_W-1:0] old_distance;
   logic signed  [WIDE_W-1:0] tau_change;
@@ -226,7 +263,8 @@ module cbtm_group_commit
         end
         APPLY_READ: state_q <= APPLY_CONVERT;
         APPLY_CONVERT: state_q <= APPLY_CLAMP;
-        APPLY_CLAMP: state_q <= APPLY_WRITE;
+        APPLY_CLAMP: state_q <= APPLY_RAISE;
+        APPLY_RAISE: state_q <= APPLY_WRITE;
         APPLY_WRITE: begin
           if (write_ready || !write_valid) begin
             state_q <= APPLY_IDLE;
@@ -259,6 +297,11 @@ module cbtm_group_commit
         new_s_point <= {keep_now, FRAC_W'(0)} + ((distance > limit) ?
             SPOINT_W'(unsigned'(limit)) : SPOINT_W'(unsigned'(distance)));
       end
+      // The raised E_g is registered, so that the write port, and the
+      // forwarding behind it, start from flops.
+      APPLY_RAISE: begin
+        raised_eligible <= not_before(keep_eligible, s_ceil, keep_now) ? keep_eligible : s_ceil;
+      end
       APPLY_IDLE, APPLY_WRITE: ;
       default: ;
     endcase
@@ -268,7 +311,7 @@ module cbtm_group_commit
   assign write_group = apply_group;
   assign write_s_point = new_s_point;
   assign write_full = keep_full;
-  assign write_eligible = not_before(keep_eligible, s_ceil, keep_now) ? keep_eligible : s_ceil;
+  assign write_eligible = raised_eligible;
   assign write_enable = keep_record.enable;
   assign write_gen = keep_gen + 1'b1;
   assign write_sustain = keep_record.sustain;
@@ -277,5 +320,7 @@ module cbtm_group_commit
 
   assign applied_valid = apply_go;
   assign applied_group = apply_group;
+  assign switching = state_q != APPLY_IDLE;
+  assign switching_group = apply_group;
 
 endmodule

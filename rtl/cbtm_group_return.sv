@@ -1,4 +1,4 @@
-// Return requests and the return pipeline that sends parked heads to the scheduler.
+// Return requests and the return pipeline that walks parked lists and sends their heads to the scheduler.
 module cbtm_group_return
   import cbtm_pkg::*;
 #(
@@ -23,6 +23,8 @@ module cbtm_group_return
     input  group_t                                    applied_group,
     input  logic                                      admit_request_valid,
     input  group_t                                    admit_request_group,
+    input  logic                                      retire_valid,  // a bounce gives up its charge
+    input  group_t                                    retire_group,
 
     // Group flags
     input  logic         [NUM_GROUPS-1:0]             enabled,
@@ -31,18 +33,42 @@ module cbtm_group_return
     input  logic         [NUM_GROUPS-1:0]             armed,
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             in_return,
+    output logic         [NUM_GROUPS-1:0]             busy,  // admission parks the group's entries
 
     // Reads of group state and charges, answered one cycle later
     output logic                                      read_valid,
     output group_t                                    read_group,
     input  time_t                                     read_eligible,
     input  logic                                      read_full,
-    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_admit,
+    input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_added_return,
     input  logic         [NUM_CLASSES-1:0][SUM_W-1:0] read_retired,
+
+    // Sustained interval of the group of the element entering stage 4,
+    // answered in stage 4
+    output group_t                                    sustain_group,
+    input  interval_t                                 sustain,
+
+    // Charged sends decided in this cycle, for the projection
+    input  logic                                      admit_send_valid,
+    input  group_t                                    admit_send_group,
+    input  class_t                                    admit_send_class,
+    input  charge_t                                   admit_send_charge,
+    input  logic                                      return_send_valid,
+    input  group_t                                    return_send_group,
+    input  class_t                                    return_send_class,
+    input  charge_t                                   return_send_charge,
+
+    // Charged sends of admission leaving its output FIFO, in send order
+    input  logic                                      admit_out_pop,
 
     // Parked lists
     output logic                                      list_read_valid,
     output logic         [LIST_W-1:0]                 list_read_list,
+    output logic                                      list_step,
+    input  logic                                      list_more,
+    input  charge_t                                   list_charge,
+    input  len_t                                      list_wire_len,
     output logic                                      list_remove,
     input  sched_entry_t                              list_item,
 
@@ -52,23 +78,33 @@ module cbtm_group_return
     output time_t                                     arm_offset,
     input  logic                                      arm_space,
 
+    // Charged sends of this side, one cycle after their decision
+    output logic                                      sent_valid,
+    output group_t                                    sent_group,
+    output class_t                                    sent_class,
+    output charge_t                                   sent_charge,
+
     // Heads for the scheduler
     output logic                                      out_valid,
     output sched_entry_t                              out_data,
-    output logic                                      out_add,
     input  logic                                      out_ready,
     output logic                                      out_full
 );
 
   localparam int OUT_DEPTH = 8;
-  localparam int ITEM_W = $bits(sched_entry_t);
   localparam int STAGES = 5;
+  localparam int RECENT = 8;  // cycles from an insert until every admission decision has read its charge
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
+
+  typedef logic [TOTAL_W-1:0] total_t;
+  typedef logic signed [TOTAL_W:0] room_t;
 
   typedef struct packed {
     group_t group;
-    logic   drain;  // the group is disabled, so its lists go out without the test
+    class_t cls;
+    logic   drain;   // the group is disabled, so its lists go out without the test
     logic   found;
+    logic   step;    // follows the element one stage ahead in the same list
   } pass_t;
 
   // REQUEST SET
@@ -76,21 +112,63 @@ module cbtm_group_return
   logic [NUM_GROUPS-1:0] in_pass;
   logic [NUM_CLASSES-1:0] paused_before;
   logic [NUM_CLASSES-1:0] resumed;
+  logic [NUM_CLASSES-1:0] newly_paused;
   logic                  take;
   group_t                take_group;
   logic                  again_valid;
   group_t                again_group;
   logic                  done_valid;
   group_t                done_group;
+  logic                  kill_valid;
+  logic                  kill_found;
+  group_t                kill_group;
+  logic                  recharged_valid;
+  group_t                recharged_group;
 
-  // A departure that leaves E_g within the release lead asks even when a
-  // timer is armed, because a bucket with burst room can make the timer late.
-  logic  depart_near;
-  time_t depart_offset;
+  // A timer armed while E_g is beyond the lead fires at E_g - R, which no
+  // later departure can bring forward, because E_g only grows. A timer armed
+  // from the charges can be overtaken, so a departure of a group with such a
+  // timer asks for a pass, as does one that leaves E_g within the lead.
+  // A departure that leaves E_g beyond the lead, for a group with parked
+  // entries and no timer, arms the timer at the new E_g itself and saves
+  // the pass.
+  logic  [NUM_GROUPS-1:0] tight;  // the armed timer was set from the charges
+  logic                   depart_asks;
+  logic                   depart_near;
+  logic                   depart_arm;
+  logic                   pass_arm;
+  time_t                  depart_offset;
 
   assign depart_offset = depart_eligible - now;
+  assign depart_asks = depart_valid
+      && (!armed[depart_group] || tight[depart_group] || depart_near);
+  assign depart_arm = depart_valid && enabled[depart_group] && !depart_near
+      && !armed[depart_group] && nonempty[depart_group] != '0 && !pass_arm && arm_space;
+
+  // An entry that read the group state before a departure can park after it
+  // with a stale projection and leave no request behind when a timer is
+  // armed. A departure that would have asked is therefore kept for RECENT
+  // cycles and asks as soon as the group has a parked entry.
+  logic   [RECENT-1:0] depart_recent_valid;
+  group_t              depart_recent_group[RECENT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      depart_recent_valid <= '0;
+    end else begin
+      depart_recent_valid <= {depart_recent_valid[RECENT-2:0], depart_asks && !depart_arm};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    depart_recent_group[0] <= depart_group;
+    for (int r = 1; r < RECENT; r++) begin
+      depart_recent_group[r] <= depart_recent_group[r-1];
+    end
+  end
   assign depart_near = depart_offset >= AHEAD_WINDOW || depart_offset <= TIME_W'(release_lead);
   assign resumed = paused_before & ~class_paused;
+  assign newly_paused = class_paused & ~paused_before;
   assign in_return = in_pass;
 
   always_ff @(posedge clk) begin
@@ -106,8 +184,13 @@ module cbtm_group_return
       request <= '0;
       in_pass <= '0;
     end else begin
+      // A pause leaves the charges of its class out of the lower classes, so
+      // their parked heads may pass without any departure.
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if ((nonempty[g] & resumed) != '0) begin
+          request[g] <= 1'b1;
+        end
+        if (newly_paused != '0 && (nonempty[g] & ~class_paused) != '0) begin
           request[g] <= 1'b1;
         end
       end
@@ -118,11 +201,22 @@ module cbtm_group_return
       if (done_valid) begin
         in_pass[done_group] <= 1'b0;
       end
+      if (kill_valid) begin
+        in_pass[kill_group] <= 1'b0;
+        if (kill_found) begin
+          request[kill_group] <= 1'b1;
+        end
+      end
       if (timer_valid) begin
         request[timer_group] <= 1'b1;
       end
-      if (depart_valid && nonempty[depart_group] != '0 && (!armed[depart_group] || depart_near)) begin
+      if (depart_asks && nonempty[depart_group] != '0 && !depart_arm) begin
         request[depart_group] <= 1'b1;
+      end
+      for (int r = 0; r < RECENT; r++) begin
+        if (depart_recent_valid[r] && nonempty[depart_recent_group[r]] != '0) begin
+          request[depart_recent_group[r]] <= 1'b1;
+        end
       end
       if (applied_valid) begin
         request[applied_group] <= 1'b1;
@@ -130,9 +224,133 @@ module cbtm_group_return
       if (admit_request_valid) begin
         request[admit_request_group] <= 1'b1;
       end
+      // A bounce asks even when its group has no parked entry, because the
+      // bounced entry is pushed back after its retire. The group stays
+      // locked until the push, so the pass sees it.
+      if (retire_valid) begin
+        request[retire_group] <= 1'b1;
+      end
       if (again_valid) begin
         request[again_group] <= 1'b1;
       end
+      if (recharged_valid) begin
+        request[recharged_group] <= 1'b1;
+      end
+    end
+  end
+
+  // HEADS IN FLIGHT
+  // A head enters the charge sums at its insert, and a read made in the
+  // cycle after the insert sees it, so a group is not taken again while one
+  // of its heads waits in the output FIFO. Admission decides five cycles
+  // after its read, so it parks the group's entries for RECENT cycles more,
+  // and no new entry overtakes a returned head or misses its charge.
+  logic                        send_5;
+  logic                        send_6;
+  pass_t                       pass_5;
+  logic                        pop;
+  group_t                      flight_group[OUT_DEPTH];
+  logic   [OUT_DEPTH-1:0]      flight_valid;
+  logic   [$clog2(OUT_DEPTH)-1:0] flight_write;
+  logic   [$clog2(OUT_DEPTH)-1:0] flight_read;
+  group_t                      recent_group[RECENT];
+  logic   [RECENT-1:0]         recent_valid;
+  logic   [NUM_GROUPS-1:0]     flight_set;
+  logic   [NUM_GROUPS-1:0]     recent_set;
+
+  assign pop = out_valid && out_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_valid <= '0;
+      flight_write <= '0;
+      flight_read  <= '0;
+      recent_valid <= '0;
+    end else begin
+      if (send_5) begin
+        flight_valid[flight_write] <= 1'b1;
+        flight_write <= flight_write + 1'b1;
+      end
+      if (pop) begin
+        flight_valid[flight_read] <= 1'b0;
+        flight_read <= flight_read + 1'b1;
+      end
+      recent_valid <= {recent_valid[RECENT-2:0], pop};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_5) begin
+      flight_group[flight_write] <= pass_5.group;
+    end
+    recent_group[0] <= flight_group[flight_read];
+    for (int r = 1; r < RECENT; r++) begin
+      recent_group[r] <= recent_group[r-1];
+    end
+  end
+
+  always_comb begin
+    flight_set = '0;
+    recent_set = '0;
+    for (int f = 0; f < OUT_DEPTH; f++) begin
+      if (flight_valid[f]) begin
+        flight_set[flight_group[f]] = 1'b1;
+      end
+    end
+    for (int r = 0; r < RECENT; r++) begin
+      if (recent_valid[r]) begin
+        recent_set[recent_group[r]] = 1'b1;
+      end
+    end
+  end
+
+  assign busy = in_pass | flight_set | recent_set;
+
+  // ADMISSION SENDS IN FLIGHT
+  // A group is not taken while admission holds a charged send of it in its
+  // output FIFO, so that no later entry of the same list, parked and
+  // returned, reaches the scheduler first. The ring follows that FIFO, whose
+  // charged entries leave in the order of their sends.
+  localparam int ADMIT_DEPTH = 8;  // the admission output FIFO
+
+  group_t                           admit_group[ADMIT_DEPTH];
+  logic   [ADMIT_DEPTH-1:0]         admit_valid;
+  logic   [$clog2(ADMIT_DEPTH)-1:0] admit_write;
+  logic   [$clog2(ADMIT_DEPTH)-1:0] admit_read;
+  logic   [NUM_GROUPS-1:0]        admit_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_valid <= '0;
+      admit_write <= '0;
+      admit_read  <= '0;
+    end else begin
+      if (admit_send_valid) begin
+        admit_valid[admit_write] <= 1'b1;
+        admit_write <= admit_write + 1'b1;
+      end
+      if (admit_out_pop) begin
+        admit_valid[admit_read] <= 1'b0;
+        admit_read <= admit_read + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_send_valid) begin
+      admit_group[admit_write] <= admit_send_group;
+    end
+  end
+
+  always_comb begin
+    admit_set = '0;
+    for (int f = 0; f < ADMIT_DEPTH; f++) begin
+      if (admit_valid[f]) begin
+        admit_set[admit_group[f]] = 1'b1;
+      end
+    end
+    if (admit_send_valid) begin
+      admit_set[admit_send_group] = 1'b1;
     end
   end
 
@@ -151,7 +369,7 @@ module cbtm_group_return
   logic [STAGES:1] stage_valid;
   pass_t stage_pass[STAGES+1];
 
-  assign ready_set = request & ~in_pass & ~pending & ~locked;
+  assign ready_set = request & ~in_pass & ~flight_set & ~admit_set & ~pending & ~locked;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -176,7 +394,7 @@ module cbtm_group_return
   );
 
   always_comb begin
-    in_flight = '0;
+    in_flight = $bits(in_flight)'(send_6);
     for (int s = 1; s <= STAGES; s++) begin
       in_flight = in_flight + $bits(in_flight)'(stage_valid[s]);
     end
@@ -203,15 +421,17 @@ module cbtm_group_return
   logic                   drain_1;
   logic                   found_1;
   class_t                 class_1;
+  logic                   spawn;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
     end else begin
       stage_valid[1] <= take;
-      for (int s = 2; s <= STAGES; s++) begin
-        stage_valid[s] <= stage_valid[s-1];
-      end
+      stage_valid[2] <= stage_valid[1];
+      stage_valid[3] <= stage_valid[2];
+      stage_valid[4] <= stage_valid[3] || spawn;
+      stage_valid[5] <= stage_valid[4];
     end
   end
 
@@ -233,109 +453,330 @@ module cbtm_group_return
     end
   end
 
-  always_ff @(posedge clk) begin
-    stage_pass[1].group <= take_group;
-    stage_pass[2] <= '{group: stage_pass[1].group, drain: drain_1, found: found_1};
-    for (int s = 3; s <= STAGES; s++) begin
-      stage_pass[s] <= stage_pass[s-1];
-    end
-  end
-
   assign list_read_valid = stage_valid[1] && found_1;
   assign list_read_list  = {stage_pass[1].group, class_1};
 
-  // PROJECTION
-  // The chosen class and the classes above it count, as at admission.
-  logic [TOTAL_W-1:0] total_4;
+  // STAGE 2: E_G AHEAD OF NOW
+  // The offset of E_g is taken as the projection takes it, and a pass that
+  // fails arms its timer from it while it lies beyond the lead.
+  time_t  offset_1;
+  time_t  base_2;
+  time_t  base_3;
+  time_t  base_4;
+  time_t  base_5;
+  logic   far_3;
+  logic   far_4;
+  logic   far_5;
 
-  logic [TOTAL_W-1:0] total_5;
-  logic               over_5;
+  assign offset_1 = read_eligible - now;
+
+  always_ff @(posedge clk) begin
+    base_2 <= (read_full || offset_1 >= AHEAD_WINDOW) ? '0 : offset_1;
+    base_3 <= base_2;
+    far_3  <= base_2 > TIME_W'(release_lead);
+    if (!spawn) begin
+      base_4 <= base_3;
+      far_4  <= far_3;
+    end
+    base_5 <= base_4;
+    far_5  <= far_4;
+  end
+
+  // WALK STEP
+  // The element in stage 4 may start a step on the successor of its head
+  // when its list has one, its group keeps room for it and the output FIFO
+  // has space. The step takes the stage 3 slot, and a pass found there gives
+  // its group back to the request set.
+  pass_t pass_4;
+  logic  spawn_room;
+
+  assign pass_4 = stage_pass[4];
+  assign spawn_room = (32'(out_count) + 32'(in_flight) + 32'(!stage_valid[3])) < unsigned'(OUT_DEPTH);
+  assign list_step = spawn;
+  assign kill_valid = spawn && stage_valid[3];
+  assign kill_found = stage_pass[3].found;
+  assign kill_group = stage_pass[3].group;
+
+  always_ff @(posedge clk) begin
+    stage_pass[1] <= '{group: take_group, cls: '0, drain: 1'b0, found: 1'b0, step: 1'b0};
+    stage_pass[2] <= '{
+        group: stage_pass[1].group,
+        cls: class_1,
+        drain: drain_1,
+        found: found_1,
+        step: 1'b0
+    };
+    stage_pass[3] <= stage_pass[2];
+    if (spawn) begin
+      stage_pass[4] <= '{
+          group: pass_4.group,
+          cls: pass_4.cls,
+          drain: pass_4.drain,
+          found: 1'b1,
+          step: 1'b1
+      };
+    end else begin
+      stage_pass[4] <= stage_pass[3];
+    end
+    stage_pass[5] <= stage_pass[4];
+  end
+
+  // PROJECTION
+  // A pass takes the projection of its chosen class and those above it, as
+  // at admission. A step adds the charge of the head ahead of it.
+  total_t  total_4;
+  room_t   room_4;
+  total_t  late_charge_4;
+  total_t  fresh_charge_4;
+  total_t  pass_total_5;
+  room_t   pass_room_5;
+  logic    pass_over_5;
+  total_t  step_total_5;
+  room_t   step_room_5;
+  logic    step_over_5;
+  total_t  total_5;
+  room_t   room_5;
+  logic    over_5;
+  room_t   room_next;
+  logic    over_next;
+  room_t   pass_slack_5;  // E_g offset and lead less the total
+  room_t   step_slack_5;
+  room_t   slack_5;
+  charge_t charge_5;
+  logic    after_over_5;
+  logic    room_left_4;
 
   cbtm_group_project #(
       .SUM_W(SUM_W)
   ) u_project (
-      .clk     (clk),
-      .added   (read_added),
-      .retired (read_retired),
-      .cls     (class_1),
-      .paused  (class_paused),
-      .eligible(read_eligible),
-      .full    (read_full),
-      .now     (now),
-      .total   (total_4)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .added_admit       (read_added_admit),
+      .added_return      (read_added_return),
+      .retired           (read_retired),
+      .group             (stage_pass[1].group),
+      .cls               (class_1),
+      .paused            (class_paused),
+      .eligible          (read_eligible),
+      .full              (read_full),
+      .now               (now),
+      .release_lead      (release_lead),
+      .admit_send_valid  (admit_send_valid),
+      .admit_send_group  (admit_send_group),
+      .admit_send_class  (admit_send_class),
+      .admit_send_charge (admit_send_charge),
+      .return_send_valid (return_send_valid),
+      .return_send_group (return_send_group),
+      .return_send_class (return_send_class),
+      .return_send_charge(return_send_charge),
+      .total             (total_4),
+      .room              (room_4),
+      .late_charge       (late_charge_4),
+      .fresh_charge      (fresh_charge_4)
   );
 
+  assign charge_5 = pass_5.drain ? '0 : list_item.charge;
+  assign after_over_5 = room_t'(charge_5) > room_5;
+
+  // A pass at stage 5 takes the projection, a step the chain of the head
+  // ahead of it. No send of a group is decided while it is in a pass, because
+  // admission parks the group and the return side takes it only when none of
+  // its heads is in flight, so the late charges of a pass are zero. A pass
+  // that sees one all the same is held as over, which is safe.
+  assign total_5 = pass_5.step ? step_total_5 : pass_total_5;
+  assign room_5  = pass_5.step ? step_room_5 : pass_room_5;
+  assign over_5  = pass_5.step ? step_over_5 : pass_over_5;
+  assign slack_5 = pass_5.step ? step_slack_5 : pass_slack_5;
+
+  always_comb begin
+    if (pass_4.step) begin
+      room_next = room_5 - room_t'(charge_5);
+      over_next = after_over_5;
+    end else begin
+      room_next = room_4;
+      over_next = room_4 < 0;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    total_5 <= total_4;
-    over_5  <= total_4 > TOTAL_W'(release_lead);
+    pass_total_5 <= total_4;
+    pass_room_5  <= room_4;
+    pass_over_5  <= room_4 < 0 || late_charge_4 != '0 || fresh_charge_4 != '0;
+    step_total_5 <= total_5 + TOTAL_W'(charge_5);
+    step_room_5  <= room_5 - room_t'(charge_5);
+    step_over_5  <= after_over_5;
+    pass_slack_5 <= room_4 + room_t'(base_4);
+    step_slack_5 <= slack_5 - room_t'(charge_5);
   end
 
   // STAGE 5: DECISION
-  // A head that passes goes out with its charge. When the projection after
-  // it is still within the release lead, the group asks again at once,
-  // otherwise its timer is armed. A pending commit stops the pass.
-  pass_t              pass_5;
-  logic               valid_5;
-  logic               send_5;
-  logic               stop_5;
-  logic [TOTAL_W-1:0] after_5;
-  logic [TOTAL_W-1:0] wait_5;
-  sched_entry_t       item_5;
+  // A head goes out while its group has room, and a step only behind a head
+  // that went out, so each list leaves in order. The last element of a walk
+  // asks again when room is left, or arms the timer.
+  logic   valid_5;
+  logic   recharged_6;
+  logic   cancelled_5;
+  logic   live_5;
+  logic   stop_5;
+  logic   held_5;
+  logic   last_5;
+  logic   timer_wanted;
+  logic   reachable_5;
+  total_t after_5;
+  total_t wait_5;
 
   assign pass_5 = stage_pass[STAGES];
   assign valid_5 = stage_valid[STAGES];
-  assign stop_5 = valid_5 && pass_5.found && pending[pass_5.group];
-  assign send_5 = valid_5 && pass_5.found && !stop_5 && (pass_5.drain || !over_5);
-  assign after_5 = total_5 + TOTAL_W'(list_item.charge);
-  assign wait_5 = send_5 ? after_5 : total_5;
+  assign cancelled_5 = pass_5.step && (!send_6 || recharged_6);
+  assign live_5 = valid_5 && pass_5.found && !cancelled_5;
+  assign stop_5 = live_5 && pending[pass_5.group];
+  assign held_5 = live_5 && !pass_5.drain && class_paused[pass_5.cls];
+  assign send_5 = live_5 && !stop_5 && !held_5 && (pass_5.drain || !over_5);
+  assign last_5 = valid_5 && !(stage_valid[4] && pass_4.step);
+  assign after_5 = total_5 + TOTAL_W'(charge_5);
   assign list_remove = send_5;
 
-  assign done_valid = valid_5;
+  // The step is started only when the stage 4 head leaves room for it, so a
+  // step that fails its own test never takes the slot of a pass. The charge
+  // comes straight from the payload RAM and meets a room computed from
+  // flops, one compare after the read.
+  assign room_left_4 = !(room_t'(list_charge) > room_next);
+  assign spawn = stage_valid[4] && pass_4.found && list_more && !pending[pass_4.group]
+      && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4))
+      && (!pass_4.step || send_5) && spawn_room;
+
+  assign done_valid = last_5;
   assign done_group = pass_5.group;
 
+  // TIMER
+  // While E_g lies beyond the lead the timer is set to E_g alone. Otherwise
+  // it is set to the projection, but only when time alone can bring the
+  // projection within the lead, that is when the charges are at most R.
+  // Charges above that can only be retired by a departure or a bounce, and
+  // each of those asks for a pass.
+  assign reachable_5 = far_5 || (send_5 ? !(room_t'(charge_5) > slack_5) : slack_5 >= 0);
+
   always_comb begin
-    item_5 = list_item;
-    if (pass_5.drain) begin
-      item_5.charge = '0;
+    if (far_5) begin
+      wait_5 = TOTAL_W'(base_5);
+    end else if (send_5) begin
+      wait_5 = after_5;
+    end else begin
+      wait_5 = total_5;
     end
   end
+
+  assign timer_wanted = (send_5 && last_5) || (live_5 && !send_5);
 
   always_comb begin
     again_valid = 1'b0;
     again_group = pass_5.group;
-    arm_valid   = 1'b0;
-    arm_group   = pass_5.group;
-    arm_offset  = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
-    if (stop_5 || (send_5 && (pass_5.drain || after_5 <= TOTAL_W'(release_lead)))) begin
+    pass_arm    = 1'b0;
+    if (send_5 && last_5 && (pass_5.drain || !after_over_5)) begin
       again_valid = 1'b1;
-    end else if (valid_5 && pass_5.found && !armed[pass_5.group]) begin
-      arm_valid   = arm_space;
+    end else if (stop_5 || held_5) begin
+      again_valid = 1'b1;
+    end else if (timer_wanted && reachable_5 && !armed[pass_5.group]) begin
+      pass_arm    = arm_space;
       again_valid = !arm_space;
     end
   end
 
+  // The pass goes first, and a departure that finds the port taken asks
+  // for a pass instead.
+  always_comb begin
+    arm_valid  = pass_arm || depart_arm;
+    arm_group  = pass_5.group;
+    arm_offset = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
+    if (!pass_arm) begin
+      arm_group  = depart_group;
+      arm_offset = depart_offset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tight <= '0;
+    end else if (arm_valid) begin
+      tight[arm_group] <= pass_arm && !far_5;
+    end
+  end
+
+  // STAGE 6: CHARGE AND SEND
+  // A head is charged under the group contract in force at its send, which
+  // a commit since its admission may have changed. The charge is taken from
+  // the head's wire length and the interval read in stage 3, and when it
+  // differs from the one stored at admission, the step behind it, decided on
+  // the stored charge, is cancelled and the group asks again.
+  localparam int ITEM_W = $bits(sched_entry_t);
+
+  product_t     charge_product;
+  charge_t      charge_6;
+  charge_t      stored_6;
+  logic         drain_6;
+  sched_entry_t item_6;
+  sched_entry_t fifo_item;
+
+  assign sustain_group = spawn ? pass_4.group : stage_pass[3].group;
+
+  cbtm_group_mult #(
+      .ROUND_UP(1'b1)
+  ) u_charge_mult (
+      .clk     (clk),
+      .wire_len(list_wire_len),
+      .interval(sustain),
+      .product (charge_product)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      send_6 <= 1'b0;
+    end else begin
+      send_6 <= send_5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    item_6   <= list_item;
+    stored_6 <= list_item.charge;
+    drain_6  <= pass_5.drain;
+  end
+
+  assign charge_6 = drain_6 ? '0 : CHARGE_W'(charge_product >> FRAC_W);
+  assign recharged_6 = send_6 && !drain_6 && charge_6 != stored_6;
+  assign recharged_valid = recharged_6;
+  assign recharged_group = item_6.entry.group;
+
+  always_comb begin
+    fifo_item = item_6;
+    fifo_item.charge = charge_6;
+  end
+
+  assign sent_valid  = send_6 && !drain_6;
+  assign sent_group  = item_6.entry.group;
+  assign sent_class  = item_6.entry.cls;
+  assign sent_charge = charge_6;
+
   // OUTPUT FIFO
-  // Room for every pass in the pipeline is reserved at the take.
-  logic [ITEM_W:0] fifo_out;
-  logic            fifo_in_ready;
+  // Room for every element in the pipeline is reserved at the take and at
+  // each step.
+  logic fifo_in_ready;
 
   cbtm_fifo #(
-      .WIDTH(ITEM_W + 1),
+      .WIDTH(ITEM_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (send_5),
+      .in_valid (send_6),
       .in_ready (fifo_in_ready),
-      .in_data  ({!pass_5.drain, item_5}),
+      .in_data  (fifo_item),
       .out_valid(out_valid),
       .out_ready(out_ready),
-      .out_data (fifo_out),
+      .out_data (out_data),
       .count    (out_count)
   );
 
   assign out_full = !fifo_in_ready;
-  assign out_data = fifo_out[ITEM_W-1:0];
-  assign out_add  = fifo_out[ITEM_W];
 
 endmodule

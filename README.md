@@ -111,7 +111,8 @@ wheel) and its remainder, from one configuration and SDC
   lead waits in a parked list per group and class, with its due date and tie
   order, and comes back through a group-timer wheel of its own or a return
   request. A projection of the group's eligible time counts the charges of
-  the group's entries in the heaps, paused and lower classes left out. A
+  the group's entries sent toward the heaps and not yet departed, paused and
+  lower classes left out. A
   command whose group is far from eligible, or has a commit pending, is not
   presented but bounced back to the head of its parked list with its popped
   descriptor.
@@ -141,7 +142,7 @@ are the requirements' figures.
 |---|---|---|---|
 | Enqueue handshake to TVALID, idle eligible queue | 20 cycles or fewer | 19 cycles | `make test-top_latency` |
 | Enqueue handshake to TVALID, 1 to 11 cycles after the queue's commit response | 20 cycles or fewer | 19 cycles | `make test-top_commit_latency` |
-| Enqueue handshake to TVALID, idle eligible queue of an enabled group | 20 cycles or fewer | 25 cycles in all 1,189 samples under traffic, 64 cycles in one of 60 samples sent alone (missed) | `make test-top_latency_group` |
+| Enqueue handshake to TVALID, idle eligible queue of an enabled group | 20 cycles or fewer | 19 cycles in all 1,189 samples under traffic and all 60 samples sent alone | `make test-top_latency_group` |
 | Counter read or clear, 64-byte frames at full load, largest lookahead | 16 cycles (specification's bound) | 7 cycles over 1,525 accesses | `make test-top_counter_load` |
 | Throughput, 64-byte frames, 8,192 backlogged queues in one class | 297.6 Mpps | 297.63 Mpps | `make test-top_r8_one_class` |
 | Throughput, every packet finding its queue empty | 297.6 Mpps | 297.62 Mpps | `make test-top_r6_empty` |
@@ -156,8 +157,8 @@ are the requirements' figures.
 | Utilization with a parked 1 Mb/s group beside full load (S1) | 99.5 % | 100 % | `make test-top_park_s1` |
 | Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
 | Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
-| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 99.02 %, 294.8 Mpps (missed) | `make test-top_park_s3` |
-| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 71.7 % (missed), mixed 100 % | `make test-top_park_r2` |
+| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.20 %, 292.63 Mpps (missed) | `make test-top_park_s3` |
+| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 97.26 % (missed), mixed 100 % | `make test-top_park_r2` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles | `make test-top_turnaround` |
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
 | 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
