@@ -1142,9 +1142,15 @@ writes of its group (departure, commit, scrub) and the retired charges of
 its counted classes from its read cycle to stage 3. The sends decided after
 the read are forwarded by the projection up to the cycle before the
 decision, as for every op. The projection sums the charges with the group
-taken as full, and *E_g* − ``now`` of the decision cycle is formed in stage
-4 from flops, so stage 5 adds three registered terms and compares with *R*.
-A commit switch after the read parks the entry, as for a merge op.
+taken as full. *E_g* − ``now`` of the decision cycle is formed in stage 3,
+with a state write of that cycle forwarded, and registered. Stage 4 takes
+the projection's room under *R* less that offset plus the retired charges,
+compares it with the late and fresh send charges, and registers the result.
+Stage 5 therefore starts its send decision from a flop, as it does for a
+merge op, and the fresh charge of that decision reaches the next entry's
+stage 4 compare without a carry chain in front of it. Like a merge op, the
+early op takes *R* as it stood in stage 3. A commit switch after the read
+parks the entry, as for a merge op.
 
 An early op is a bubble at stage 5 when the held entry went to the wheel.
 It is not started when the pipeline lacks room, or when the merge register
@@ -1365,9 +1371,10 @@ merge never waits behind two early ops in a row. It also keeps its own
 *E_g*, full flag and owed charges per group and class from the write port,
 the send broadcasts and the retires (writes and retires one cycle later than
 sends), and checks every early decision of an enabled group against the
-projection computed from them (skipped for six
-cycles after a change of the pause mask, because the projection takes the
-mask stage by stage).
+projection computed from them. The check is skipped for six cycles after a
+change of the pause mask, because the projection takes the mask stage by
+stage, and for two cycles after a change of ``release_lead``, because the
+decision takes *R* from stage 3.
 
 Departures from the reviewed plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

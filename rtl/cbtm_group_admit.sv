@@ -437,9 +437,15 @@ module cbtm_group_admit
       .fresh_charge      (fresh_charge_4)
   );
 
+  // The charges of the sends decided in stage 4 arrive last, so every other
+  // operand of the compare is summed ahead of them.
+  room_t room_late_4;
+
+  assign room_late_4 = room_t'(room_4) - room_t'(late_charge_4);
+
   always_ff @(posedge clk) begin
     total_5 <= total_4 + late_charge_4 + fresh_charge_4;
-    over_5  <= room_4 < $signed({1'b0, late_charge_4 + fresh_charge_4});
+    over_5  <= room_late_4 < room_t'(fresh_charge_4);
   end
 
   // EARLY FORWARDING
@@ -451,21 +457,23 @@ module cbtm_group_admit
   // forwarded by the projection up to the cycle before the decision. The
   // projection sums the charges with the group taken as full, and E_g joins
   // at the end.
-  time_t  fwd_eligible[STAGES-1:2];
-  logic   fwd_full    [STAGES-1:2];
+  time_t  fwd_eligible[STAGES-2:2];
+  logic   fwd_full    [STAGES-2:2];
   total_t fwd_retired [STAGES:1];
   logic   fwd_hit_1;
   time_t  fwd_hit_eligible_1;
   logic   fwd_hit_full_1;
-  time_t  cur_eligible[STAGES-1:1];
-  logic   cur_full    [STAGES-1:1];
+  time_t  cur_eligible[STAGES-2:1];
+  logic   cur_full    [STAGES-2:1];
+  time_t  decide_now;  // now of stage 5, seen from stage 3
   time_t  last_eligible;
   logic   last_full;
   time_t  last_offset;
+  time_t  base_4;
   time_t  base_5;
-  total_t early_total;
-  room_t  early_room;
+  room_t  early_room_4;
   logic   early_over;
+  total_t early_total;
   time_t  early_wait;
 
   function automatic logic written(group_t g);
@@ -489,14 +497,14 @@ module cbtm_group_admit
   always_comb begin
     cur_eligible[1] = fwd_hit_1 ? fwd_hit_eligible_1 : read_eligible;
     cur_full[1]     = fwd_hit_1 ? fwd_hit_full_1 : read_full;
-    for (int s = 2; s < STAGES; s++) begin
+    for (int s = 2; s <= STAGES - 2; s++) begin
       cur_eligible[s] = fwd_eligible[s];
       cur_full[s]     = fwd_full[s];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 1; s < STAGES - 1; s++) begin
+    for (int s = 1; s < STAGES - 2; s++) begin
       fwd_eligible[s+1] <= written(stage_op[s].item.entry.group) ? state_write_eligible
           : cur_eligible[s];
       fwd_full[s+1] <= written(stage_op[s].item.entry.group) ? state_write_full : cur_full[s];
@@ -508,22 +516,33 @@ module cbtm_group_admit
     fwd_retired[STAGES] <= fwd_retired[STAGES-1];
   end
 
-  // Stage 4 takes the offset from now against the now of the decision cycle,
-  // from flops only, so the decision adds three registered terms. A write in
-  // the stage 4 cycle would put the write port's muxes in front of this
-  // subtract.
-  assign last_eligible = cur_eligible[STAGES-1];
-  assign last_full = cur_full[STAGES-1];
-  assign last_offset = last_eligible - (now + time_t'(TICKS_PER_CYCLE));
+  // Stage 3 takes E_g with the write of its own cycle and forms its offset
+  // from the now of the decision cycle. Stage 4 then compares from flops
+  // only, so the send decision of stage 5 starts from a register, as for a
+  // merge op.
+  always_ff @(posedge clk) begin
+    decide_now <= now + time_t'(3 * TICKS_PER_CYCLE);
+  end
+
+  assign last_eligible = written(stage_op[STAGES-2].item.entry.group) ? state_write_eligible
+      : cur_eligible[STAGES-2];
+  assign last_full = written(stage_op[STAGES-2].item.entry.group) ? state_write_full
+      : cur_full[STAGES-2];
+  assign last_offset = last_eligible - decide_now;
 
   always_ff @(posedge clk) begin
-    base_5 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
+    base_4 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
+    base_5 <= base_4;
+  end
+
+  assign early_room_4 = room_t'(room_4) - room_t'(late_charge_4) - room_t'(base_4)
+      + room_t'(fwd_retired[STAGES-1]);
+
+  always_ff @(posedge clk) begin
+    early_over <= early_room_4 < room_t'(fresh_charge_4);
   end
 
   assign early_total = total_5 + TOTAL_W'(base_5) - fwd_retired[STAGES];
-  assign early_room = room_t'(release_lead) - room_t'(total_5) - room_t'(base_5)
-      + room_t'(fwd_retired[STAGES]);
-  assign early_over = early_room < 0;
   assign early_wait = TIME_W'((early_total > ARM_CAP) ? ARM_CAP : early_total);
 
   assign wait_5 = TIME_W'((total_5 > ARM_CAP) ? ARM_CAP : total_5);

@@ -173,6 +173,19 @@ module cbtm_group_admit_checker
 
   assign paused_steady = paused_age == 3'd6 && paused_last == class_paused;
 
+  // The decision takes the release lead of stage 3 through the projection's
+  // room, so a decision within two cycles of a change is not compared.
+  logic [LEAD_W-1:0] lead_1;
+  logic [LEAD_W-1:0] lead_2;
+  logic              lead_steady;
+
+  always_ff @(posedge clk) begin
+    lead_1 <= release_lead;
+    lead_2 <= lead_1;
+  end
+
+  assign lead_steady = lead_1 == release_lead && lead_2 == release_lead;
+
   function automatic logic reference_over(group_t g, class_t cls);
     time_t                     offset;
     logic         [OWED_W-1:0] total;
@@ -187,7 +200,7 @@ module cbtm_group_admit_checker
   endfunction
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done && decide_valid && paused_steady
+      init_done && decide_valid && paused_steady && lead_steady
       |-> decide_over == reference_over(decide_group, decide_class))
   else $error("early decision of group %0d class %0d took over = %0d against the state of the cycle before",
               decide_group, decide_class, decide_over);
