@@ -487,7 +487,11 @@ turns when both wait. New entries are stamped with ``now`` as their tie stamp
 there, and a returned entry keeps its tie stamp and carried descriptor. An
 entry of a disabled group with no pending commit, and a paused pick going
 back to its heap, leave the merge register straight for the scheduler, so
-their path is as short as before parking. Every other entry takes the
+their path is as short as before parking. The choice is taken from the live
+enable and pending flags, and once such an entry is offered it stays on
+that path until the insert takes it, even when a commit of its group is
+recorded meanwhile, because a valid offer must not be withdrawn. Every other
+entry takes the
 admission pipeline of the group parking section. An activation of an enabled
 group enters that pipeline from the activation lane instead, while its
 calculator works (see "Early admission" below), so it reaches the scheduler

@@ -523,13 +523,19 @@ Verification
 Timing
 ~~~~~~
 
-- The group limiter of the reduced build with early admission, timed alone
-  by hand at 3,125 ps (``doc/synthesis.rst``), fails by -895.2 ps at 32
-  endpoints, 30 of them admission's ``total_5``. The early decision's
-  compare at stage 5 lies in front of the send decision, whose charge the
-  projection forwards into the next entry's stage 5 sum in the same cycle.
-  The compare has to move into stage 4. ``make synth`` has not been run on
-  this RTL.
+- The group limiter of the reduced build with the early compare at stage 4,
+  timed alone by hand at 3,125 ps on commit ``3f94c04`` (``doc/synthesis.rst``),
+  has no failing endpoint (+184.0 ps between registers, +199.8 ps from the
+  inputs), but the timer wheel is a black box in that run and
+  ``make synth`` has not been run on this RTL. The fast offer hold added
+  after ``3f94c04`` was not timed.
+- The same part has 89,258 cells with the timer wheel apart, above the
+  60,000-cell limit of a layout block. The 59,617 cells of ``2129b43`` were
+  measured before the group limiter work merged at ``8aec536`` and
+  ``83232e4``.
+- A full-size run of the group limiter part on ``23ef972`` was stopped after
+  98 minutes in abc without a result, so the full-size slack of the group
+  limiter is not known for the present RTL.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``3033987`` measured -538.5 ps (total -31,983.0 ps) at 157 endpoints, the
   ``owed`` registers of the admission and return projections, on a path from
@@ -544,12 +550,6 @@ Timing
   clock-to-output (218 ps in the stand-in model) ahead of their output
   registers, and in the group limiter's remainder the margin to the
   60,000-cell limit is 383 cells.
-- With charges added at the send decision and forwarded into the
-  projection, the group limiter of the reduced build, synthesized alone by
-  hand (``doc/synthesis.rst``), still fails: -738.5 ps on paths from the
-  ``class_paused`` input into the stage 3 sums of the projection, and
-  -100.1 ps from register to register into ``owed``, through the init
-  select of the charge forwarding. ``make synth`` has not been run on it.
 
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads

@@ -590,8 +590,62 @@ lane that decision started from the registered ``over_5``. The fix we
 expect to work is to register the early decision's compare at stage 4 as
 ``over_5`` is registered: the offset of *E_g* formed in stage 3 (with a
 write of that cycle forwarded), then ``room_4`` less that offset plus the
-retired charges, compared with the late and fresh charges. It has not been
-made.
+retired charges, compared with the late and fresh charges. The next
+section times that change.
+
+Group limiter of the reduced build with the early compare at stage 4
+---------------------------------------------------------------------
+
+The early decision's compare now lies in stage 4, as ``over_5`` does for a
+merge op. Stage 3 forms the offset of *E_g* from the ``now`` of the
+decision cycle, with a state write of that cycle forwarded, and registers
+it as ``base_4``. Stage 4 registers the compare of ``room_4`` less the late
+charges and ``base_4`` plus the retired charges with the fresh charges, so
+the send decision of stage 5 starts from flops and only the fresh charge
+reaches the next entry's compare late. ``over_5`` sums ``room_4`` less the
+late charges ahead of the fresh charge in the same way.
+
+We timed the group limiter of the reduced build on commit ``3f94c04`` in
+the same way as above: the read step of ``make synth`` on
+``rtl/cbtm_reduced.f``, then ``syn/synth.tcl`` on the part ``group``, then
+``syn/sta_unit.tcl`` with the macro models of the read step added to its
+libraries, all run by hand at 3,125 ps. The timer wheel is a black box in
+this run, so paths into and out of it are not timed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path group
+     - Worst slack
+     - Path
+   * - register to register
+     - +184.0 ps
+     - ``applied_group`` to ``u_admit.base_4``
+   * - input to register
+     - +199.8 ps
+     - ``grp.check_group`` to ``u_admit.base_4``
+   * - register to output
+     - +882.5 ps
+     - ``fast_data`` to ``direct.ready``
+
+No endpoint fails (total negative slack 0), so the -895.2 ps path into
+``total_5`` and the -868.7 ps input path from ``release_lead`` of the run
+of ``7ec74aa`` are gone. Both worst paths end at ``base_4``. They run
+through the commit switch's write condition (a pick of the switched group
+cuts the write), the state write port's select and the forward into stage 3
+ahead of the 48-bit offset. The part has 89,258 cells and 12,837 flops with
+the timer wheel apart, which is above the 60,000-cell limit of a layout
+block. The fast offer hold added after ``3f94c04`` (one flop in front of
+``merge_fast``) was not timed.
+
+A full-size run of the part ``group`` on commit ``23ef972`` (the read step
+on ``rtl/cbtm.f``, then ``syn/synth.tcl``) was stopped after 98 minutes,
+with abc still mapping about 478,000 generic cells, so that the reduced
+run above could be made. It gave no figures. Whether the path of
+``3033987`` from ``cfg.group_commit_ready`` into the projections' ``owed``
+registers remains at full size is therefore not known. Since that run the
+charge readers forward the add writes alone, without the init select, and
+the projection sums its classes in carry-save form.
 
 Class heap of the reduced build
 -------------------------------

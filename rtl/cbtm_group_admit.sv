@@ -142,6 +142,7 @@ module cbtm_group_admit
   logic     direct_live;
   logic     direct_claimed;  // the direct entry is a copy of one the early lane has claimed
   logic     inject;
+  logic     fast_held;  // a fast offer not taken last cycle
 
   logic     retire_pending;
   group_t   retire_group_q;
@@ -151,8 +152,10 @@ module cbtm_group_admit
   assign returned_bounce = returned.data.bounce;
   assign returned_group = returned.data.item.entry.group;
   assign merge_group = merge_op.item.entry.group;
-  assign merge_fast = (merge_op.kind == OP_PAUSED)
-      || (merge_op.kind == OP_NEW && !enabled[merge_group] && !pending[merge_group]);
+  // A fast offer stays fast until taken, because a commit recorded while it
+  // waits would otherwise withdraw it from the scheduler insert.
+  assign merge_fast = (merge_op.kind == OP_PAUSED) || (merge_op.kind == OP_NEW
+      && ((!enabled[merge_group] && !pending[merge_group]) || fast_held));
   assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room && !inject);
   assign merge_take = init_done && (!merge_valid || merge_advance);
   assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending);
@@ -199,6 +202,14 @@ module cbtm_group_admit
 
   assign fast_valid = merge_valid && merge_fast;
   assign fast_data  = merge_op.item;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fast_held <= 1'b0;
+    end else begin
+      fast_held <= fast_valid && !fast_ready;
+    end
+  end
 
   // EARLY LANE
   // An activation of an enabled group, or of one with a commit pending, is
