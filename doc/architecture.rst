@@ -487,7 +487,11 @@ turns when both wait. New entries are stamped with ``now`` as their tie stamp
 there, and a returned entry keeps its tie stamp and carried descriptor. An
 entry of a disabled group with no pending commit, and a paused pick going
 back to its heap, leave the merge register straight for the scheduler, so
-their path is as short as before parking. Every other entry takes the
+their path is as short as before parking. The choice is taken from the live
+enable and pending flags, and once such an entry is offered it stays on
+that path until the insert takes it, even when a commit of its group is
+recorded meanwhile, because a valid offer must not be withdrawn. Every other
+entry takes the
 admission pipeline of the group parking section. An activation of an enabled
 group enters that pipeline from the activation lane instead, while its
 calculator works (see "Early admission" below), so it reaches the scheduler
@@ -1142,9 +1146,15 @@ writes of its group (departure, commit, scrub) and the retired charges of
 its counted classes from its read cycle to stage 3. The sends decided after
 the read are forwarded by the projection up to the cycle before the
 decision, as for every op. The projection sums the charges with the group
-taken as full, and *E_g* − ``now`` of the decision cycle is formed in stage
-4 from flops, so stage 5 adds three registered terms and compares with *R*.
-A commit switch after the read parks the entry, as for a merge op.
+taken as full. *E_g* − ``now`` of the decision cycle is formed in stage 3,
+with a state write of that cycle forwarded, and registered. Stage 4 takes
+the projection's room under *R* less that offset plus the retired charges,
+compares it with the late and fresh send charges, and registers the result.
+Stage 5 therefore starts its send decision from a flop, as it does for a
+merge op, and the fresh charge of that decision reaches the next entry's
+stage 4 compare without a carry chain in front of it. Like a merge op, the
+early op takes *R* as it stood in stage 3. A commit switch after the read
+parks the entry, as for a merge op.
 
 An early op is a bubble at stage 5 when the held entry went to the wheel.
 It is not started when the pipeline lacks room, or when the merge register
@@ -1385,9 +1395,10 @@ merge never waits behind two early ops in a row. It also keeps its own
 *E_g*, full flag and owed charges per group and class from the write port,
 the send broadcasts and the retires (writes and retires one cycle later than
 sends), and checks every early decision of an enabled group against the
-projection computed from them (skipped for six
-cycles after a change of the pause mask, because the projection takes the
-mask stage by stage).
+projection computed from them. The check is skipped for six cycles after a
+change of the pause mask, because the projection takes the mask stage by
+stage, and for two cycles after a change of ``release_lead``, because the
+decision takes *R* from stage 3.
 
 Departures from the reviewed plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

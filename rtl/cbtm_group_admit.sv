@@ -136,6 +136,7 @@ module cbtm_group_admit
   logic     direct_live;
   logic     direct_claimed;  // the direct entry is a copy of one the early lane has claimed
   logic     inject;
+  logic     fast_held;  // a fast offer not taken last cycle
 
   logic     retire_pending;
   group_t   retire_group_q;
@@ -145,8 +146,10 @@ module cbtm_group_admit
   assign returned_bounce = returned.data.bounce;
   assign returned_group = returned.data.item.entry.group;
   assign merge_group = merge_op.item.entry.group;
-  assign merge_fast = (merge_op.kind == OP_PAUSED)
-      || (merge_op.kind == OP_NEW && !enabled[merge_group] && !pending[merge_group]);
+  // A fast offer stays fast until taken, because a commit recorded while it
+  // waits would otherwise withdraw it from the scheduler insert.
+  assign merge_fast = (merge_op.kind == OP_PAUSED) || (merge_op.kind == OP_NEW
+      && ((!enabled[merge_group] && !pending[merge_group]) || fast_held));
   assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room && !inject);
   assign merge_take = init_done && (!merge_valid || merge_advance);
   assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending);
@@ -191,6 +194,14 @@ module cbtm_group_admit
 
   assign fast_valid = merge_valid && merge_fast;
   assign fast_data  = merge_op.item;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fast_held <= 1'b0;
+    end else begin
+      fast_held <= fast_valid && !fast_ready;
+    end
+  end
 
   // EARLY LANE
   // An activation of an enabled group, or of one with a commit pending, is
@@ -428,9 +439,15 @@ module cbtm_group_admit
       .fresh_charge      (fresh_charge_4)
   );
 
+  // The charges of the sends decided in stage 4 arrive last, so every other
+  // operand of the compare is summed ahead of them.
+  room_t room_late_4;
+
+  assign room_late_4 = room_t'(room_4) - room_t'(late_charge_4);
+
   always_ff @(posedge clk) begin
     total_5 <= total_4 + late_charge_4 + fresh_charge_4;
-    over_5  <= room_4 < $signed({1'b0, late_charge_4 + fresh_charge_4});
+    over_5  <= room_late_4 < room_t'(fresh_charge_4);
   end
 
   // EARLY FORWARDING
@@ -442,19 +459,21 @@ module cbtm_group_admit
   // forwarded by the projection up to the cycle before the decision. The
   // projection sums the charges with the group taken as full, and E_g joins
   // at the end.
-  time_t  fwd_eligible[STAGES-1:2];
-  logic   fwd_full    [STAGES-1:2];
+  time_t  fwd_eligible[STAGES-2:2];
+  logic   fwd_full    [STAGES-2:2];
   total_t fwd_retired [STAGES:1];
   logic   fwd_hit_1;
   time_t  fwd_hit_eligible_1;
   logic   fwd_hit_full_1;
-  time_t  cur_eligible[STAGES-1:1];
-  logic   cur_full    [STAGES-1:1];
+  time_t  cur_eligible[STAGES-2:1];
+  logic   cur_full    [STAGES-2:1];
+  time_t  decide_now;  // now of stage 5, seen from stage 3
   time_t  last_eligible;
   logic   last_full;
   time_t  last_offset;
+  time_t  base_4;
   time_t  base_5;
-  room_t  early_room;
+  room_t  early_room_4;
   logic   early_over;
 
   function automatic logic written(group_t g);
@@ -478,14 +497,14 @@ module cbtm_group_admit
   always_comb begin
     cur_eligible[1] = fwd_hit_1 ? fwd_hit_eligible_1 : read_eligible;
     cur_full[1]     = fwd_hit_1 ? fwd_hit_full_1 : read_full;
-    for (int s = 2; s < STAGES; s++) begin
+    for (int s = 2; s <= STAGES - 2; s++) begin
       cur_eligible[s] = fwd_eligible[s];
       cur_full[s]     = fwd_full[s];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 1; s < STAGES - 1; s++) begin
+    for (int s = 1; s < STAGES - 2; s++) begin
       fwd_eligible[s+1] <= written(stage_op[s].item.entry.group) ? state_write_eligible
           : cur_eligible[s];
       fwd_full[s+1] <= written(stage_op[s].item.entry.group) ? state_write_full : cur_full[s];
@@ -497,21 +516,32 @@ module cbtm_group_admit
     fwd_retired[STAGES] <= fwd_retired[STAGES-1];
   end
 
-  // Stage 4 takes the offset from now against the now of the decision cycle,
-  // from flops only, so the decision adds three registered terms. A write in
-  // the stage 4 cycle would put the write port's muxes in front of this
-  // subtract.
-  assign last_eligible = cur_eligible[STAGES-1];
-  assign last_full = cur_full[STAGES-1];
-  assign last_offset = last_eligible - (now + time_t'(TICKS_PER_CYCLE));
-
+  // Stage 3 takes E_g with the write of its own cycle and forms its offset
+  // from the now of the decision cycle. Stage 4 then compares from flops
+  // only, so the send decision of stage 5 starts from a register, as for a
+  // merge op.
   always_ff @(posedge clk) begin
-    base_5 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
+    decide_now <= now + time_t'(3 * TICKS_PER_CYCLE);
   end
 
-  assign early_room = room_t'(release_lead) - room_t'(total_5) - room_t'(base_5)
-      + room_t'(fwd_retired[STAGES]);
-  assign early_over = early_room < 0;
+  assign last_eligible = written(stage_op[STAGES-2].item.entry.group) ? state_write_eligible
+      : cur_eligible[STAGES-2];
+  assign last_full = written(stage_op[STAGES-2].item.entry.group) ? state_write_full
+      : cur_full[STAGES-2];
+  assign last_offset = last_eligible - decide_now;
+
+  always_ff @(posedge clk) begin
+    base_4 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
+    base_5 <= base_4;
+  end
+
+  assign early_room_4 = room_t'(room_4) - room_t'(late_charge_4) - room_t'(base_4)
+      + room_t'(fwd_retired[STAGES-1]);
+
+  always_ff @(posedge clk) begin
+    early_over <= early_room_4 < room_t'(fresh_charge_4);
+  end
+
 
   // LIST READ
   assign list_read_valid = stage_valid[3];
