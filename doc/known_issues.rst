@@ -85,15 +85,6 @@ Failing tests
        group opened (*E_g* 453,744 ticks behind ``now``, 28,160 ticks of
        charges). The test passes on the line before the charge forwarding
        and the return walk were merged. The cause has not been found.
-   * - ``dispatch``, ``dispatch-window-edge``
-     - The bench expects a bounced command to reach the scheduler again with
-       the charge it carried. The limiter charges it again at its send under
-       the contract in force, as ``doc/interface.rst`` ("Group parking")
-       requires, so the bench reports entries whose carried charge was 0
-       (cycle 627, queue 2, first case). The bench also reports commands that
-       never departed and are held by the limiter at the end of a phase (1 at
-       cycle 20,567, 212 at cycle 353,766). Their cause has not been found.
-       The window edge run fails in the same earlier phases.
    * - ``group_seeds``
      - With seeds 3, 5, 7, 8 and 10 the group limiter unit bench finds a
        group whose projection has been within *R* for 576 cycles with
@@ -371,13 +362,6 @@ Verification
   timing of that run moves and no sample of the phase exceeds 19 cycles,
   but another seed can meet the same case, which is not a latency of an
   idle, eligible queue.
-- The window-edge phase of the dispatch bench assumes the wire is idle when
-  its probe is picked, but its drain step waits only until no command is
-  left, not until the wire end is back within the lookahead. Traffic that
-  ends its previous phase with a long frame keeps the pick gate closed, as
-  the specification requires, and the edge frame then misses the edge. The
-  main line passes with seeds 1 to 7. A trial of changed group admission
-  RTL failed seeds 1 and 4 this way.
 - The model cannot see which packets are run packets, so it treats a packet
   as a possible run packet when it was enqueued by the presentation of the
   packet before it and that packet's peak term lies within 16 cycles. Such a
@@ -424,6 +408,12 @@ Verification
 - The collision measurement of the queue state table runs only with the
   stand-in calculator, and its full-bucket case only with the real one
   (``qstate_calc``).
+- The dispatch bench does not see the cycle in which the group limiter
+  decides a send, so it accepts the charge of an entry under any contract of
+  its group that was active from the entry's arrival at the limiter to its
+  offer to the scheduler. For the same reason it accepts the bucket point
+  written by a group commit when it matches the conversion with the ``now``
+  of any cycle from the commit handshake to the write.
 - The dispatch test's stand-in scheduler offers entries in script order, so
   priority between classes and due-date order are not checked there. It
   also replaces the group limiter's ``rsp_pending`` with its own, so the

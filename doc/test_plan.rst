@@ -278,7 +278,9 @@ Unit tests
    * - ``dispatch``
      - dispatch, group limiter and wire unit with scripted picks: stamp
        floor, group recurrence, group commits under traffic (S4), one group
-       at line rate with 64-byte frames (R2)
+       at line rate with 64-byte frames (R2), and bounced commands that
+       reach the scheduler again charged under the contract in force at
+       their send
    * - ``group``
      - group limiter alone in the reduced build, with stand-ins for the
        scheduler (random TREADY), dispatch (pick-time lookups, departure

@@ -24,6 +24,7 @@ module cbtm_dispatch_tb;
   cbtm_return_if returned_group ();  // group limiter side
   cbtm_entry_if direct ();
   cbtm_entry_if released ();
+  cbtm_calc_if activation ();  // no early admission, tied off
   cbtm_sched_entry_if to_sched ();
   cbtm_pop_if pop ();
   cbtm_axis_if #(
@@ -51,16 +52,22 @@ module cbtm_dispatch_tb;
   );
 
   cbtm_group u_group (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .direct  (direct),
-      .released(released),
-      .returned(returned_group),
-      .to_sched(to_sched),
-      .grp     (grp),
-      .cfg     (cfg),
-      .tm      (tm)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .direct    (direct),
+      .released  (released),
+      .returned  (returned_group),
+      .activation(activation),
+      .to_sched  (to_sched),
+      .grp       (grp),
+      .cfg       (cfg),
+      .tm        (tm)
   );
+
+  assign activation.op_valid = 1'b0;
+  assign activation.op = '0;
+  assign activation.res_valid = 1'b0;
+  assign activation.res = '0;
 
   cbtm_dispatch u_dispatch (
       .clk      (clk),
@@ -421,6 +428,8 @@ module cbtm_dispatch_tb;
     sched_entry_t item;
     bit           fast;  // passes the merge register
     bit           pick;  // offered to dispatch when it leaves
+    bit           bounce;
+    int           since;  // cycle in which the limiter took it
     command_t     cmd;
   } held_t;
 
@@ -500,6 +509,41 @@ module cbtm_dispatch_tb;
     return charge_t'((longint'(e.wire_len) * groups[g].sustain + 64'hFFFF) >> 16);
   endfunction
 
+  // CONTRACT HISTORY
+  // An entry is charged under the contract in force when the limiter sends
+  // it, which can be any contract active between its arrival at the limiter
+  // and its offer to the scheduler. A bounced command is charged again at
+  // that send, so its carried charge does not come back with it.
+  typedef struct {
+    int              applied;  // cycle of the commit write
+    longint unsigned sustain;
+    bit              enable;
+  } contract_change_t;
+
+  contract_change_t contract_history[NUM_GROUPS][$];
+
+  function automatic charge_t charge_under(entry_t e, longint unsigned sustain, bit enable);
+    if (!enable) return '0;
+    return charge_t'((longint'(e.wire_len) * sustain + 64'hFFFF) >> 16);
+  endfunction
+
+  function automatic bit charge_allowed(entry_t e, int since, charge_t charge);
+    int g;
+    bit at_arrival_seen;
+    g = int'(e.group);
+    if (charge == expected_charge(e)) return 1'b1;
+    at_arrival_seen = 1'b0;
+    for (int i = contract_history[g].size() - 1; i >= 0; i--) begin
+      if (!at_arrival_seen) begin
+        contract_change_t k;
+        k = contract_history[g][i];
+        if (charge == charge_under(e, k.sustain, k.enable)) return 1'b1;
+        if (contract_history[g][i].applied <= since) at_arrival_seen = 1'b1;
+      end
+    end
+    return !at_arrival_seen && charge == '0;  // disabled since reset
+  endfunction
+
   function automatic int held_in_pipeline();
     int n;
     n = 0;
@@ -513,6 +557,8 @@ module cbtm_dispatch_tb;
     q = int'(e.queue);
     h.item = '{entry: e, tie: tm.now, charge: expected_charge(e), desc: '0};
     h.fast = fast;
+    h.bounce = 1'b0;
+    h.since = cycle;
     h.pick = feed_cmd.exists(q);
     if (h.pick) begin
       h.cmd = feed_cmd[q];
@@ -543,13 +589,18 @@ module cbtm_dispatch_tb;
           fail($sformatf("queue %0d offered to the scheduler although no input gave it", q));
         end else begin
           held_t h;
+          sched_entry_t seen;
           h = held[q];
           held.delete(q);
-          if (to_sched.data != h.item) begin
+          seen = to_sched.data;
+          if (!h.fast && charge_allowed(h.item.entry, h.since, seen.charge)) begin
+            h.item.charge = seen.charge;
+          end
+          if (seen != h.item) begin
             fail($sformatf(
-                 "to_sched queue %0d tie %0h charge %0h desc %0b, expected tie %0h charge %0h desc %0b",
-                 q, to_sched.data.tie, to_sched.data.charge, to_sched.data.desc.valid, h.item.tie,
-                 h.item.charge, h.item.desc.valid));
+                 "to_sched queue %0d%s tie %0h charge %0h desc %0b, expected tie %0h charge %0h desc %0b",
+                 q, h.bounce ? " (bounced)" : "", seen.tie, seen.charge, seen.desc.valid,
+                 h.item.tie, h.item.charge, h.item.desc.valid));
           end
           if (fast_queue >= 0 && q != fast_queue) begin
             if (h.fast) fail("two entries in the merge register");
@@ -590,6 +641,8 @@ module cbtm_dispatch_tb;
           h.item = returned_group.data.item;
           h.fast = !returned_group.data.bounce;
           h.pick = 1'b0;
+          h.bounce = returned_group.data.bounce;
+          h.since = cycle;
           if (!h.fast) begin
             parked_in++;
             retire_charge(int'(h.item.entry.group), int'(h.item.entry.cls), h.item.charge);
@@ -1257,14 +1310,29 @@ module cbtm_dispatch_tb;
 
   // COMMITS
   // The model applies a commit when the RTL writes it, with the rule of the
-  // specification. Where the debt clamp binds, now is taken as the RTL's
-  // write cycle less the four cycles of conversion, and the result is checked
-  // against the span of the commit.
+  // specification. The cycle whose now the conversion takes is not seen at
+  // the ports, so every cycle from the commit handshake to the write is
+  // tried, and the model keeps the first one that gives the written state.
+  function automatic longint unsigned converted_point(int g, longint unsigned tau,
+                                                      longint unsigned limit, time_t now_applied);
+    logic signed [79:0] d;
+    logic signed [79:0] floor_distance;
+    logic signed [79:0] limit_distance;
+    floor_distance = -(80'(CLAMP_BEHIND) <<< 16);
+    limit_distance = 80'(limit) <<< 16;
+    d = (80'(view(time_t'(groups[g].s_point >> 16), now_applied)) <<< 16) +
+        80'(groups[g].s_point & 64'hFFFF) + ((80'(groups[g].tau) - 80'(tau)) <<< 16);
+    if (d > limit_distance) d = limit_distance;
+    if (d < floor_distance) d = floor_distance;
+    return (longint'(now_applied) << 16) + 64'(d);
+  endfunction
+
   task automatic commit_group(int g, longint unsigned sustain, longint unsigned peak,
                               longint unsigned burst, bit enable);
     group_commit_t   c;
     longint unsigned tau;
     longint unsigned limit;
+    time_t           recorded_now;
     tau = (burst * sustain) >> 16;
     limit = (591104 * sustain + 64'hFFFF) >> 16;
     c = '0;
@@ -1279,52 +1347,102 @@ module cbtm_dispatch_tb;
     cfg.group_commit <= c;
     cfg.group_commit_valid <= 1'b1;
     do @(posedge clk); while (!cfg.group_commit_ready);
+    recorded_now = tm.now - time_t'(TICKS_PER_CYCLE);
     cfg.group_commit_valid <= 1'b0;
     commit_waiting[g] = 1'b1;
     wait (u_group.commit_write);
     commit_waiting[g] = 1'b0;
     @(negedge clk);
     begin
-      logic signed [79:0] d;
-      logic signed [79:0] floor_distance;
-      logic signed [79:0] limit_distance;
       longint unsigned s_new;
+      longint unsigned s_first;
+      time_t e_new;
+      time_t e_first;
       time_t now_applied;
-      time_t s_ceil;
-      now_applied = tm.now - time_t'(3 * TICKS_PER_CYCLE);
-      floor_distance = -(80'(CLAMP_BEHIND) <<< 16);
-      limit_distance = 80'(limit) <<< 16;
-      d = (80'(view(time_t'(groups[g].s_point >> 16), now_applied)) <<< 16) +
-          80'(groups[g].s_point & 64'hFFFF) + ((80'(groups[g].tau) - 80'(tau)) <<< 16);
-      if (d > limit_distance) d = limit_distance;
-      if (d < floor_distance) d = floor_distance;
-      s_new = (longint'(now_applied) << 16) + 64'(d);
-      s_ceil = ceil_point(s_new);
+      int span;
+      bit matched;
+      span = int'(view(tm.now, recorded_now) / TICKS_PER_CYCLE);
+      matched = 1'b0;
+      for (int k = 0; k <= span && !matched; k++) begin
+        now_applied = recorded_now + time_t'(k * TICKS_PER_CYCLE);
+        s_new = converted_point(g, tau, limit, now_applied);
+        e_new = latest(groups[g].eligible, ceil_point(s_new), now_applied);
+        if (k == 0) begin
+          s_first = s_new;
+          e_first = e_new;
+        end
+        matched = u_group.state_wr_data.s_point == s_new && u_group.state_wr_data.eligible == e_new;
+      end
+      if (!matched || u_group.state_wr_data.full != groups[g].full) begin
+        fail($sformatf(
+             "commit of group %0d wrote S %0h E %0h full %0b, expected S %0h E %0h full %0b, or a now up to %0d cycles later",
+             g,
+             u_group.state_wr_data.s_point,
+             u_group.state_wr_data.eligible,
+             u_group.state_wr_data.full,
+             s_first,
+             e_first,
+             groups[g].full,
+             span
+             ));
+        s_new = s_first;
+        e_new = e_first;
+      end
       groups[g].s_point = s_new;
-      groups[g].eligible = latest(groups[g].eligible, s_ceil, now_applied);
+      groups[g].eligible = e_new;
       groups[g].sustain = sustain;
       groups[g].peak = peak;
       groups[g].tau = tau;
       groups[g].limit = limit;
       groups[g].enable = enable;
       groups[g].gen = groups[g].gen + 1'b1;
-      if (u_group.state_wr_data.s_point != s_new || u_group.state_wr_data.eligible
-          != groups[g].eligible || u_group.state_wr_data.full != groups[g].full) begin
-        fail($sformatf(
-             "commit of group %0d wrote S %0h E %0h full %0b, expected S %0h E %0h full %0b",
-             g,
-             u_group.state_wr_data.s_point,
-             u_group.state_wr_data.eligible,
-             u_group.state_wr_data.full,
-             s_new,
-             groups[g].eligible,
-             groups[g].full
-             ));
-      end
+      contract_history[g].push_back('{applied: cycle, sustain: sustain, enable: enable});
     end
   endtask
 
   // PHASES
+  function automatic longint projected_ahead(int g, int cls);
+    longint ahead;
+    ahead = groups[g].full ? 0 : view(groups[g].eligible, tm.now);
+    if (ahead < 0) ahead = 0;
+    for (int k = 0; k <= cls; k++) begin
+      if (!tm.class_paused[k]) ahead += owed[g][k];
+    end
+    return ahead;
+  endfunction
+
+  task automatic report_held(int most);
+    int shown;
+    shown = 0;
+    foreach (held[q]) begin
+      if (shown < most) begin
+        int g;
+        g = int'(held[q].item.entry.group);
+        $display("  held: queue %0d group %0d class %0d, %s since cycle %0d, group %s%s, E_p - now %0d ticks (R %0d)",
+                 q, g, held[q].item.entry.cls,
+                 held[q].bounce ? "bounced" : (held[q].pick ? "new pick" : "new entry"),
+                 held[q].since, groups[g].enable ? "enabled" : "disabled",
+                 groups[g].full ? " and full" : "", projected_ahead(g, int'(held[q].item.entry.cls)),
+                 cfg.global_cfg.release_lead);
+      end
+      shown++;
+    end
+  endtask
+
+  // Waits until the wire end is behind now and no pick holds wire time, as
+  // the pick gate model sees them, and one cycle more.
+  task automatic wait_wire_idle(int limit);
+    int start;
+    start = cycle;
+    while ((view(gate_wire_free, tm.now) > 0 || gate_pending != 0) && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    if (view(gate_wire_free, tm.now) > 0 || gate_pending != 0) begin
+      fail($sformatf("wire not idle after %0d cycles", limit));
+    end
+    @(posedge clk);
+  endtask
+
   task automatic drain(int limit);
     int start;
     start = cycle;
@@ -1345,6 +1463,7 @@ module cbtm_dispatch_tb;
       fail($sformatf("%0d commands never departed, %0d of them held by the group limiter",
                      pick_script.size() + reoffers.size() + expect_cmd.size() + held.size()
                      + direct_offers.size(), held.size()));
+      report_held(8);
       pick_script.delete();
       reoffers.delete();
       expect_cmd.delete();
@@ -1537,16 +1656,18 @@ module cbtm_dispatch_tb;
     // Group 7 runs at 1 Gb/s with no burst, so after each departure its E_g
     // lies about 560 cycles ahead, far beyond the lookahead. Its picked
     // commands must bounce at the load while class 0 of group 0 keeps
-    // departing, and the return link stalls at random. A bounced command
-    // parks in the group limiter until the group's timer brings it back, so
-    // each command bounces about twice and 16 of them are scripted.
+    // departing, and the return link stalls at random. The scripted picks
+    // bypass the limiter, so all but the first bounce once. A bounced command
+    // is charged again when the limiter sends it back, and the limiter sends
+    // it only once its group can send it within R, so it rarely bounces a
+    // second time. 24 commands are scripted for at least 20 bounces.
     begin
       int beyond_before;
       int departures_before;
       beyond_before = bounces_beyond;
       commit_group(7, 12800 << 16, 640 << 16, 0, 1'b1);
       return_stall_percent = 30;
-      for (int i = 0; i < 16; i++) add_pick(70 + i % 2, 1, 7, 200, 0);
+      for (int i = 0; i < 24; i++) add_pick(70 + i % 2, 1, 7, 200, 0);
       repeat (40) @(posedge clk);
       departures_before = departures;
       for (int i = 0; i < 300; i++) add_pick(80 + i % 8, 0, 0, 64 + i, 0);
@@ -1594,6 +1715,8 @@ module cbtm_dispatch_tb;
     // is measured first with one frame on the idle unit.
     // The frames that follow the edge frame run only with +window_edge
     // (its own test). Without them the phase checks the pick gate.
+    // Both picks wait for an idle wire, because a long frame left by the
+    // phase before keeps the pick gate closed and would move the handshake.
     begin
       longint delay;
       time_t pick_now;
@@ -1601,7 +1724,7 @@ module cbtm_dispatch_tb;
       int departures_before;
       ready_percent = 100;
       pick_gap_percent = 0;
-      @(posedge clk);
+      wait_wire_idle(2000);
       departures_before = departures;
       pick_now = tm.now;
       add_pick(60, 0, 0, 200, 0);
@@ -1611,7 +1734,7 @@ module cbtm_dispatch_tb;
 
       wire_bytes = 1000 + WIRE_EXTRA;
       edge_hits = 0;
-      @(posedge clk);
+      wait_wire_idle(2000);
       add_pick(61, 0, 0, 1000, delay + 2 * TICKS_PER_CYCLE + longint'(WINDOW) - 64 * wire_bytes);
       if ($test$plusargs("window_edge")) begin
         for (int i = 0; i < 6; i++) add_pick(62 + i, 0, 0, 64 + i, 0);

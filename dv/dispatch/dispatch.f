@@ -8,6 +8,7 @@ rtl/if/cbtm_entry_if.sv
 rtl/if/cbtm_sched_entry_if.sv
 rtl/if/cbtm_return_if.sv
 rtl/if/cbtm_count_if.sv
+rtl/if/cbtm_calc_if.sv
 rtl/if/cbtm_group_if.sv
 rtl/if/cbtm_wire_if.sv
 rtl/cbtm_ram_1r1w.sv
