@@ -11,11 +11,15 @@ import "DPI-C" function longint unsigned cbtm_model_group_status_checks();
 
 localparam logic [15:0] REG_GROUP_STATUS = 16'h0224;
 
-// Every presentation of a parking test must carry a stamp within the
-// lookahead of now, because a command of a group far from eligible bounces.
+// No command may be presented with a stamp beyond the lookahead because of
+// its group. A stamp above max(wire_free, now, E_q) was raised by E_g, and
+// only such a stamp is judged. The stamp of a command picked behind a frame
+// whose own stamp was raised can pass the lookahead by the wire alone, so
+// those are counted apart.
 bit park_lead_on = 0;
 longint signed park_lead_max = 0;
 longint unsigned park_lead_errors = 0;
+longint unsigned park_wire_beyond = 0;
 
 // presentations and departures per group
 longint unsigned park_presented_of_group[NG];
@@ -29,17 +33,25 @@ int park_rate_last_wire[NG];
 // Called from the presentation monitor
 function automatic void park_presented();
   int g = int'(m_axis_disp_tuser[127:112]);
-  longint signed lead = time_diff(m_axis_disp_tdata[127:80], 48'(cbtm_model_now(cycle)));
+  logic [47:0] now = 48'(cbtm_model_now(cycle));
+  logic [47:0] stamp = m_axis_disp_tdata[127:80];
+  logic [47:0] stamp_floor = now;
+  longint signed lead = time_diff(stamp, now);
   if (g < NG) park_presented_of_group[g]++;
   if (!park_lead_on) return;
+  if (wire_end_valid && time_diff(wire_end, stamp_floor) > 0) stamp_floor = wire_end;
+  if (time_diff(m_axis_disp_tuser[47:0], stamp_floor) > 0) stamp_floor = m_axis_disp_tuser[47:0];
   if (lead > park_lead_max) park_lead_max = lead;
-  // Only the first few are printed, so that other errors stay visible.
-  if (lead > longint'(lookahead_tb)) begin
-    park_lead_errors++;
-    if (park_lead_errors > 5) tb_errors++;
-    else tb_error($sformatf("queue %0d of group %0d presented with a stamp %0d ticks ahead, beyond the lookahead %0d",
-                       int'(m_axis_disp_tdata[63:48]), g, lead, lookahead_tb));
+  if (lead <= longint'(lookahead_tb)) return;
+  if (time_diff(stamp, stamp_floor) <= 0) begin
+    park_wire_beyond++;
+    return;
   end
+  // Only the first few are printed, so that other errors stay visible.
+  park_lead_errors++;
+  if (park_lead_errors > 5) tb_errors++;
+  else tb_error($sformatf("queue %0d of group %0d presented with a stamp %0d ticks ahead, raised by its group %0d ticks above max(wire_free, now, E_q), beyond the lookahead %0d",
+                     int'(m_axis_disp_tdata[63:48]), g, lead, time_diff(stamp, stamp_floor), lookahead_tb));
 endfunction
 
 // Called from the handshake monitor
@@ -61,6 +73,7 @@ function automatic void park_reset_counts();
     park_rate_on[g] = 0;
   end
   park_lead_max = 0;
+  park_wire_beyond = 0;
 endfunction
 
 function automatic void park_rate_start(int g);
@@ -90,8 +103,9 @@ task automatic read_group_status(int g, output logic [31:0] data, input string w
 endtask
 
 function automatic void park_summary(string name);
-  $display("SUMMARY %s: largest stamp lead %0d ticks, %0d beyond the lookahead, %0d presentations judged under the group list rule, %0d GROUP_STATUS reads checked",
-           name, park_lead_max, park_lead_errors, cbtm_model_group_order_checks(), cbtm_model_group_status_checks());
+  $display("SUMMARY %s: largest stamp lead %0d ticks, %0d beyond the lookahead by the group, %0d by the wire alone, %0d presentations judged under the group list rule, %0d GROUP_STATUS reads checked",
+           name, park_lead_max, park_lead_errors, park_wire_beyond, cbtm_model_group_order_checks(),
+           cbtm_model_group_status_checks());
 endfunction
 
 // Queues first .. first + count - 1 in group g, one contract for all, classes
