@@ -73,7 +73,6 @@ function automatic void park_reset_counts();
     park_rate_on[g] = 0;
   end
   park_lead_max = 0;
-  park_wire_beyond = 0;
 endfunction
 
 function automatic void park_rate_start(int g);
