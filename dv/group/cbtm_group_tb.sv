@@ -213,6 +213,12 @@ module cbtm_group_tb;
   time_t disp_e[NUM_GROUPS];
   bit disp_full[NUM_GROUPS];
 
+  // Upper bounds of the limiter's S_g and E_g. A commit that lowers tau
+  // raises S_g by up to the difference and E_g to ceil(S_g), which the
+  // stand-in's own state never sees.
+  spoint_t upper_s[NUM_GROUPS];
+  time_t upper_e[NUM_GROUPS];
+
   // group state as written to the limiter
   spoint_t lim_s[NUM_GROUPS];
   time_t lim_e[NUM_GROUPS];
@@ -473,6 +479,8 @@ module cbtm_group_tb;
       disp_s[g] = '0;
       disp_e[g] = '0;
       disp_full[g] = 1'b1;
+      upper_s[g] = '0;
+      upper_e[g] = '0;
       lim_s[g] = '0;
       lim_e[g] = '0;
       lim_s_prev[g] = '0;
@@ -736,6 +744,10 @@ module cbtm_group_tb;
     if (!(tau_of(cfg_active[g]) == 0 && tau_of(cfg_new[g]) == 0 && cfg_active[g].enable &&
           cfg_new[g].enable && ahead(scrub_full_at[g], tm.now) < 0))
       scrub_known[g] = 1'b0;
+    if (!disp_full[g] && tau_of(cfg_active[g]) > tau_of(cfg_new[g])) begin
+      upper_s[g] += spoint_t'(tau_of(cfg_active[g]) - tau_of(cfg_new[g])) << FRAC_W;
+      upper_e[g] = time_max(upper_e[g], spoint_ceil(upper_s[g]));
+    end
     cfg_prev[g] = cfg_active[g];
     cfg_active[g] = cfg_new[g];
     gen_active[g] = gen_active[g] + 1'b1;
@@ -992,9 +1004,10 @@ module cbtm_group_tb;
     return n;
   endfunction
 
-  // Wait until the group's eligible time from its last departure has passed
+  // Wait until the group's eligible time, raised by any commit since its last
+  // departure, has passed
   task automatic wait_group_eligible(group_t g);
-    while (!disp_full[g] && ahead(disp_e[g], tm.now) >= 0) @(posedge clk);
+    while (!disp_full[g] && ahead(upper_e[g], tm.now) >= 0) @(posedge clk);
     repeat (8) @(posedge clk);
   endtask
 
@@ -1296,6 +1309,8 @@ module cbtm_group_tb;
           disp_s[g] = base + spoint_t'(stage.sustain);
           disp_e[g] = time_max(a + stage.peak_ceil, spoint_ceil(disp_s[g]));
           disp_full[g] = 1'b0;
+          upper_s[g] = disp_s[g];
+          upper_e[g] = disp_e[g];
         end
         // A disabled group's state is not updated, so its update writes back
         // what the lookup read.
