@@ -1390,7 +1390,7 @@ module cbtm_group_tb;
           return_t r;
           r.item = p.item;
           r.bounce = !paused_return;
-          r.group_eligible = disp_e[g];
+          r.group_eligible = disp_full[g] ? now : disp_e[g];  // a full group counts as E_g = now
           returned.valid <= 1'b1;
           returned.data <= r;
           trace(g, $sformatf("return q %0d bounce %0b E_g %0h", p.item.entry.queue, r.bounce,
