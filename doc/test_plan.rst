@@ -159,9 +159,12 @@ Parking tests
 ~~~~~~~~~~~~~
 
 The ``top_park`` tests add one check of their own. A command of a group
-whose *E_g* lies more than Λ ahead must go back to its parked list, so
-every presentation whose stamp lies more than Λ beyond ``now`` fails the
-run. The group rate shares of ``top_park_s5`` and ``top_park_over`` (99 %
+whose *E_g* lies more than Λ ahead must go back to its parked list, so a
+presentation fails the run when its stamp lies more than Λ beyond ``now``
+and above max(``wire_free``, ``now``, *E_q*), which means that its group
+raised it. A stamp can also pass Λ by ``wire_free`` alone, behind a frame
+whose own stamp lay near Λ. Such stamps are counted on the summary line and
+do not fail the run. The group rate shares of ``top_park_s5`` and ``top_park_over`` (99 %
 of the sustained group rate over the window) show that the group is not
 held back. They are no accuracy measurement, because the requirements set
 the 0.01 % figure for queues only.
