@@ -362,6 +362,14 @@ Verification
   timing of that run moves and no sample of the phase exceeds 19 cycles,
   but another seed can meet the same case, which is not a latency of an
   idle, eligible queue.
+- The model's group list rule takes an entry as having reached the group
+  limiter by the latest of its *E* − *R*, its enqueue and its queue's last
+  handshake, plus the order window. An entry that the queue wheel releases
+  later than that, as can happen when the wheel drains close to one entry
+  per cycle (``top_park_s3``), may legally park behind a later entry of its
+  list, and the rule then reports a correct order. Found by reasoning. It
+  has not been decided whether the group list errors of ``top_park_s3`` are
+  of this kind.
 - The model cannot see which packets are run packets, so it treats a packet
   as a possible run packet when it was enqueued by the presentation of the
   packet before it and that packet's peak term lies within 16 cycles. Such a
