@@ -82,6 +82,8 @@ module cbtm_group_tb;
     time_t        peak_ceil;
     spoint_t      s_point;
     time_t        eligible;
+    logic         full;
+    gen_t         gen;
   } pick_t;
 
   typedef struct {
@@ -218,6 +220,12 @@ module cbtm_group_tb;
   // stand-in's own state never sees.
   spoint_t upper_s[NUM_GROUPS];
   time_t upper_e[NUM_GROUPS];
+
+  // A commit is applied only while no pick of its group is out, so the
+  // first pick looked up under a new generation reads every earlier
+  // departure and the commit's conversion. The stand-in then takes S_g, E_g
+  // and full from that lookup, as dispatch does.
+  gen_t disp_gen[NUM_GROUPS];
 
   // group state as written to the limiter
   spoint_t lim_s[NUM_GROUPS];
@@ -481,6 +489,7 @@ module cbtm_group_tb;
       disp_full[g] = 1'b1;
       upper_s[g] = '0;
       upper_e[g] = '0;
+      disp_gen[g] = '0;
       lim_s[g] = '0;
       lim_e[g] = '0;
       lim_s_prev[g] = '0;
@@ -861,6 +870,8 @@ module cbtm_group_tb;
     p.peak_ceil = grp.rsp_peak_ceil;
     p.s_point = grp.rsp_s_point;
     p.eligible = grp.rsp_eligible;
+    p.full = grp.rsp_full;
+    p.gen = grp.rsp_gen;
   endtask
 
   // STATUS CHECKS
@@ -1382,6 +1393,14 @@ module cbtm_group_tb;
         bit paused_return;
         p = picks.pop_front();
         g = p.item.entry.group;
+        if (p.gen != disp_gen[g]) begin
+          disp_s[g] = p.s_point;
+          disp_e[g] = p.eligible;
+          disp_full[g] = p.full;
+          disp_gen[g] = p.gen;
+          upper_s[g] = p.s_point;
+          upper_e[g] = p.full ? now : p.eligible;
+        end
         paused_return = tm.class_paused[p.item.entry.cls];
         bounce = p.pending ||
             p.enable && !disp_full[g] && ahead(disp_e[g], now) > LOOKAHEAD ||
