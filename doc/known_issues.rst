@@ -362,6 +362,13 @@ Verification
   timing of that run moves and no sample of the phase exceeds 19 cycles,
   but another seed can meet the same case, which is not a latency of an
   idle, eligible queue.
+- After a group commit the dispatch stand-in of the ``group`` bench takes
+  *S_g*, *E_g* and the full flag from the first lookup under the new
+  generation, as dispatch does, and the bench does not check that lookup.
+  The ``group`` bench therefore does not check the limiter's commit
+  conversion, which ``dispatch`` checks on the state that each commit
+  writes. Directed phases wait on an upper bound of *E_g* that includes the
+  raise by a commit that cuts the burst.
 - The model's group list rule takes an entry as having reached the group
   limiter by the latest of its *E* − *R*, its enqueue and its queue's last
   handshake, plus the order window. An entry that the queue wheel releases
