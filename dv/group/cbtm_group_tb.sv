@@ -82,6 +82,8 @@ module cbtm_group_tb;
     time_t        peak_ceil;
     spoint_t      s_point;
     time_t        eligible;
+    logic         full;
+    gen_t         gen;
   } pick_t;
 
   typedef struct {
@@ -212,6 +214,18 @@ module cbtm_group_tb;
   spoint_t disp_s[NUM_GROUPS];
   time_t disp_e[NUM_GROUPS];
   bit disp_full[NUM_GROUPS];
+
+  // Upper bounds of the limiter's S_g and E_g. A commit that lowers tau
+  // raises S_g by up to the difference and E_g to ceil(S_g), which the
+  // stand-in's own state never sees.
+  spoint_t upper_s[NUM_GROUPS];
+  time_t upper_e[NUM_GROUPS];
+
+  // A commit is applied only while no pick of its group is out, so the
+  // first pick looked up under a new generation reads every earlier
+  // departure and the commit's conversion. The stand-in then takes S_g, E_g
+  // and full from that lookup, as dispatch does.
+  gen_t disp_gen[NUM_GROUPS];
 
   // group state as written to the limiter
   spoint_t lim_s[NUM_GROUPS];
@@ -473,6 +487,9 @@ module cbtm_group_tb;
       disp_s[g] = '0;
       disp_e[g] = '0;
       disp_full[g] = 1'b1;
+      upper_s[g] = '0;
+      upper_e[g] = '0;
+      disp_gen[g] = '0;
       lim_s[g] = '0;
       lim_e[g] = '0;
       lim_s_prev[g] = '0;
@@ -736,6 +753,10 @@ module cbtm_group_tb;
     if (!(tau_of(cfg_active[g]) == 0 && tau_of(cfg_new[g]) == 0 && cfg_active[g].enable &&
           cfg_new[g].enable && ahead(scrub_full_at[g], tm.now) < 0))
       scrub_known[g] = 1'b0;
+    if (!disp_full[g] && tau_of(cfg_active[g]) > tau_of(cfg_new[g])) begin
+      upper_s[g] += spoint_t'(tau_of(cfg_active[g]) - tau_of(cfg_new[g])) << FRAC_W;
+      upper_e[g] = time_max(upper_e[g], spoint_ceil(upper_s[g]));
+    end
     cfg_prev[g] = cfg_active[g];
     cfg_active[g] = cfg_new[g];
     gen_active[g] = gen_active[g] + 1'b1;
@@ -849,6 +870,8 @@ module cbtm_group_tb;
     p.peak_ceil = grp.rsp_peak_ceil;
     p.s_point = grp.rsp_s_point;
     p.eligible = grp.rsp_eligible;
+    p.full = grp.rsp_full;
+    p.gen = grp.rsp_gen;
   endtask
 
   // STATUS CHECKS
@@ -992,9 +1015,10 @@ module cbtm_group_tb;
     return n;
   endfunction
 
-  // Wait until the group's eligible time from its last departure has passed
+  // Wait until the group's eligible time, raised by any commit since its last
+  // departure, has passed
   task automatic wait_group_eligible(group_t g);
-    while (!disp_full[g] && ahead(disp_e[g], tm.now) >= 0) @(posedge clk);
+    while (!disp_full[g] && ahead(upper_e[g], tm.now) >= 0) @(posedge clk);
     repeat (8) @(posedge clk);
   endtask
 
@@ -1296,6 +1320,8 @@ module cbtm_group_tb;
           disp_s[g] = base + spoint_t'(stage.sustain);
           disp_e[g] = time_max(a + stage.peak_ceil, spoint_ceil(disp_s[g]));
           disp_full[g] = 1'b0;
+          upper_s[g] = disp_s[g];
+          upper_e[g] = disp_e[g];
         end
         // A disabled group's state is not updated, so its update writes back
         // what the lookup read.
@@ -1367,6 +1393,14 @@ module cbtm_group_tb;
         bit paused_return;
         p = picks.pop_front();
         g = p.item.entry.group;
+        if (p.gen != disp_gen[g]) begin
+          disp_s[g] = p.s_point;
+          disp_e[g] = p.eligible;
+          disp_full[g] = p.full;
+          disp_gen[g] = p.gen;
+          upper_s[g] = p.s_point;
+          upper_e[g] = p.full ? now : p.eligible;
+        end
         paused_return = tm.class_paused[p.item.entry.cls];
         bounce = p.pending ||
             p.enable && !disp_full[g] && ahead(disp_e[g], now) > LOOKAHEAD ||
@@ -1375,7 +1409,7 @@ module cbtm_group_tb;
           return_t r;
           r.item = p.item;
           r.bounce = !paused_return;
-          r.group_eligible = disp_e[g];
+          r.group_eligible = disp_full[g] ? now : disp_e[g];  // a full group counts as E_g = now
           returned.valid <= 1'b1;
           returned.data <= r;
           trace(g, $sformatf("return q %0d bounce %0b E_g %0h", p.item.entry.queue, r.bounce,
