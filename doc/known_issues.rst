@@ -109,6 +109,18 @@ Failing tests
        and −90.23 % of its own rate once the group is raised to 150 Gb/s.
        The pause, stop, commit, reset and group checks of these tests pass on
        the RTL as it stands.
+   * - ``top_run_commit_held``, ``top_run_park``
+     - These tests judge runs that meet a held port, a pause and a parking
+       group, and no run starts because the run registers are not built.
+       The held queue misses by −86.56 % at 100 Gb/s, −73.12 % at 50 Gb/s
+       and −83.20 % at 80 Gb/s. Its commit checks pass: in each of the four
+       held cases the write response returned under the hold, 36 cycles
+       after the write handshake, ``QUEUE_STATUS`` read pending with the old
+       generation, and exactly one old-generation packet departed after the
+       response. In ``top_run_park`` an entry of an enabled group goes around
+       a 22-cycle loop, so the first queue alone misses its 100 Gb/s by
+       −90.23 %, and the two queues together reach 13.04 % of the group's
+       150 Gb/s, so the group never has to park their entries.
 
 Missed targets
 --------------

@@ -254,6 +254,22 @@ only a run can do.
      - 99 % of the group's sustained rate while the group binds (the share
        used by the parking tests), rate within 0.01 % of the queue's own
        setting while the group is at 150 Gb/s
+   * - ``top_run_commit_held``
+     - 100 Gb/s with 48 descriptors queued, committed to 50, 100, 80 and
+       100 Gb/s, twice with TREADY held low from a presentation of the queue
+       and twice with class 0 paused, each hold kept until the write
+       response
+     - the checks of ``top_run_commit``, and while the hold lasts the write
+       response returns within 400 cycles, ``QUEUE_STATUS`` reads pending
+       with the old generation and ``DESC_IN_USE`` equals the descriptors
+       outstanding. At least one old-generation departure after the write
+       response, because the held packets were picked before the commit
+   * - ``top_run_park``
+     - two 100 Gb/s queues of class 0 in group 2 at 150 Gb/s, the first
+       alone and then both backlogged for two rounds of 30,000 cycles
+     - 99 % of the group's sustained rate while both are backlogged, both
+       queues depart then, rate of the first within 0.01 % while alone and
+       after each round
 
 Unit tests
 ----------

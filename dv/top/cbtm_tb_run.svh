@@ -5,6 +5,14 @@ localparam int RUN_OLD_GEN_LIMIT = 9;  // old-generation packets at a commit's w
 localparam int RUN_IDLE_CYCLES = 16;
 localparam int RUN_WARMUP = 8;  // departures left out after a change, while the bucket settles
 localparam int RUN_WINDOW = 2000;  // packets per rate window
+localparam int RUN_HOLD_LIMIT = 400;  // cycles a stall or pause may wait for a commit's write response
+
+// how a commit case meets the running queue
+typedef enum int {
+  RUN_LIVE,
+  RUN_HELD,
+  RUN_PAUSED
+} run_hold_t;
 
 // presentations of the watched queue
 int run_queue = -1;
@@ -230,24 +238,75 @@ endtask
 // commit pending must carry the old generation and come before any entry of
 // the new one is presented, and a read that shows it applied must carry the
 // new generation with no old-generation handshake from then on.
-task automatic run_commit_case(int q, longint unsigned sustain, int index);
-  string name = $sformatf("run_commit_%0d", index);
+//
+// A held case first stops TREADY with a command of the queue presented, and
+// a paused case pauses the queue's class, so packets picked under the old
+// generation are still waiting when the write response returns. The
+// response and a QUEUE_STATUS read must not wait for them, the read must
+// show the commit pending, and at least one old-generation packet must then
+// depart after the response.
+task automatic run_hold_start(int q, int cls, run_hold_t hold, string name);
+  longint unsigned start = cycle;
+  if (hold == RUN_HELD) begin
+    @(negedge clk);
+    disp_hold_mode = 1;
+    disp_hold_cycles = 1 << 30;
+    while (!(m_axis_disp_tvalid && int'(m_axis_disp_tdata[63:48]) == q) && cycle - start < 2000) @(posedge clk);
+    if (!(m_axis_disp_tvalid && int'(m_axis_disp_tdata[63:48]) == q))
+      tb_error($sformatf("%s: no command of queue %0d presented within 2000 cycles of the stall", name, q));
+    // room for a run to pick its packets behind the held one
+    wait_cycles(24);
+  end else if (hold == RUN_PAUSED) begin
+    @(negedge clk);
+    for (int p = 0; p < 8; p++) if (int'(pause_map_tb[3*p+:3]) == cls) pfc_pause[p] <= 1'b1;
+    wait_cycles(PAUSE_REACTION + 4);
+  end
+endtask
+
+task automatic run_hold_end(run_hold_t hold);
+  @(negedge clk);
+  if (hold == RUN_HELD) disp_hold_mode = 0;
+  if (hold == RUN_PAUSED) pfc_pause <= '0;
+endtask
+
+// Reads taken while the old-generation packets wait
+task automatic run_hold_reads(int q, int old_gen, string name);
+  logic [31:0] data;
+  logic [1:0] resp;
+  reg_read(REG_QUEUE_STATUS, data, resp);
+  if (resp !== RESP_OKAY || !data[0] || int'(data[15:8]) != old_gen)
+    tb_error($sformatf("%s: QUEUE_STATUS of queue %0d reads %08x resp %0d while packets of generation %0d wait, expected pending",
+                       name, q, data, resp, old_gen));
+  while (enq_list.size() > 0 || s_axis_enq_tvalid || m_axis_rej_tvalid) @(posedge clk);
+  wait_cycles(4);
+  reg_read(REG_DESC_IN_USE, data, resp);
+  if (resp !== RESP_OKAY || int'(data) != outstanding_total())
+    tb_error($sformatf("%s: DESC_IN_USE reads %0d resp %0d while packets of queue %0d wait, %0d outstanding", name,
+                       data, resp, q, outstanding_total()));
+endtask
+
+task automatic run_commit_case(int q, longint unsigned sustain, string name, run_hold_t hold = RUN_LIVE,
+                               int cls = 0);
   int old_gen = present_gen[q];
   int new_gen = (old_gen + 1) & 255;
   longint unsigned issued = 0;
   longint unsigned response = 0;
+  longint unsigned held_from = 0;
   longint unsigned applied_read = 0;
   longint unsigned polls = 0;
   longint unsigned read_latency_max = 0;
   int old_after = 0;
   bit new_seen = 0;
+  bit held = hold != RUN_LIVE;
 
   traced[q] = 1;
   trace_log.delete();
   run_gen_queue = q;
   run_gen_old = old_gen;
   run_gen_first_new = 0;
-  commit_queue(q, sustain, RATE_FASTEST, wire_of(64), 0, 0, 1'b1, 64);
+  run_hold_start(q, cls, hold, name);
+  held_from = cycle;
+  commit_queue(q, sustain, RATE_FASTEST, wire_of(64), cls, 0, 1'b1, 64);
 
   // Signals are read just after the edge, so the handshake seen is at the next one.
   forever begin
@@ -258,10 +317,20 @@ task automatic run_commit_case(int q, longint unsigned sustain, int index);
       issued = wr_issued[0].issued;
       break;
     end
+    if (held && cycle - held_from == RUN_HOLD_LIMIT) begin
+      tb_error($sformatf("%s: no write response for the commit of queue %0d within %0d cycles of the %s", name, q,
+                         RUN_HOLD_LIMIT, hold == RUN_HELD ? "stall" : "pause"));
+      run_hold_end(hold);
+      held = 0;
+    end
   end
   response = cycle + 1;
   if (s_axil_bresp !== RESP_OKAY) tb_error($sformatf("%s: commit of queue %0d refused", name, q));
   @(posedge clk);
+  if (held) begin
+    run_hold_reads(q, old_gen, name);
+    run_hold_end(hold);
+  end
 
   // QUEUE_STATUS polls
   while (applied_read == 0 && cycle < response + 4000) begin
@@ -310,6 +379,9 @@ task automatic run_commit_case(int q, longint unsigned sustain, int index);
   if (old_after > RUN_OLD_GEN_LIMIT)
     tb_error($sformatf("%s: %0d packets of queue %0d depart under the old generation after the write response, at most %0d",
                        name, old_after, q, RUN_OLD_GEN_LIMIT));
+  if (hold != RUN_LIVE && old_after == 0)
+    tb_error($sformatf("%s: no packet of queue %0d departs under the old generation after the write response, although the %s held its picks",
+                       name, q, hold == RUN_HELD ? "stall" : "pause"));
   $display("MEASURE %s write response %0d cycles after the write handshake, %0d old-generation departures after it, first new-generation presentation %0d cycles after it",
            name, response - issued, old_after, run_gen_first_new > response ? run_gen_first_new - response : 0);
   $display("MEASURE %s QUEUE_STATUS polls %0d, longest read %0d cycles, applied read %0d cycles after the write response",
@@ -328,7 +400,7 @@ task automatic test_run_commit();
   run_settle(Q, RUN_WARMUP, 4000, "run_commit");
   run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), 20000, "run_commit_0");
   for (int i = 1; i < 4; i++) begin
-    run_commit_case(Q, interval_for_mbps(mbps[i]), i);
+    run_commit_case(Q, interval_for_mbps(mbps[i]), $sformatf("run_commit_%0d", i));
     run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[i]), 20000, $sformatf("run_commit_%0d", i));
   end
   end_of_test();
@@ -420,6 +492,87 @@ task automatic test_run_idle();
   end_of_test();
 endtask
 
+// COMMIT AGAINST HELD RUN PACKETS
+// TREADY is held low with a command of the running queue presented, so the
+// run has picked every packet it can, and the queue is committed. The same
+// is done with the queue's class paused, which leaves the run's picked
+// packets waiting with their run.
+task automatic test_run_commit_held();
+  localparam int Q = 10;
+  real mbps[5] = '{100000.0, 50000.0, 100000.0, 80000.0, 100000.0};
+  run_hold_t holds[5] = '{RUN_LIVE, RUN_HELD, RUN_PAUSED, RUN_HELD, RUN_PAUSED};
+  bring_up();
+  run_fast_queue(Q, 0, 0, 64);
+  wait_writes();
+  fork
+    feed_backlog(Q, 1, 48, 64, cycle + 400000);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_commit_held");
+  run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), 20000, "run_commit_held_0");
+  for (int i = 1; i < 5; i++) begin
+    string name = $sformatf("run_commit_held_%0d", i);
+    run_commit_case(Q, interval_for_mbps(mbps[i]), name, holds[i]);
+    run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[i]), 20000, name);
+  end
+  end_of_test();
+endtask
+
+// RUN ACROSS A GROUP THAT PARKS
+// Two fast queues share group 2 at 150 Gb/s. The first runs alone below the
+// group rate, then the second is loaded, so together they ask for 200 Gb/s
+// and the group parks their entries. The group must still deliver its rate,
+// both queues must be served, and the first queue must come back to its own
+// rate once the second drains.
+task automatic test_run_park();
+  localparam int Q = 11;
+  localparam int PEER = 12;
+  localparam int G = 2;
+  longint unsigned group_rate = interval_for_mbps(150000.0);
+  longint unsigned fast = interval_for_mbps(100000.0);
+  longint unsigned peer_stop;
+  longint unsigned start;
+  longint unsigned queue_before;
+  longint unsigned peer_before;
+  real share;
+  bring_up();
+  commit_group(G, group_rate, RATE_FASTEST, wire_of(64), 1'b1);
+  run_fast_queue(Q, 0, G, 32);
+  run_fast_queue(PEER, 0, G, 32);
+  wait_writes();
+  fork
+    feed_backlog(Q, 1, 24, 64, cycle + 300000);
+  join_none
+  run_settle(Q, RUN_WARMUP, 4000, "run_park");
+  run_rate(Q, RUN_WINDOW, fast, 20000, "run_park_alone");
+
+  for (int round = 0; round < 2; round++) begin
+    string name = $sformatf("run_park_%0d", round);
+    peer_stop = cycle + 30000;
+    fork
+      feed_backlog(PEER, 1, 24, 64, peer_stop);
+    join_none
+    wait_departures(PEER, dep_count[PEER] + RUN_WARMUP, 4000, name);
+    queue_before = dep_count[Q];
+    peer_before = dep_count[PEER];
+    park_rate_start(G);
+    start = cycle;
+    while (park_rate_count[G] < longint'(RUN_WINDOW + 1) && cycle - start < 20000) @(posedge clk);
+    share = park_rate_share(G, group_rate);
+    $display("MEASURE %s group %0d departures %0d over %0d cycles, queue %0d %0d, queue %0d %0d", name, G,
+             park_rate_count[G], cycle - start, Q, dep_count[Q] - queue_before, PEER, dep_count[PEER] - peer_before);
+    report({name, "_group_rate_share"}, share, "", ">=", 0.99);
+    if (dep_count[Q] == queue_before || dep_count[PEER] == peer_before)
+      tb_error($sformatf("%s: queue %0d made %0d and queue %0d made %0d departures while both were backlogged in group %0d",
+                         name, Q, dep_count[Q] - queue_before, PEER, dep_count[PEER] - peer_before, G));
+
+    while (cycle < peer_stop) @(posedge clk);
+    wait_queue_empty(PEER, 20000);
+    run_settle(Q, RUN_WARMUP, 4000, name);
+    run_rate(Q, RUN_WINDOW, fast, 20000, {name, "_after"});
+  end
+  end_of_test();
+endtask
+
 // GROUP LIMIT
 // Waits for the first command presented under the new group generation
 task automatic run_group_commit(int g, longint unsigned sustain);
@@ -475,6 +628,8 @@ task automatic run_same_queue_test(string name, output bit found);
     "top_run_reset": test_run_reset();
     "top_run_idle": test_run_idle();
     "top_run_group": test_run_group();
+    "top_run_commit_held": test_run_commit_held();
+    "top_run_park": test_run_park();
     default: found = 1'b0;
   endcase
 endtask

@@ -1,6 +1,6 @@
 # Same-queue run tests
 TOP_TESTS_reduced += top_run_line_rate top_run_pause top_run_stop top_run_commit top_run_reset top_run_idle \
-	top_run_group
+	top_run_group top_run_commit_held top_run_park
 
 TOP_SEED_top_run_line_rate := 233
 TOP_SEED_top_run_pause := 239
@@ -9,3 +9,5 @@ TOP_SEED_top_run_commit := 251
 TOP_SEED_top_run_reset := 257
 TOP_SEED_top_run_idle := 263
 TOP_SEED_top_run_group := 269
+TOP_SEED_top_run_commit_held := 271
+TOP_SEED_top_run_park := 277
