@@ -113,11 +113,12 @@ Failing tests
      - These tests judge runs that meet a held port, a pause and a parking
        group, and no run starts because the run registers are not built.
        The held queue misses by −86.56 % at 100 Gb/s, −73.12 % at 50 Gb/s
-       and −83.20 % at 80 Gb/s. Its commit checks pass: in each of the four
+       and −83.20 % at 80 Gb/s. Its commit checks pass: in each of the six
        held cases the write response returned under the hold, 36 cycles
        after the write handshake, ``QUEUE_STATUS`` read pending with the old
        generation, and exactly one old-generation packet departed after the
-       response. In ``top_run_park`` an entry of an enabled group goes around
+       response. The two cases that commit twice under the hold end with the
+       generation one higher. In ``top_run_park`` an entry of an enabled group goes around
        a 22-cycle loop, so the first queue alone misses its 100 Gb/s by
        −90.23 %, and the two queues together reach 13.04 % of the group's
        150 Gb/s, so the group never has to park their entries.
@@ -375,7 +376,11 @@ Verification
   RTL failed seeds 1 and 4 this way.
 - The model cannot see which packets are run packets, so it treats a packet
   as a possible run packet when it was enqueued by the presentation of the
-  packet before it and that packet's peak term lies within 16 cycles. Such a
+  packet before it and that packet's peak term lies within 16 cycles, or
+  that packet may itself have been a run packet. A chain of linked packets
+  behind one fast start is therefore judged loosely for as long as the
+  queue stays backlogged, and the self-test's misordered ideal block
+  reports 246 errors where it reported 247 before the chain was added. Such a
   packet has its due date judged from *D*\ :sup:`lo` to *D* unless every
   packet of the window departed at its own *E*. A FIFO tie between two
   possible run packets is not judged, and the parked-list order of a group
@@ -384,8 +389,10 @@ Verification
   under the old generation, each enqueued by the cycle of the write
   response. It cannot see the pick of a packet, so a packet picked after the
   commit was offered, but enqueued before its response, passes. A second
-  commit offered while the first still waits behind run packets is handled
-  by the replacement rule in the model, and no test drives it.
+  commit offered while the first still waits is handled by the replacement
+  rule in the model. ``top_run_commit_held`` drives it behind a held
+  command and behind a pause, but on the present RTL no run is in progress
+  there, so it has not met run packets.
 - A replay for *D*\ :sup:`lo` that starts from a full bucket (the first
   packet after reset) takes that packet's own *E* for its first step,
   because the specification's rule needs a stored eligible time there.

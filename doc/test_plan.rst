@@ -171,9 +171,11 @@ Same-queue runs
 
 A packet may be a run packet when it was enqueued no later than the
 presentation of the packet before it, so that it was linked at that
-packet's pop, and the peak term of the packet before lies within 16 cycles
-(⌈\ *P_p*\ ⌉ below 80,000 ticks). Every other packet keeps the exact check of
-*E* and *D*. For a packet that may be a run packet the model applies the
+packet's pop, and either the peak term of the packet before lies within 16
+cycles (⌈\ *P_p*\ ⌉ below 80,000 ticks) or the packet before may itself have
+been a run packet. The second case is there because a run, once started,
+takes every linked packet whatever its length. Every other packet keeps the
+exact check of *E* and *D*. For a packet that may be a run packet the model applies the
 rules of the specification ("Same-queue runs"):
 
 - TUSER *E* is checked exactly against the recurrence from the real
@@ -258,12 +260,15 @@ only a run can do.
      - 100 Gb/s with 48 descriptors queued, committed to 50, 100, 80 and
        100 Gb/s, twice with TREADY held low from a presentation of the queue
        and twice with class 0 paused, each hold kept until the write
-       response
+       response, then committed twice under one hold (50 then 100 Gb/s held,
+       80 then 50 Gb/s paused)
      - the checks of ``top_run_commit``, and while the hold lasts the write
        response returns within 400 cycles, ``QUEUE_STATUS`` reads pending
        with the old generation and ``DESC_IN_USE`` equals the descriptors
        outstanding. At least one old-generation departure after the write
-       response, because the held packets were picked before the commit
+       response, because the held packets were picked before the commit.
+       After two commits the generation is one higher and the rate is the
+       second contract's
    * - ``top_run_park``
      - two 100 Gb/s queues of class 0 in group 2 at 150 Gb/s, the first
        alone and then both backlogged for two rounds of 30,000 cycles

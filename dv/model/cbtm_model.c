@@ -205,6 +205,7 @@ typedef struct {
   int undo_valid;
   run_undo_t undo;
   int old_gen_presented;      /* old-generation packets since the commit's response */
+  int run_prev;               /* the last packet presented may have been a run packet */
   uint64_t pend_issued;       /* write handshake of the pending commit */
 } queue_t;
 
@@ -1316,11 +1317,13 @@ static int64_t time_diff48(uint64_t x, uint64_t y) { return (int64_t)((x - y) <<
 
 /* A run packet was linked behind the packet before it when that one was
    popped, which the ports show as an enqueue up to that one's presentation.
-   A run also needs the peak term of the packet before to fall within 16
-   cycles. */
+   A run starts only where the peak term of the packet before falls within
+   16 cycles, but once started it takes every linked packet, so a packet
+   behind a possible run packet may be one whatever that packet's length. */
 static int may_be_run(const queue_t *q, const packet_t *p) {
   const run_slot_t *slot;
   if (!q->had_hs || p->cycle > q->present_cycle || !q->run_slots) return 0;
+  if (q->run_prev) return 1;
   slot = &q->run_slots[q->n_hs % RUN_WINDOW];
   return ceil_ticks(slot->prod_peak) < RUN_SPACING_TICKS;
 }
@@ -1849,6 +1852,7 @@ void cbtm_model_present(uint64_t data_lo, uint64_t data_hi, uint64_t user_lo, ui
      linked behind it. A run packet reports a due date from D^lo to D. */
   linked = q->had_hs && g_packets[pk].cycle <= q->present_cycle;
   run = may_be_run(q, &g_packets[pk]);
+  q->run_prev = run;
   due_low = run_due_low(qn, &due_exact);
   if (!run) due_exact = 1;
   if (!run_entry_matches(e, eligible, due, due_exact, due_low) && linked) {

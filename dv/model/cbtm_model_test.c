@@ -801,6 +801,37 @@ static uint64_t run_due_case(int queue, uint64_t due) {
   return cbtm_model_errors() - before;
 }
 
+/* RUN THROUGH A LONG FRAME
+   Queue 98 has the contract of queue 95 and holds a 64-byte, a 1,500-byte
+   and a 64-byte packet, linked from cycle 12 on. The first departs at its
+   own E = 145,000, and its peak term of 5,376 ticks lets a run start, so
+   the 1,500-byte packet (E = 150,376, D = 198,760) may be a run packet. It
+   departs late at 200,000. A run ends only when no linked packet is left,
+   so the third packet may be a run packet too, although the peak term
+   before it is 97,280 ticks. The recurrence gives it E = 297,280 and
+   D = 1,172,800, and the replay with the second packet departing at its own
+   E gives D^lo = 1,171,560. */
+static uint64_t run_long_frame_case(uint64_t due) {
+  uint32_t h = 0x9800;
+  uint64_t before;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(98, RATE(640), RATE(64), 3000, 0x1, 16, 1);
+  cbtm_model_enqueue(98, 64, h, 10);
+  cbtm_model_enqueue(98, 1500, h + 1, 11);
+  cbtm_model_enqueue(98, 64, h + 2, 12);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  present(98, h, 64, 0, 145000, 145000, 145000, 1, 0, 0, 25);
+  cbtm_model_departure(98, 145000, 25);
+  present(98, h + 1, 1500, 0, 150376, 150376, 198760, 1, 0, 0, 26);
+  cbtm_model_departure(98, 200000, 40);
+  present(98, h + 2, 64, 0, 297280, 297280, due, 1, 0, 0, 41);
+  cbtm_model_departure(98, 297280, 41);
+  cbtm_model_final(300);
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
 /* RUN GENERATIONS
    Queue 97 at 64.0 (B = 0, so E = D) holds packets linked from cycle 10 on.
    A commit to 128.0 returns in cycle 29 while the first packet is presented.
@@ -839,6 +870,11 @@ static void test_runs(void) {
   expect_u64("run due date above D", run_due_case(95, 253761), 1);
   expect_u64("exact due date of a queue that cannot run", run_due_case(96, 2172800), 0);
   expect_u64("D^lo on a queue that cannot run", run_due_case(96, 2090600), 1);
+  expect_u64("run due date behind a long frame at D^lo", run_long_frame_case(1171560), 0);
+  expect_u64("run due date behind a long frame between D^lo and D", run_long_frame_case(1172000), 0);
+  expect_u64("run due date behind a long frame at D", run_long_frame_case(1172800), 0);
+  expect_u64("run due date behind a long frame below D^lo", run_long_frame_case(1171559), 1);
+  expect_u64("run due date behind a long frame above D", run_long_frame_case(1172801), 1);
   expect_u64("nine old-generation packets", run_generation_case(9, 0), 0);
   expect_u64("one old-generation packet", run_generation_case(1, 0), 0);
   expect_u64("ten old-generation packets", run_generation_case(10, 0), 1);

@@ -285,8 +285,34 @@ task automatic run_hold_reads(int q, int old_gen, string name);
                        data, resp, q, outstanding_total()));
 endtask
 
+// Signals are read just after the edge, so the handshake seen is at the next
+// one. A hold that lasts RUN_HOLD_LIMIT cycles without a response is ended.
+task automatic run_wait_commit_response(int q, string name, run_hold_t hold, longint unsigned held_from,
+                                        inout bit held, output longint unsigned issued,
+                                        output longint unsigned response);
+  forever begin
+    @(posedge clk);
+    #1;
+    if (s_axil_bvalid && s_axil_bready && wr_issued.size() > 0 && wr_issued[0].action == ACT_QUEUE_COMMIT &&
+        wr_issued[0].target == q) begin
+      issued = wr_issued[0].issued;
+      break;
+    end
+    if (held && cycle - held_from == RUN_HOLD_LIMIT) begin
+      tb_error($sformatf("%s: no write response for the commit of queue %0d within %0d cycles of the %s", name, q,
+                         RUN_HOLD_LIMIT, hold == RUN_HELD ? "stall" : "pause"));
+      run_hold_end(hold);
+      held = 0;
+    end
+  end
+  response = cycle + 1;
+  if (s_axil_bresp !== RESP_OKAY) tb_error($sformatf("%s: commit of queue %0d refused", name, q));
+endtask
+
+// A second commit while the first waits replaces it, so the generation
+// still grows by one and the second contract is the one applied.
 task automatic run_commit_case(int q, longint unsigned sustain, string name, run_hold_t hold = RUN_LIVE,
-                               int cls = 0);
+                               int cls = 0, longint unsigned replaced_by = 0);
   int old_gen = present_gen[q];
   int new_gen = (old_gen + 1) & 255;
   longint unsigned issued = 0;
@@ -308,25 +334,25 @@ task automatic run_commit_case(int q, longint unsigned sustain, string name, run
   held_from = cycle;
   commit_queue(q, sustain, RATE_FASTEST, wire_of(64), cls, 0, 1'b1, 64);
 
-  // Signals are read just after the edge, so the handshake seen is at the next one.
-  forever begin
-    @(posedge clk);
-    #1;
-    if (s_axil_bvalid && s_axil_bready && wr_issued.size() > 0 && wr_issued[0].action == ACT_QUEUE_COMMIT &&
-        wr_issued[0].target == q) begin
-      issued = wr_issued[0].issued;
-      break;
-    end
-    if (held && cycle - held_from == RUN_HOLD_LIMIT) begin
-      tb_error($sformatf("%s: no write response for the commit of queue %0d within %0d cycles of the %s", name, q,
-                         RUN_HOLD_LIMIT, hold == RUN_HELD ? "stall" : "pause"));
-      run_hold_end(hold);
-      held = 0;
-    end
-  end
-  response = cycle + 1;
-  if (s_axil_bresp !== RESP_OKAY) tb_error($sformatf("%s: commit of queue %0d refused", name, q));
+  run_wait_commit_response(q, name, hold, held_from, held, issued, response);
   @(posedge clk);
+  if (replaced_by != 0) begin
+    longint unsigned second_issued = 0;
+    longint unsigned second_response = 0;
+    if (held) begin
+      logic [31:0] data;
+      logic [1:0] resp;
+      reg_read(REG_QUEUE_STATUS, data, resp);
+      if (resp !== RESP_OKAY || !data[0] || int'(data[15:8]) != old_gen)
+        tb_error($sformatf("%s: QUEUE_STATUS of queue %0d reads %08x resp %0d before the second commit, expected pending with generation %0d",
+                           name, q, data, resp, old_gen));
+    end
+    commit_queue(q, replaced_by, RATE_FASTEST, wire_of(64), cls, 0, 1'b1, 64);
+    run_wait_commit_response(q, name, hold, held_from, held, second_issued, second_response);
+    $display("MEASURE %s second commit answered %0d cycles after its write handshake", name,
+             second_response - second_issued);
+    @(posedge clk);
+  end
   if (held) begin
     run_hold_reads(q, old_gen, name);
     run_hold_end(hold);
@@ -496,11 +522,13 @@ endtask
 // TREADY is held low with a command of the running queue presented, so the
 // run has picked every packet it can, and the queue is committed. The same
 // is done with the queue's class paused, which leaves the run's picked
-// packets waiting with their run.
+// packets waiting with their run. The last two cases commit twice under the
+// hold.
 task automatic test_run_commit_held();
   localparam int Q = 10;
-  real mbps[5] = '{100000.0, 50000.0, 100000.0, 80000.0, 100000.0};
-  run_hold_t holds[5] = '{RUN_LIVE, RUN_HELD, RUN_PAUSED, RUN_HELD, RUN_PAUSED};
+  real mbps[7] = '{100000.0, 50000.0, 100000.0, 80000.0, 100000.0, 50000.0, 80000.0};
+  real second_mbps[7] = '{0.0, 0.0, 0.0, 0.0, 0.0, 100000.0, 50000.0};
+  run_hold_t holds[7] = '{RUN_LIVE, RUN_HELD, RUN_PAUSED, RUN_HELD, RUN_PAUSED, RUN_HELD, RUN_PAUSED};
   bring_up();
   run_fast_queue(Q, 0, 0, 64);
   wait_writes();
@@ -509,10 +537,12 @@ task automatic test_run_commit_held();
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_commit_held");
   run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), 20000, "run_commit_held_0");
-  for (int i = 1; i < 5; i++) begin
+  for (int i = 1; i < 7; i++) begin
     string name = $sformatf("run_commit_held_%0d", i);
-    run_commit_case(Q, interval_for_mbps(mbps[i]), name, holds[i]);
-    run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[i]), 20000, name);
+    real applied = second_mbps[i] != 0.0 ? second_mbps[i] : mbps[i];
+    run_commit_case(Q, interval_for_mbps(mbps[i]), name, holds[i], 0,
+                    second_mbps[i] != 0.0 ? interval_for_mbps(second_mbps[i]) : 0);
+    run_rate(Q, RUN_WINDOW, interval_for_mbps(applied), 20000, name);
   end
   end_of_test();
 endtask
