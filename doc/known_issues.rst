@@ -118,10 +118,12 @@ Failing tests
        after the write handshake, ``QUEUE_STATUS`` read pending with the old
        generation, and exactly one old-generation packet departed after the
        response. The two cases that commit twice under the hold end with the
-       generation one higher. In ``top_run_park`` an entry of an enabled group goes around
-       a 22-cycle loop, so the first queue alone misses its 100 Gb/s by
-       −90.23 %, and the two queues together reach 13.04 % of the group's
-       150 Gb/s, so the group never has to park their entries.
+       generation one higher. In ``top_run_park`` an entry of an enabled
+       group goes around a 22-cycle loop, so the first queue alone misses
+       its 100 Gb/s by −90.23 %, and the two queues together reach 13.04 %
+       of the group's 150 Gb/s, so the group never has to park them. The
+       jumbo rounds do hold the first queue back, for 631 and 639 cycles,
+       and every stamp stays within the lookahead.
 
 Missed targets
 --------------

@@ -270,11 +270,14 @@ only a run can do.
        After two commits the generation is one higher and the rate is the
        second contract's
    * - ``top_run_park``
-     - two 100 Gb/s queues of class 0 in group 2 at 150 Gb/s, the first
-       alone and then both backlogged for two rounds of 30,000 cycles
+     - two 100 Gb/s queues of class 1 in group 2 at 150 Gb/s, the first
+       alone and then both backlogged for two rounds of 30,000 cycles, then
+       two rounds of four jumbo frames from a class 0 queue of the group
+       while the first queue runs
      - 99 % of the group's sustained rate while both are backlogged, both
-       queues depart then, rate of the first within 0.01 % while alone and
-       after each round
+       queues depart then, no stamp beyond the lookahead during the jumbo
+       rounds, rate of the first within 0.01 % while alone and after each
+       round
 
 Unit tests
 ----------

@@ -548,14 +548,18 @@ task automatic test_run_commit_held();
 endtask
 
 // RUN ACROSS A GROUP THAT PARKS
-// Two fast queues share group 2 at 150 Gb/s. The first runs alone below the
-// group rate, then the second is loaded, so together they ask for 200 Gb/s
-// and the group parks their entries. The group must still deliver its rate,
-// both queues must be served, and the first queue must come back to its own
-// rate once the second drains.
+// Two fast queues of class 1 share group 2 at 150 Gb/s. The first runs
+// alone below the group rate, then the second is loaded, so together they
+// ask for 200 Gb/s and the group parks their entries. The group must still
+// deliver its rate, both queues must be served, and the first queue must
+// come back to its own rate once the second drains. Then four jumbo frames
+// of a class 0 queue of the group arrive at once. Their charges put the
+// group's projection for class 1 far beyond R, so the running queue's
+// entries must park behind them, and no stamp may lie beyond the lookahead.
 task automatic test_run_park();
   localparam int Q = 11;
   localparam int PEER = 12;
+  localparam int JUMBO = 13;
   localparam int G = 2;
   longint unsigned group_rate = interval_for_mbps(150000.0);
   longint unsigned fast = interval_for_mbps(100000.0);
@@ -566,15 +570,17 @@ task automatic test_run_park();
   real share;
   bring_up();
   commit_group(G, group_rate, RATE_FASTEST, wire_of(64), 1'b1);
-  run_fast_queue(Q, 0, G, 32);
-  run_fast_queue(PEER, 0, G, 32);
+  run_fast_queue(Q, 1, G, 32);
+  run_fast_queue(PEER, 1, G, 32);
+  commit_queue(JUMBO, fast, RATE_FASTEST, 4 * wire_of(9216), 0, G, 1'b1, 8);
   wait_writes();
   fork
-    feed_backlog(Q, 1, 24, 64, cycle + 300000);
+    feed_backlog(Q, 1, 24, 64, cycle + 400000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_park");
   run_rate(Q, RUN_WINDOW, fast, 20000, "run_park_alone");
 
+  // both queues backlogged
   for (int round = 0; round < 2; round++) begin
     string name = $sformatf("run_park_%0d", round);
     peer_stop = cycle + 30000;
@@ -597,6 +603,28 @@ task automatic test_run_park();
 
     while (cycle < peer_stop) @(posedge clk);
     wait_queue_empty(PEER, 20000);
+    run_settle(Q, RUN_WARMUP, 4000, name);
+    run_rate(Q, RUN_WINDOW, fast, 20000, {name, "_after"});
+  end
+
+  // jumbo frames of a higher class of the group
+  for (int round = 0; round < 2; round++) begin
+    string name = $sformatf("run_park_jumbo_%0d", round);
+    longint unsigned jumbo_before = dep_count[JUMBO];
+    wait_cycles(int'($urandom_range(40)));
+    park_lead_on = 1;
+    park_lead_max = 0;
+    run_watch(Q);
+    for (int j = 0; j < 4; j++) push_desc(JUMBO, 9216);
+    wait_departures(JUMBO, jumbo_before + 4, 20000, name);
+    begin
+      longint unsigned jumbos_done = cycle;
+      while (last_present_cycle[Q] < jumbos_done && cycle - jumbos_done < 4000) @(posedge clk);
+    end
+    park_lead_on = 0;
+    run_queue = -1;
+    $display("MEASURE %s longest gap between presentations of queue %0d: %0d cycles, largest stamp lead %0d ticks",
+             name, Q, run_gap_max, park_lead_max);
     run_settle(Q, RUN_WARMUP, 4000, name);
     run_rate(Q, RUN_WINDOW, fast, 20000, {name, "_after"});
   end
