@@ -399,8 +399,7 @@ Verification
   which no run starts. Each held commit has therefore met one
   old-generation packet, never the nine that the bound allows, and no run
   has yet been ended by a parking group or kept its packets through a
-  pause in these tests. Seeds 5 and 6 of both tests fail in the same way as
-  their default seeds, on the rate windows only.
+  pause in these tests.
 - A replay for *D*\ :sup:`lo` that starts from a full bucket (the first
   packet after reset) takes that packet's own *E* for its first step,
   because the specification's rule needs a stored eligible time there.
