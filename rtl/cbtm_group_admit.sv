@@ -403,11 +403,9 @@ module cbtm_group_admit
   end
 
   // PROJECTION
-  logic        [TOTAL_W-1:0] total_4;
   logic signed [  TOTAL_W:0] room_4;
   logic        [TOTAL_W-1:0] late_charge_4;
   logic        [TOTAL_W-1:0] fresh_charge_4;
-  logic        [TOTAL_W-1:0] total_5;
   logic                      over_5;
 
   cbtm_group_project #(
@@ -433,7 +431,6 @@ module cbtm_group_admit
       .return_send_group (return_send_group),
       .return_send_class (return_send_class),
       .return_send_charge(return_send_charge),
-      .total             (total_4),
       .room              (room_4),
       .late_charge       (late_charge_4),
       .fresh_charge      (fresh_charge_4)
@@ -446,7 +443,6 @@ module cbtm_group_admit
   assign room_late_4 = room_t'(room_4) - room_t'(late_charge_4);
 
   always_ff @(posedge clk) begin
-    total_5 <= total_4 + late_charge_4 + fresh_charge_4;
     over_5  <= room_late_4 < room_t'(fresh_charge_4);
   end
 
@@ -472,7 +468,6 @@ module cbtm_group_admit
   logic   last_full;
   time_t  last_offset;
   time_t  base_4;
-  time_t  base_5;
   room_t  early_room_4;
   logic   early_over;
 
@@ -532,7 +527,6 @@ module cbtm_group_admit
 
   always_ff @(posedge clk) begin
     base_4 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
-    base_5 <= base_4;
   end
 
   assign early_room_4 = room_t'(room_4) - room_t'(late_charge_4) - room_t'(base_4)

@@ -30,9 +30,8 @@ module cbtm_group_project
     input  class_t                                return_send_class,
     input  charge_t                               return_send_charge,
 
-    // Stage 4: total and room without the sends decided in stages 3 and 4,
-    // and the counted charges of those sends, which come late
-    output logic           [TOTAL_W-1:0]          total,
+    // Stage 4: room under the release lead without the sends decided in
+    // stages 3 and 4, and the counted charges of those sends, which come late
     output logic signed    [TOTAL_W:0]            room,  // release lead less total
     output logic           [TOTAL_W-1:0]          late_charge,  // sends of stage 3
     output logic           [TOTAL_W-1:0]          fresh_charge  // sends of stage 4
@@ -221,11 +220,10 @@ module cbtm_group_project
   // TOTAL
   typedef logic signed [TOTAL_W:0] room_t;
 
-  // The room left under the release lead is kept beside the total, so the
-  // decision needs one carry chain for the compare.
+  // The room left under the release lead is kept instead of the total, so
+  // the decision needs one carry chain for the compare.
   always_ff @(posedge clk) begin
-    total <= TOTAL_W'(owed_3) + TOTAL_W'(base_3) + sent_3 + late[3];
-    room  <= room_t'(release_lead) - room_t'(owed_3) - room_t'(base_3) - room_t'(sent_3)
+    room <= room_t'(release_lead) - room_t'(owed_3) - room_t'(base_3) - room_t'(sent_3)
         - room_t'(late[3]);
   end
 

@@ -525,6 +525,7 @@ module cbtm_group_return
   // A pass takes the projection of its chosen class and those above it, as
   // at admission. A step adds the charge of the head ahead of it.
   total_t  total_4;
+  logic    [LEAD_W-1:0] lead_4;  // the release lead that room_4 was formed with
   room_t   room_4;
   total_t  late_charge_4;
   total_t  fresh_charge_4;
@@ -569,11 +570,19 @@ module cbtm_group_return
       .return_send_group (return_send_group),
       .return_send_class (return_send_class),
       .return_send_charge(return_send_charge),
-      .total             (total_4),
       .room              (room_4),
       .late_charge       (late_charge_4),
       .fresh_charge      (fresh_charge_4)
   );
+
+  // The projection gives the room under the lead, and the total is taken
+  // back from it with the lead of the same cycle, so a lead write between
+  // the two cannot skew the walk's total.
+  always_ff @(posedge clk) begin
+    lead_4 <= release_lead;
+  end
+
+  assign total_4 = total_t'(room_t'(lead_4) - room_4);
 
   assign charge_5 = pass_5.drain ? '0 : list_item.charge;
   assign after_over_5 = room_t'(charge_5) > room_5;
