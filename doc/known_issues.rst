@@ -135,12 +135,13 @@ Missed targets
      - ``make synth``
    * - Cells per layout block of the reduced build
      - under 60,000
-     - every block measured at commit ``2129b43`` is under: group limiter
-       remainder 59,617, queue state table 42,323, dispatch 39,928, class
-       heaps 53,814 to 53,925. That run was cut short, so the wheel, the
-       group timer wheel (52,381) and the other units were last measured at
-       ``7c40092``, all under, and no single run has measured every block of
-       the present RTL (``doc/synthesis.rst``)
+     - the group limiter remainder is over: 89,258 cells with the timer
+       wheel apart, measured by hand on its part at ``3f94c04`` after the
+       group parking work merged (``doc/synthesis.rst``). At ``2129b43``,
+       before that work, the queue state table was 42,323, dispatch 39,928
+       and the class heaps 53,814 to 53,925. The wheel and the group timer
+       wheel (52,381) were last measured at ``7c40092``, and no single run
+       has measured every block of the present RTL
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, its ``synth-parts``
        rule for the queue state table and dispatch
    * - Worst slack at 320 MHz, slow corner, reduced build

@@ -1035,8 +1035,9 @@ Test set
 
 Left out of the set:
 
-- ``group`` and ``dispatch-window-edge``, which fail today, and
-  ``group_model``, which replaces the limiter by a behavioural model.
+- ``group`` and ``dispatch-window-edge``, which were left out while they
+  failed and have not been measured for coverage since, and ``group_model``,
+  which replaces the limiter by a behavioural model.
 - The wrap and default builds of the top-level bench, for run time. Each is
   another build of the whole design, and the default-build tests run 1.5 to
   2.5 minutes each without coverage. Logic that only the default build

@@ -167,8 +167,8 @@ are the requirements' figures.
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
 | Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -538.5 ps at 157 endpoints, all in the group limiter's projection, on commit 3033987 (missed) | `make synth` |
-| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -10.7 ps at 1 endpoint in the group limiter's projection (missed) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| Cells per layout block of the reduced build | under 60,000 | group remainder 59,617, queue state table 42,323, dispatch 39,928, class heaps 53,814 to 53,925, with the FIFOs of 2,048 bits or more in RAM; the wheel parts were not made in that run | parts of `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -10.7 ps at 1 endpoint in the group limiter's projection before the group parking work merged (missed); the group limiter part of the present RTL, timed alone by hand, has no failing endpoint (+184.0 ps between registers, timer wheel apart, `doc/synthesis.rst`) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f`, and the part run by hand |
+| Cells per layout block of the reduced build | under 60,000 | missed: group limiter remainder 89,258 (timer wheel apart, part timed by hand as `doc/synthesis.rst` describes); before the group parking work, queue state table 42,323, dispatch 39,928, class heaps 53,814 to 53,925 | parts of `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | `.ci/run` on a clean clone, 6 of the 8 cores | half an hour (aim) | 2,327 s, passed, with mutants and proofs (missed, see `doc/test_plan.rst`) | `.ci/run` |
