@@ -492,3 +492,51 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        caps one run at about 107.5 Gb/s with 64-byte frames. That is open.
      - ``make synth-unit UNIT=cbtm_run_chain``, ``run_chain``,
        ``run_rank``, ``run_ring``
+
+Group limiter faults found by the directed cases
+------------------------------------------------
+
+Merging the charge forwarding, the return walk and the early admission lane
+brought out the faults below. They were found by the group unit bench and
+the top-level random tests, and each row names the case that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A group timer armed from the projection (*E_p* − *R*, charges
+       included) cannot move earlier, so a departure that retires a large
+       charge of a group with burst room leaves the parked head waiting for
+       that timer long after its group could send it within *R* (11,869
+       cycles in the directed case).
+     - high
+     - The return side arms every timer at a time that no later departure
+       can bring forward: at *E_g* while *E_g* lies beyond ``now`` + *R*, at
+       *E_p* only while the charges are at most *R* (and every departure of
+       the group then asks for a pass), and none while the charges exceed
+       *R*, where only a departure or a bounce can open the group and each
+       asks. Admission arms no timer and asks for a pass instead.
+     - directed case "return after a burst" of ``group`` (18 cycles against
+       a bound of 576), ``top_random_default`` (seed 53), ``group_seeds``
+   * - P2
+     - An entry parked just after a departure, on a projection read before
+       it, leaves no return request when a timer is armed, and a parked head
+       of a group whose *E_g* is behind ``now`` with only its own charge
+       counted stays parked (``top_random_rejects``, seed 89, cycle 63,402).
+     - high
+     - A departure that would have asked is kept for eight cycles and asks
+       when the group gets a parked entry, and bounce retires always ask.
+     - ``top_random_rejects``, ``group_seeds``
+   * - P3
+     - While a tight timer (armed from the charges) is set, a departure that
+       moves the projection earlier without bringing it within *R* leaves the
+       heads up to *R* (32 cycles) late. Found by reasoning.
+     - low
+     - Not built. Listed in ``doc/known_issues.rst``.
+     - none
