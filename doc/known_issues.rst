@@ -58,22 +58,21 @@ Failing tests
        reach 100 %. The projection lets a group hold at most *R* of charges
        in the heaps and in dispatch, also while its bucket has burst room, so
        a group that falls behind its quarter of the link cannot catch up.
-   * - ``group_seeds``
-     - Seeds 4 and 9 of the group limiter unit bench fail, and seeds 2, 3, 5
-       to 8, 10 and 11 and the default seed of ``group`` pass. Seed 4 stops at
-       cycle 8,987 on the handshake checker of ``to_sched`` ("valid dropped
-       before ready"). By reading, not traced: admission offers a disabled
-       group's entry on the fast path with the live pending and enable
-       flags, so a commit recorded while the offer waits withdraws it.
-       Seed 9 reports group 7 (τ = 0) eligible for 576 cycles with nothing
-       returned (cycles 11,256 and 11,989). The bench's dispatch stand-in
-       writes a departure update computed from its own *S_g* and *E_g*,
-       which miss the raise of *E_g* by a commit at cycle 9,040, so the
-       update lowers *E_g*. The limiter's timer, set from the raised *E_g*,
-       then fires about 3,000 cycles after the lowered one. The
-       specification never lowers *E_g*, and no timer that cannot move can
-       follow one that falls. Both seeds passed before a departure update
-       armed the timer itself, which changed their timing.
+   * - ``group``, ``group_seeds``
+     - The group limiter unit bench fails with its default seed and with
+       seed 8, each with one error in the overload phase: GROUP_STATUS of
+       group 0 still reads pending 395 cycles after its commit (seed 1,
+       cycle 116,957; seed 8, cycle 116,714), 458 and 397 cycles after the
+       group's last lookup closed, against the bench's 32 cycles. It shows
+       only with the bench whose dispatch stand-in takes *S_g*, *E_g* and
+       the full flag from the first lookup under a new group generation
+       together with the return side that lets a departure arm the group
+       timer. Each of the two alone passes. Whether the RTL or the bench is
+       at fault has not been decided. By reading, not traced, a commit
+       switch also waits while its group is in a return pass, and under
+       overload group 0 may be in passes back to back. The other seeds pass,
+       among them seed 4 (the fast-path offer is now held until taken) and
+       seed 9 (the stand-in no longer lowers *E_g*).
 
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
