@@ -64,9 +64,12 @@ Failing tests
        charge sums read for one group show more retired than added in
        class 0. The test passed before the group parking work merged (the
        charges added at the send decisions in two banks, the return walk,
-       the early admission lane and the timer changes). It fails in the
-       same way without the fast-offer hold and with the projection's total
-       output kept, so neither of those causes it. The cause has not been
+       the early admission lane and the timer changes). It passes on the
+       RTL of ``23ef972``, before the return side took over every timer,
+       and fails in the same way on ``46f487a``, where the return side arms
+       every timer, admission asks for a pass instead and a departure can
+       arm the timer itself. It also fails without the fast-offer hold and
+       with the projection's total output kept. The cause has not been
        found.
    * - ``group``, ``group_seeds``
      - The group limiter unit bench fails with its default seed and with
