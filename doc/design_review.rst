@@ -132,7 +132,7 @@ Second review
        cycle against one.
      - high
      - A separate small wheel for the 512 group timers, drained in parallel.
-     - ``top_park_s3``, which fails: 99.02 % and 294.8 Mpps against 99.5 % and 297.6 Mpps, with group list order errors
+     - ``top_park_s3``, which fails its utilization and packet rate targets (``doc/known_issues.rst``)
    * - S4
      - After a group rate cut, entries formed earlier still carry group
        products of the old rate, so the group sends 100 times too fast for
@@ -492,6 +492,22 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        caps one run at about 107.5 Gb/s with 64-byte frames. That is open.
      - ``make synth-unit UNIT=cbtm_run_chain``, ``run_chain``,
        ``run_rank``, ``run_ring``
+   * - L11
+     - ``top_park_s3`` (seed 179): the model reports 63 group list errors
+       (50 printed), the first at cycle 620,104, where queue 2600 of group 162 is presented
+       ahead of queue 2592 of the same list. Queue 2592 waited in the queue
+       wheel and reached the limiter at cycle 620,287, 419 cycles after its
+       *E* − *R* and after queue 2600 had been sent, so the list order held.
+       The model took every entry as arrived within the order window after
+       *E* − *R*.
+     - low
+     - The model takes an arrival bound only from an entry whose *E* − *R*
+       had passed by its enqueue and its last handshake, because such an
+       entry skips the wheel. The specification now states that the wheel's
+       release after *E* − *R* is not bounded.
+     - case "parked list behind an entry that may wait in the wheel" of
+       ``top_model_selftest``, and ``top_park_s3`` (no order error, its
+       utilization still fails)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

@@ -464,7 +464,10 @@ Scheduling
 
 Each queue has at most one entry in the block at a time. The entry of a packet
 waits in the timing wheel until its eligible time is within *R* of ``now``,
-then joins the heap of its class. Each class heap orders its entries by due
+then joins the heap of its class. An entry whose eligible time is already
+within *R* of ``now`` when it is formed does not enter the wheel. The wheel
+releases no entry before *E* − *R*, but under load it can release one later,
+and that delay is not bounded. Each class heap orders its entries by due
 date and then by insertion order. The dispatch unit picks from the heap of the
 highest-priority class (class 0 first) that is neither paused nor empty.
 

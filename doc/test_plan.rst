@@ -117,9 +117,13 @@ While the group is not open, the model still checks the order of its parked
 lists. A list leaves in the order it entered, and a returned entry keeps its
 due date and tie order, so an entry of the same group and class that surely
 reached the limiter before the presented one could, and has an earlier or
-the same due date, must be presented first. The rule is waived while a
-command of the group can have bounced, and for an order window after a
-commit of the group.
+the same due date, must be presented first. An entry surely reached the
+limiter only if its *E* − *R* had passed by its enqueue and its queue's last
+handshake, because it then skips the wheel and arrives within an order window
+of the later of the two. The wheel's release is not bounded
+(``doc/interface.rst``, "Scheduling"), so an entry that can have waited there
+gives no arrival bound. The rule is waived while a command of the group can
+have bounced, and for an order window after a commit of the group.
 
 Group commits
 ~~~~~~~~~~~~~

@@ -254,6 +254,7 @@ typedef struct {
   int64_t ready; /* latest cycle of insertion, before stalls */
   int queue;
   int seq;
+  int direct; /* E - R passed by the enqueue and the last handshake */
 } heap_item_t;
 
 typedef struct {
@@ -717,6 +718,7 @@ static void charge_update(int qn) {
     return;
   }
   q->charge_state = 1;
+  memset(&item, 0, sizeof item);
   item.key = ready;
   item.ready = ready;
   item.queue = qn;
@@ -737,15 +739,17 @@ static void schedule_order_check(int qn) {
   queue_t *q = &g_queues[qn];
   packet_t *p;
   heap_item_t item;
-  int64_t ready;
+  int64_t ready, base;
   q->seq++;
   charge_update(qn);
   if (!q->entry.valid || q->presented || q->count == 0) return;
   p = &g_packets[q->head];
   if (p->maybe) return;
+  base = (int64_t)p->cycle;
+  if (q->had_hs && (int64_t)q->last_hs_cycle > base) base = (int64_t)q->last_hs_cycle;
   ready = cycle_at(q->entry.eligible - (i128)g_release_lead);
-  if ((int64_t)p->cycle > ready) ready = (int64_t)p->cycle;
-  if (q->had_hs && (int64_t)q->last_hs_cycle > ready) ready = (int64_t)q->last_hs_cycle;
+  item.direct = ready <= base;
+  if (base > ready) ready = base;
   ready += ORDER_BASE_CYCLES + (int64_t)((g_lookahead + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
   item.key = ready - (int64_t)g_stall_cycles;
   item.ready = item.key;
@@ -1456,13 +1460,17 @@ static int judgeable(const heap_item_t *it, uint64_t cycle) {
    its due date and tie order. So an entry of the same group and class that
    reached the limiter before the presented one could, with an earlier or
    equal due date, sits in the heap by the time the presented one is picked,
-   unless it bounced or its group changed since. */
+   unless it bounced or its group changed since. Only an entry whose E - R
+   had passed by its enqueue and its queue's last handshake is known to have
+   arrived, because it went to the limiter directly. The queue wheel may
+   release an entry any time after E - R, and at high load it lags by
+   hundreds of cycles. */
 static int same_list_judgeable(const heap_item_t *it, int group, int64_t earliest, uint64_t cycle) {
   const queue_t *q = &g_queues[it->queue];
   const group_t *g;
   int64_t adj = adjusted(cycle);
   int64_t earliest_adj = earliest - (int64_t)g_stall_cycles;
-  if (q->entry.group != group || group >= g_num_groups) return 0;
+  if (q->entry.group != group || group >= g_num_groups || !it->direct) return 0;
   if ((i128)(adj - it->ready) * TICKS_PER_CYCLE > (i128)HEAP_WAIT_LIMIT) return 0;
   if (it->ready >= earliest_adj) return 0;
   g = &g_groups[group];

@@ -621,12 +621,15 @@ static void test_group_order(void) {
    cycle 200. Its list is FIFO, so presenting queue 81 first is an error.
    Queue 80 first is legal, and so is queue 81 first with a 1 Mb/s peak,
    because E_g then lies 215,040 cycles ahead and queue 80 may have
-   bounced. */
+   bounced. With R = 50,000 queue 81 first is legal too, because E - R of
+   queue 80 (cycle 19) comes after its enqueue, so it may have waited in the
+   queue wheel for any time. */
 static uint64_t list_case(int variant) {
-  uint64_t before;
+  uint64_t before, cycle;
   uint64_t peak = variant == 2 ? RATE(SUSTAIN_1M) : RATE(64);
   uint64_t group_eligible = variant == 2 ? 120000 + UINT64_C(84) * SUSTAIN_1M : 125376;
   cbtm_model_init(256, 64, 4, 4096, 0);
+  if (variant == 3) cbtm_model_set_global(CBTM_MODEL_RELEASE_LEAD, 50000, 1);
   cbtm_model_group_commit(7, RATE(SUSTAIN_1M), peak, UINT32_C(1) << 24, 1, 1);
   cbtm_model_queue_commit(80, RATE(64), RATE(64), 0, 0x70011, 16, 1);
   cbtm_model_queue_commit(81, RATE(64), RATE(64), 0, 0x70011, 16, 1);
@@ -635,14 +638,18 @@ static uint64_t list_case(int variant) {
   cbtm_model_enqueue(80, 64, 0x8000, 10);
   present(82, 0x8200, 64, 2, 120000, 120000, 120000, 1, 1, 7, 24);
   cbtm_model_departure(82, 120000, 24);
+  for (cycle = 25; cycle <= 200; cycle++) cbtm_model_cycle(cycle, 0, 0, 0);
   cbtm_model_enqueue(81, 64, 0x8100, 200);
+  for (cycle = 201; cycle <= 219; cycle++) cbtm_model_cycle(cycle, 0, 0, 0);
   before = cbtm_model_errors();
   cbtm_model_quiet(1);
   if (variant == 1) {
     present(80, 0x8000, 64, 1, 1095000, 145000, 145000, 1, 1, 7, 219);
     cbtm_model_departure(80, 1095000, 219);
+    cbtm_model_cycle(220, 0, 0, 0);
     present(81, 0x8100, 64, 1, 1100376, 1095000, 1095000, 1, 1, 7, 220);
   } else {
+    cbtm_model_cycle(220, 0, 0, 0);
     uint64_t stamp = group_eligible > 1100000 ? group_eligible : 1100000;
     present(81, 0x8100, 64, 1, stamp, 1095000, 1095000, 1, 1, 7, 220);
   }
@@ -654,6 +661,7 @@ static void test_list_order(void) {
   expect_u64("parked list overtaken", list_case(0), 1);
   expect_u64("parked list in order", list_case(1), 0);
   expect_u64("parked list after a possible bounce", list_case(2), 0);
+  expect_u64("parked list behind an entry that may wait in the wheel", list_case(3), 0);
   expect_true("group list checks counted", cbtm_model_group_order_checks() > 0);
 }
 
