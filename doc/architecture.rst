@@ -1443,16 +1443,18 @@ Departures from the reviewed plan
 Same-queue runs (planned)
 -------------------------
 
-This section is the plan for same-queue runs. It has been reviewed once (see
-``doc/design_review.rst``, rows U1 to U5). The descriptor store side
+This section is the plan for same-queue runs. It has been reviewed twice
+(``doc/design_review.rst``, rows U1 to U5, R11 and R12). The descriptor store side
 (release and read requests, ``more`` in the response) and the queue state
 table side (exact feedbacks, the resume op, run seed writes and the scrub
 skip) are built as described under "Reading ahead" and "Feedback of a run
 packet". The chain step, the slot ranking and the slot's descriptor ring
 are built as units of their own (``cbtm_run_chain``, ``cbtm_run_rank`` and
 ``cbtm_run_ring``, see "Chain step and ranking as built" and "Ring as
-built"), with unit tests and synthesis figures. The rest of the run slots in
-dispatch is not built, and no unit is connected to dispatch or the top
+built"), with unit tests and synthesis figures. The second link of a read
+and the ring RAM with its window (rows R11 and R12 of
+``doc/design_review.rst``) are planned and not built. The rest of the run
+slots in dispatch is not built, and no unit is connected to dispatch or the top
 level, so no run starts. A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,
@@ -1475,17 +1477,21 @@ table form the next entry.
 Storage
 ~~~~~~~
 
-There are 16 run slots (``RUN_SLOTS``), in flops. The count comes from the
-throughput argument below. When no slot is free a queue takes the normal
-path.
+There are 16 run slots (``RUN_SLOTS``). The count comes from the throughput
+argument below. When no slot is free a queue takes the normal path. A slot
+keeps in flops what it must show or use in every cycle: its control state,
+a window of its next unpicked entries, its chain, and its exact and group
+registers. The ring bodies of all slots share one RAM.
 
 =========================  ======================  =====  ===========================================================
 Structure                  Depth × width           Kind   What it holds
 =========================  ======================  =====  ===========================================================
 run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* of each queue, as in the state copies
-slot control               16 × about 130          flops  queue, class, group, generation, state, idle count, ring pointers, stop, final and hold marks
-descriptor ring            16 × 16 × 190           flops  descriptor records read ahead (handle, length, link with next length, link valid) with *P_s* and *P_p*, from the read to the departure
-chain registers            16 × 1,700 to 1,900     flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *Ẽ* − *S̃*, the departure bound, the precomputed step operands and the second stage (``cbtm_run_chain``, one per slot)
+ring RAM                   256 × 185               RAM    16 entries per slot: descriptor records read ahead (handle, length, link with next length, link valid) with *P_s* and *P_p*, from the response to the departure
+slot control               16 × about 170          flops  queue, class, group, generation, state, idle count, ring pointers, the next two descriptors to read and the count behind them, stop, final and hold marks
+entry window               16 × 6 × 185            flops  the slot's next six unpicked ring entries
+chain registers            16 × about 1,570        flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *Ẽ* − *S̃*, the departure bound, the precomputed step operands and the second stage (``cbtm_run_chain`` without its input registers)
+restart products           9 × 108                 flops  *P_s* and *P_p* of every picked, undeparted run packet
 exact registers            16 × 112                flops  *S* and *E* after the last departure of the slot's queue, from the stamp unit
 group registers            16 × 96                 flops  *E_g* of the slot's group, and the group peak products and charges of its picked run packets
 =========================  ======================  =====  ===========================================================
@@ -1499,8 +1505,62 @@ between its formation and its pick is a scrub clamp, which changes no result.
 Each ring has four pointers: read, picked, popped and departed. Entries
 between picked and popped were popped by an earlier pick and sent back by a
 pause or a bounce. One shared pair of ``cbtm_calc_mult`` multipliers forms
-*w* · *I_s* and *w* · *I_p* for each read response (one per cycle at most)
-and writes them into the ring two cycles later.
+*w* · *I_s* and *w* · *I_p* for each read response (one per cycle at most).
+The record and link of the response wait beside the multipliers, and the
+whole entry is written two cycles after the response. Every entry is
+therefore written once, and the ring RAM takes at most one write per cycle.
+A reread of the last entry (see "Reading ahead") is a response like any
+other and writes that entry again.
+
+The window holds the entries from the picked pointer on, in ring order. It
+is filled in two ways:
+
+- An entry whose write falls inside its slot's window is loaded into the
+  window in the same cycle, so a window fills without RAM reads while the
+  ring is short.
+- A pick shifts the window by one and requests the entry six places behind
+  the picked one. A rewind empties the window and refills it from the
+  rewound entry, one entry per read.
+
+The ring RAM has one read, and one pick is made per cycle at most, so pick
+refills never compete with each other. Rewind refills take the cycles
+without a pick refill. Run picks are paced by the wire, at most 0.93 per
+cycle over time with 64-byte frames, so a rewound window is full again
+within about 90 cycles even while other slots are picked at the line rate.
+The rewound slot can be picked as soon as its head is in.
+
+A pick is decided late in its cycle, so the refill read is issued in the
+next cycle from registers, and the word is loaded into the window one cycle
+later. An entry is usable three cycles after the pick that requested it.
+The chain needs the products of a packet four cycles before the pick of the
+packet after it (operands one cycle ahead of the step, *D̃* two cycles after
+it, and the ranking register), which is three entries behind the head when
+the slot is picked in every cycle. The window must therefore hold the head
+and the three entries behind it in every cycle, while the entries requested
+by the last two picks are still on their way, which makes six. A slot picked
+in every cycle then finds its head for the pick, and the chain finds its
+operands, in flops in every cycle.
+
+The chain step stays in each slot. Forward steps follow picks and number at
+most one per cycle, but a restart steps a slot's picked, undeparted packets
+at one per cycle, restarts of different slots overlap, and the
+specification's lower bound of the run due date rests on a restart that
+waits at most nine cycles. A stepper shared by the slots would make a
+restart wait for every other one. The restart's operands are shared
+instead. Dispatch holds at most nine commands, so the products of every
+picked, undeparted run packet fit in one file of nine entries, written at
+the pick from the window and freed at the departure or a rewind. Each slot
+reads its own packets from it in pick order through a mux of its own. The
+chain's input registers go, because its operands now come from flops.
+
+The slots then hold about 3,060 flops each (window 1,110, chain 1,570,
+control 170, exact and group registers 208), about 49,000 for the 16 slots,
+plus 972 in the restart file and 60 in the ranking, against about 84,400
+with the rings in flops. The ring RAM holds 47,360 bits. The chain's
+precomputed operands, about 1,300 flops per slot, are the largest part
+left. The figures are estimates from the unit syntheses in
+``doc/synthesis.rst`` and the widths above. They are to be measured with
+``make synth-unit`` once the slot is built.
 
 Ring depth
 ~~~~~~~~~~
@@ -1513,8 +1573,8 @@ that its slot has read and not yet seen depart:
   or a bounce are among these nine. They were popped at their picks and stay
   in their ring places, and later picks take them again before any fresh
   entry, so a send-back never raises the count.
-- Read and not picked. With the chain as built, a descriptor read in cycle
-  *r* has its record in the ring at *r* + 2 and its products at *r* + 4. Its
+- Read and not picked. A descriptor read in cycle *r* is answered at
+  *r* + 2, and its entry is written with its products at *r* + 4. Its
   step runs at *r* + 6, the next packet's *D̃* and gates are ready at *r* + 8,
   and that packet can be picked at *r* + 9. A slot that is picked in every
   cycle therefore reads eight descriptors ahead of its picks.
@@ -1530,25 +1590,19 @@ leave seven for reading ahead, which only delays the first picks after the
 stall, because no pick can be made before a popped command departs. We keep
 16 because a smaller ring caps that case: with 12 entries a lone queue would
 read six ahead and make six picks in eight cycles, below the 0.93 picks per
-cycle of 64-byte frames at 200 Gb/s. The flop count of the slots is given in
-``doc/synthesis.rst``.
+cycle of 64-byte frames at 200 Gb/s. The flops and RAM bits of the slots
+are given under Storage.
 
-The depth does not make the line rate reachable by itself. A slot follows
-its queue's list one link at a time, and the descriptor store answers a read
-two cycles after its handshake (``rtl/cbtm_desc_store.sv``, read stages 0 to
-2), so the next read of the same slot can be handshaken two cycles after the
-last one at the earliest, when the response's link drives the request in
-the cycle it arrives, and three cycles after it when the request is
-registered. One slot then reads at most one descriptor every two cycles,
-which caps a run at about 107.5 Gb/s with 64-byte frames (84 wire bytes),
-or 71.7 Gb/s with a registered request. A read also waits in every cycle
-whose pick pops a heap head. ``top_r1_rate`` (100 Gb/s, 64 bytes) needs a
-read every 2.15 cycles and fits only with the combinational request. The
-lone queue at the line rate needs a read every 1.075 cycles and cannot be
-served this way. Two ways out are a link RAM that returns the link after
-the next as well, written at each enqueue to the descriptor two places
-ahead of the new tail, or a second read of the link RAM in the cycle after
-the first. Neither is planned or reviewed.
+The depth does not make the line rate reachable by itself, because the slot
+must also read one descriptor per cycle. Following one link per read, it
+could read one every two cycles at best (a read is answered two cycles after
+its handshake), which caps a run at about 107.5 Gb/s with 64-byte frames
+(84 wire bytes). With the second link of "Reading ahead" a slot keeps two
+reads in flight, and the response of each names the descriptor for the read
+issued in its own cycle, so the slot reads one descriptor per cycle. A read
+still waits in a cycle whose pick pops a heap head. The slot then issues the
+waiting read one cycle later and keeps its two reads in flight, so only that
+cycle is lost.
 
 Ring as built
 ~~~~~~~~~~~~~
@@ -1578,6 +1632,10 @@ Ring as built
   in, because the products of an entry dropped by a finish can arrive after
   its index was handed out again.
 
+The unit keeps its entries in flops and follows one link per read. The ring
+RAM, the window and the second link above replace both, so the unit is to be
+reworked for them.
+
 Reading ahead
 ~~~~~~~~~~~~~
 
@@ -1589,7 +1647,7 @@ Request      RAMs                            Effect
 ===========  ==============================  ===============================================================
 pop          dequeue side, data and link     as today: the head is freed and replaced by its link, and the response gives the record, the link and ``more``
 release      dequeue side                    the head, whose record and link the slot already holds, is freed and replaced by that link, and the response gives ``more``
-read         data and link                   the record and link of a given descriptor are returned, and nothing changes
+read         data, link and second link      the record, the link and the second link of a given descriptor are returned, and nothing changes
 ===========  ==============================  ===============================================================
 
 ``more`` is the queue's depth after the pop or release, saturated at 31. The
@@ -1603,19 +1661,111 @@ does, and stage 2 writes the given link as the new head. Its response carries
 zero in the record fields and in ``next_len``, and ``rsp_link`` is the given
 link. A read is registered at its handshake and uses the data and link RAMs
 in the next cycle, which is why it is not taken together with a head pop. It
-responds one cycle later. The link RAM returns the old word when an enqueue
-links behind the read descriptor in the cycle of the RAM access, so that write
-is kept in a register and replaces the RAM word in the response. A read
-therefore sees every link written by an enqueue handshaken up to the cycle of
-the read.
+responds one cycle later.
 
-A slot reads the descriptor named by the link of its last ring entry when the
-ring has room and the last ``more`` it saw exceeds the descriptors it holds
-unpopped. That link was written when the descriptor was enqueued, so it is
-valid. The link of the last descriptor read is valid only if another
-descriptor was already behind it at the read. When a later ``more`` shows
-one that was not, the slot reads the descriptor again before following it,
-and if it is picked first, the pick issues a pop instead of a release.
+The second link of a descriptor is the descriptor two places behind it in its
+queue. It is kept in a RAM of its own (65,536 × 16 in the default build,
+1R1W) and written at enqueue. The enqueue side keeps the queue's tail and the
+tail before it (``previous_tail``). An enqueue of descriptor *n* that finds
+the queue holding *d* descriptors, after a pop or release of the same cycle,
+writes:
+
+- link[tail] = *n* with its length when *d* ≥ 1, as today
+- second[``previous_tail``] = *n* when *d* ≥ 2, in the same cycle, on the
+  second link RAM's write port
+- ``previous_tail`` = tail and tail = *n*
+
+With *d* ≥ 2 the last two descriptors of the queue are the tail and the one
+before it, so the write lands on a descriptor that is still in the queue. With
+*d* < 2 the old ``previous_tail`` may already be popped and handed out again,
+and it is not written. A pop or release writes neither link RAM. The second
+link RAM is read only by reads, in the cycle in which the data and link RAMs
+are, so it takes one write per enqueue and one read per read.
+
+A read carries the number of descriptors that its slot knows to be behind
+the one it reads (``read_behind``), and the store returns both links with a
+valid bit each. The link is valid when ``read_behind`` ≥ 1 and the second
+link when ``read_behind`` ≥ 2. The RAMs return the old word when an enqueue
+writes the read descriptor's link or second link in the cycle of the RAM
+access, so each such write is kept in a register, replaces the RAM word in
+the response and sets that link's valid bit (a second-link write sets both).
+A read therefore sees every link written by an enqueue handshaken up to the
+cycle of the read. A link is never reported valid when it was not written
+for the descriptor's present place in its queue, because ``read_behind``
+comes from a ``more`` that counts only descriptors whose links were written
+before the read's RAM access.
+
+Read request and response, with the handshake in cycle *t*:
+
+================================  ===============  =======  =================================================================================
+Field                             Type             Cycle    Content
+================================  ===============  =======  =================================================================================
+``read_valid``, ``read_ready``    logic            *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request
+``read_slot``                     run_slot_t       *t*      slot, returned in the response
+``read_desc``                     desc_t           *t*      the descriptor to read, still in its queue
+``read_behind``                   more_t           *t*      descriptors the slot knows to be behind ``read_desc``, saturated at 31
+``read_rsp_valid``                logic            *t* + 2  response, no backpressure
+``read_rsp.slot``                 run_slot_t       *t* + 2  as requested
+``read_rsp.handle``, ``.len``     handle_t, len_t  *t* + 2  the record of ``read_desc``
+``read_rsp.link``, ``.next_len``  desc_t, len_t    *t* + 2  the descriptor behind it and its length
+``read_rsp.link_valid``           logic            *t* + 2  ``read_behind`` ≥ 1, or a link or second link of ``read_desc`` written in *t* + 1
+``read_rsp.second_link``          desc_t           *t* + 2  the descriptor two places behind it
+``read_rsp.second_valid``         logic            *t* + 2  ``read_behind`` ≥ 2, or a second link of ``read_desc`` written in *t* + 1
+================================  ===============  =======  =================================================================================
+
+A slot keeps up to two descriptors that it knows and has not read. It reads
+the first of them whenever its ring has room, and a response adds the
+descriptors named by its valid links that it does not know yet. A read's
+``read_behind`` is the last ``more`` the slot saw, less its fresh picks
+since, less the descriptors of its queue up to and including the one it
+reads that it has not popped.
+
+In steady state the slot reads *d*\ :sub:`j` at *t* and *d*\ :sub:`j+1` at
+*t* + 1, and the response of *d*\ :sub:`j` at *t* + 2 names *d*\ :sub:`j+2`
+in its second link, which is read in the same cycle. The response drives the
+request directly, through the slot's select and the slots' read arbiter,
+into the store's read register, so the two reads in flight give one read per
+cycle. Only the descriptor number comes from the RAM. The slot, the valid
+bits and therefore the arbiter's choice come from registers. A run starts
+with one descriptor known (the new head of the starting pop), so the slot
+reads it at P+3, gets the next two at P+5, and reads one per cycle from then
+on.
+
+When the slot knows no descriptor behind the last one it read, which
+happens only at the end of the queue, it reads that descriptor again once a
+later ``more`` shows one behind it. If that entry is picked first, the pick
+issues a pop instead of a release. The entry's link and ``next_len``
+are those of its own response and are never filled in from another entry's
+second link. When its link is not valid, its pick pops.
+
+A pop or release between two reads takes a descriptor that the slot has
+picked, so no descriptor that the slot still reads leaves the queue, and no
+link it reads changes. The descriptor that leaves keeps its words until it
+is handed out again, and the slot never reads it after its pick, because a
+read is never taken in the cycle of a head pop and a release names only an
+entry whose link was valid.
+
+Queues of one, two and three descriptors (*d*\ :sub:`0` first), with an
+entry of *d*\ :sub:`0` picked:
+
+- One. No link is written. The pop of *d*\ :sub:`0` shows ``more`` = 0, and
+  no run starts.
+- Two. The enqueue of *d*\ :sub:`1` writes link[*d*\ :sub:`0`] only. The pop
+  shows ``more`` = 1 and a run starts with *d*\ :sub:`1`, read with
+  ``read_behind`` = 0, so neither link is valid. Its pick pops and shows
+  ``more`` = 0, and the run ends after it.
+- Three. The enqueue of *d*\ :sub:`2` writes link[*d*\ :sub:`1`] and
+  second[*d*\ :sub:`0`]. The pop shows ``more`` = 2. The read of
+  *d*\ :sub:`1` (``read_behind`` = 1) returns *d*\ :sub:`2` as a valid link
+  and no valid second link, and *d*\ :sub:`2` is read with ``read_behind``
+  = 0. The pick of *d*\ :sub:`1` releases it with link *d*\ :sub:`2`, and the
+  pick of *d*\ :sub:`2` pops.
+
+An enqueue of *d*\ :sub:`3` handshaken in the cycle of that last read writes
+link[*d*\ :sub:`2`], and second[*d*\ :sub:`1`] while *d*\ :sub:`1` is not
+yet picked, in the cycle of the RAM access. The response of *d*\ :sub:`2`
+then carries *d*\ :sub:`3` from the forwarding register with its link valid,
+and the pick of *d*\ :sub:`2` releases it.
 
 Every run pick pops its descriptor, so the pop still happens at the pick. A
 descriptor that has only been read stays in its queue and counts toward the
@@ -2082,14 +2232,13 @@ Throughput
 A lone 200 Gb/s queue of 64-byte frames needs one packet per 1.075 cycles
 (5,376 ticks of wire per 5,000-tick cycle). The slot can be picked in every
 cycle, since a run pick needs only the dequeue side of the pop port, which
-leaves the data and link RAMs to one read per cycle, and the chain makes one
-step per cycle. The output takes a run packet in the cycle its predecessor
-departs. Picks are then limited by the lookahead gate alone, which gives the
-line rate. With a chain step of two cycles the same queue would reach
-107 Gb/s, so closing the chain in one cycle is required for this case. The
-built chain closes in one cycle, but the slot's reads follow the list one
-link per read, which gives the same 107 Gb/s cap (see "Ring depth"), so this
-case is not reached as planned.
+leaves the data and link RAMs to one read per cycle. The slot reads one
+descriptor per cycle through the second link, its window gives it a head in
+every cycle, and the chain makes one step per cycle. The output takes a run
+packet in the cycle its predecessor departs. Picks are then limited by the
+lookahead gate alone, which gives the line rate. With a chain step of two
+cycles, or with one link per read, the same queue would reach about
+107 Gb/s.
 
 A queue needs a run when it must send more than one packet per 16-cycle
 turnaround, which at 64 bytes is above 13.44 Gb/s, and up to 14 such queues
@@ -2124,8 +2273,11 @@ Cost
 
 The review made the plan larger in these places:
 
-- 16 slots in place of four, about 3,900 flops each (62,000 in all), and a
-  16-way ranking tree.
+- 16 slots in place of four, about 3,060 flops each (49,000 in all), a
+  16-way ranking tree, and a ring RAM of 256 × 185 bits.
+- A second link RAM in the descriptor store (65,536 × 16), the tail before
+  the last enqueue in the enqueue side, and the count behind a read on the
+  read request.
 - Wider feedback FIFO entries (about 170 bits) for the carried state.
 - Two new request kinds on the pop port, and ``more`` widened to five bits.
 - The group bound as one more term in the chain step, and a second chain
@@ -2186,6 +2338,9 @@ stamp maximum with the queue lane             two more terms, the wire end dropp
 TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp
 ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, for held slots only
 ``more`` in the pop response                  a subtraction already in pop stage 1, registered
+second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register. The slot, the valid bits and the arbiter's choice come from registers
+window refill after a pick                    read address registered in the cycle after the pick, RAM word loaded into the window one cycle later
+chain operands from flops                     a window entry or a restart file entry straight into the operand stage, which had +458.2 ps alone behind its input registers
 ============================================  ===============================================================
 
 The chain step, the slot ranking and the stamp maximum are the paths to time

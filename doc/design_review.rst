@@ -489,7 +489,7 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        is one add, and closes alone with +458.2 ps. The ring stays at 16
        entries, and the slots come to about 84,400 flops. The designer also
        found that a slot reads at most one descriptor per two cycles, which
-       caps one run at about 107.5 Gb/s with 64-byte frames. That is open.
+       caps one run at about 107.5 Gb/s with 64-byte frames (row R11).
      - ``make synth-unit UNIT=cbtm_run_chain``, ``run_chain``,
        ``run_rank``, ``run_ring``
 
@@ -540,3 +540,47 @@ the top-level random tests, and each row names the case that shows it.
      - low
      - Not built. Listed in ``doc/known_issues.rst``.
      - none
+
+Review of the run plan and the group limiter as landed
+------------------------------------------------------
+
+Rows R11 and R12 concern the run plan as it stood after the chain, ranking
+and ring units landed. The plan in ``doc/architecture.rst`` ("Same-queue
+runs (planned)") includes their fixes, and neither fix is built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R11
+     - A lone queue at 200 Gb/s with 64-byte frames needs 0.93 descriptors
+       per cycle. A slot follows its list one link per read, and a read is
+       answered two cycles after its handshake, so a run takes at most one
+       descriptor per two cycles (about 107.5 Gb/s).
+     - high
+     - A second link RAM in the descriptor store holds the descriptor two
+       places behind each one, written at enqueue from the queue's tail
+       before last. A read returns both links with a valid bit each, and a
+       slot keeps two reads in flight, so it reads one descriptor per cycle.
+     - ``top_run_line_rate`` (rate within 0.01 % over 10,000 packets),
+       failing until the run slots are built. The store side is to be
+       covered by ``desc_store``
+   * - R12
+     - Sixteen slots with 16-entry rings of 185 bits in flops come to about
+       84,400 flops, 49,000 of them rings, while at most one slot is picked,
+       one read answered and one slot departs per cycle.
+     - medium
+     - The ring bodies go into one RAM of 256 × 185 behind
+       ``cbtm_ram_1r1w``, written once per response and read once per
+       cycle. Each slot keeps a window of six entries in flops, enough for
+       a pick in every cycle with a refill three cycles after the pick. The
+       chain step stays per slot because restarts of different slots
+       overlap, and the restart operands come from one shared file of nine
+       entries. About 50,000 flops remain.
+     - slot flops and RAM bits from ``make synth-unit`` of the slot once
+       built, entered in ``doc/synthesis.rst``
