@@ -1481,17 +1481,18 @@ There are 16 run slots (``RUN_SLOTS``). The count comes from the throughput
 argument below. When no slot is free a queue takes the normal path. A slot
 keeps in flops what it must show or use in every cycle: its control state,
 a window of its next unpicked entries, its chain, and its exact and group
-registers. The ring bodies of all slots share one RAM.
+registers. The slots are built in eight blocks of two (``cbtm_run_block``),
+and each block keeps the ring bodies of its two slots in one RAM.
 
 =========================  ======================  =====  ===========================================================
 Structure                  Depth × width           Kind   What it holds
 =========================  ======================  =====  ===========================================================
 run seed                   8,192 × 195             RAM    *S*, full flag, τ, *I_s* and *I_p* of each queue, as in the state copies
-ring RAM                   256 × 185               RAM    16 entries per slot: descriptor records read ahead (handle, length, link with next length, link valid) with *P_s* and *P_p*, from the response to the departure
-slot control               16 × about 170          flops  queue, class, group, generation, state, idle count, ring pointers, the next two descriptors to read and the count behind them, stop, final and hold marks
-entry window               16 × 6 × 185            flops  the slot's next six unpicked ring entries
+ring RAM                   8 × 32 × 185            RAM    per block, 16 entries per slot: descriptor records read ahead (handle, length, link with next length, link valid) with *P_s* and *P_p*, from the response to the departure
+slot control               16 × about 170          flops  queue, class, group, generation, run number, state, idle count, ring pointers, rewind count, the next two descriptors to read and the count behind them, stop, final and hold marks
+entry window               16 × 6 × 185            flops  the slot's next six unpicked ring entries, each with its ring index
 chain registers            16 × about 1,570        flops  provisional *S̃*, *Ẽ*, *Ẽ* − τ, *Ẽ* − *S̃*, the departure bound, the precomputed step operands and the second stage (``cbtm_run_chain`` without its input registers)
-restart products           9 × 108                 flops  *P_s* and *P_p* of every picked, undeparted run packet
+restart products           8 × 9 × 108             flops  per block, *P_s* and *P_p* of every picked, undeparted run packet of its slots
 exact registers            16 × 112                flops  *S* and *E* after the last departure of the slot's queue, from the stamp unit
 group registers            16 × 96                 flops  *E_g* of the slot's group, and the group peak products and charges of its picked run packets
 =========================  ======================  =====  ===========================================================
@@ -1508,21 +1509,38 @@ pause or a bounce. One shared pair of ``cbtm_calc_mult`` multipliers forms
 *w* · *I_s* and *w* · *I_p* for each read response (one per cycle at most).
 The record and link of the response wait beside the multipliers, and the
 whole entry is written two cycles after the response. Every entry is
-therefore written once, and the ring RAM takes at most one write per cycle.
+therefore written once, and a ring RAM takes at most one write per cycle.
 A reread of the last entry (see "Reading ahead") is a response like any
 other and writes that entry again.
 
-The window holds the entries from the picked pointer on, in ring order. It
-is filled in two ways:
+Each slot has a two-bit run number, stepped at every allocation. It goes out
+with every read (``read_run``), comes back in the response, and waits beside
+the multipliers with the record. A response, ring write or window load whose
+run number is not the slot's present one is dropped. A slot can therefore be
+given to a new run in the cycle after its old run ends, with reads of the
+old run still in flight.
 
-- An entry whose write falls inside its slot's window is loaded into the
-  window in the same cycle, so a window fills without RAM reads while the
-  ring is short.
-- A pick shifts the window by one and requests the entry six places behind
-  the picked one. A rewind empties the window and refills it from the
-  rewound entry, one entry per read.
+The window holds the entries from the picked pointer on, in ring order,
+each with its ring index. It is filled in two ways:
 
-The ring RAM has one read, and one pick is made per cycle at most, so pick
+- Direct load. An entry whose ring write falls inside its slot's window is
+  loaded into the window in the same cycle, so a window fills without RAM
+  reads while the ring is short.
+- Refill. A pick shifts the window by one, and the entry six places behind
+  the picked one is read from the ring RAM, but only when that entry was
+  written at least one cycle before the refill read. An entry written later
+  is still to come by a direct load. The slot decides this from its pointers
+  in registers.
+
+A refill word carries its ring index and the slot's rewind count, which
+steps at every rewind. The word is dropped when its entry was loaded
+directly since the read, when the entry is no longer inside the window, or
+when a rewind came after the read. The direct load wins in a cycle with
+both. A rewind empties the window and refills it from the rewound entry, one
+entry per read, and the refills requested before it are dropped by the
+rewind count.
+
+A ring RAM has one read, and one pick is made per cycle at most, so pick
 refills never compete with each other. Rewind refills take the cycles
 without a pick refill. Run picks are paced by the wire, at most 0.93 per
 cycle over time with 64-byte frames, so a rewound window is full again
@@ -1546,21 +1564,39 @@ most one per cycle, but a restart steps a slot's picked, undeparted packets
 at one per cycle, restarts of different slots overlap, and the
 specification's lower bound of the run due date rests on a restart that
 waits at most nine cycles. A stepper shared by the slots would make a
-restart wait for every other one. The restart's operands are shared
-instead. Dispatch holds at most nine commands, so the products of every
-picked, undeparted run packet fit in one file of nine entries, written at
-the pick from the window and freed at the departure or a rewind. Each slot
-reads its own packets from it in pick order through a mux of its own. The
-chain's input registers go, because its operands now come from flops.
+restart wait for every other one. The restart's operands are shared within
+a block instead. Dispatch holds at most nine commands, so the products of
+every picked, undeparted run packet of a block fit in one file of nine
+entries, written at the pick from the window and freed at the departure or
+a rewind. Each slot reads its own packets from it in pick order through a
+mux of its own. The chain's input registers go, because its operands now
+come from flops.
 
 The slots then hold about 3,060 flops each (window 1,110, chain 1,570,
 control 170, exact and group registers 208), about 49,000 for the 16 slots,
-plus 972 in the restart file and 60 in the ranking, against about 84,400
-with the rings in flops. The ring RAM holds 47,360 bits. The chain's
+plus 7,776 in the restart files and 60 in the ranking, against about 84,400
+with the rings in flops. The ring RAMs hold 47,360 bits. The chain's
 precomputed operands, about 1,300 flops per slot, are the largest part
 left. The figures are estimates from the unit syntheses in
 ``doc/synthesis.rst`` and the widths above. They are to be measured with
 ``make synth-unit`` once the slot is built.
+
+Each block is a layout block of its own (see "Layout blocks of the reduced
+build"). Its estimate is about 42,000 cells for two slots, taken from the
+16,615 cells of the chain alone, the window with a select cell per bit, the
+restart file and its two muxes, and the slot control. Four slots in a block
+would pass 60,000 cells. The remainder of dispatch gains the ranking
+(4,784 cells alone), the shared multipliers and the read arbiter on its
+measured 40,170 cells. A block's ring RAM (32 × 185) is built by the RAM
+wrapper from five 32 × 46 register files, 40 in all, which is part of the
+wrapper change of row H3 of ``doc/design_review.rst``.
+
+The slot outputs to the ranking, the pick and the read arbiter come from
+flops, and ring entries enter a block from the registers beside the
+multipliers, which suits the block edge. The path from a read response to
+the next read request must not cross it, so each slot's two known
+descriptors sit in the remainder beside the read arbiter, and the block
+gives them the slot's read permission and count behind from registers.
 
 Ring depth
 ~~~~~~~~~~
@@ -1697,21 +1733,22 @@ before the read's RAM access.
 
 Read request and response, with the handshake in cycle *t*:
 
-================================  ===============  =======  =================================================================================
-Field                             Type             Cycle    Content
-================================  ===============  =======  =================================================================================
-``read_valid``, ``read_ready``    logic            *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request
-``read_slot``                     run_slot_t       *t*      slot, returned in the response
-``read_desc``                     desc_t           *t*      the descriptor to read, still in its queue
-``read_behind``                   more_t           *t*      descriptors the slot knows to be behind ``read_desc``, saturated at 31
-``read_rsp_valid``                logic            *t* + 2  response, no backpressure
-``read_rsp.slot``                 run_slot_t       *t* + 2  as requested
-``read_rsp.handle``, ``.len``     handle_t, len_t  *t* + 2  the record of ``read_desc``
-``read_rsp.link``, ``.next_len``  desc_t, len_t    *t* + 2  the descriptor behind it and its length
-``read_rsp.link_valid``           logic            *t* + 2  ``read_behind`` ≥ 1, or a link or second link of ``read_desc`` written in *t* + 1
-``read_rsp.second_link``          desc_t           *t* + 2  the descriptor two places behind it
-``read_rsp.second_valid``         logic            *t* + 2  ``read_behind`` ≥ 2, or a second link of ``read_desc`` written in *t* + 1
-================================  ===============  =======  =================================================================================
+================================  ========================  =======  =================================================================================
+Field                             Type                      Cycle    Content
+================================  ========================  =======  =================================================================================
+``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request
+``read_slot``                     run_slot_t                *t*      slot, returned in the response
+``read_run``                      run_number_t              *t*      the slot's run number, returned in the response
+``read_desc``                     desc_t                    *t*      the descriptor to read, still in its queue
+``read_behind``                   more_t                    *t*      descriptors the slot knows to be behind ``read_desc``, saturated at 31
+``read_rsp_valid``                logic                     *t* + 2  response, no backpressure
+``read_rsp.slot``, ``.run``       run_slot_t, run_number_t  *t* + 2  as requested
+``read_rsp.handle``, ``.len``     handle_t, len_t           *t* + 2  the record of ``read_desc``
+``read_rsp.link``, ``.next_len``  desc_t, len_t             *t* + 2  the descriptor behind it and its length
+``read_rsp.link_valid``           logic                     *t* + 2  ``read_behind`` ≥ 1, or a link or second link of ``read_desc`` written in *t* + 1
+``read_rsp.second_link``          desc_t                    *t* + 2  the descriptor two places behind it
+``read_rsp.second_valid``         logic                     *t* + 2  ``read_behind`` ≥ 2, or a second link of ``read_desc`` written in *t* + 1
+================================  ========================  =======  =================================================================================
 
 A slot keeps up to two descriptors that it knows and has not read. It reads
 the first of them whenever its ring has room, and a response adds the
@@ -2273,11 +2310,13 @@ Cost
 
 The review made the plan larger in these places:
 
-- 16 slots in place of four, about 3,060 flops each (49,000 in all), a
-  16-way ranking tree, and a ring RAM of 256 × 185 bits.
+- 16 slots in place of four, about 3,060 flops each (49,000 in all), in
+  eight layout blocks of two, each with a ring RAM of 32 × 185 bits (five
+  32 × 46 register files) and a restart file of 972 flops, and a 16-way
+  ranking tree.
 - A second link RAM in the descriptor store (65,536 × 16), the tail before
-  the last enqueue in the enqueue side, and the count behind a read on the
-  read request.
+  the last enqueue in the enqueue side, and the count behind a read and the
+  run number on the read request.
 - Wider feedback FIFO entries (about 170 bits) for the carried state.
 - Two new request kinds on the pop port, and ``more`` widened to five bits.
 - The group bound as one more term in the chain step, and a second chain
@@ -2338,7 +2377,7 @@ stamp maximum with the queue lane             two more terms, the wire end dropp
 TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp
 ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, for held slots only
 ``more`` in the pop response                  a subtraction already in pop stage 1, registered
-second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register. The slot, the valid bits and the arbiter's choice come from registers
+second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register, all outside the run slot blocks. The slot, the valid bits and the arbiter's choice come from registers
 window refill after a pick                    read address registered in the cycle after the pick, RAM word loaded into the window one cycle later
 chain operands from flops                     a window entry or a restart file entry straight into the operand stage, which had +458.2 ps alone behind its input registers
 ============================================  ===============================================================
@@ -2362,8 +2401,9 @@ laid out unit by unit. A unit over 60,000 cells is laid out as its
 sub-blocks and its remainder:
 
 - The sub-blocks are the class heaps of the scheduler (``cbtm_sched_heap``,
-  one per class) and the group timer wheel (the ``cbtm_wheel`` instance in
-  ``cbtm_group_timer``).
+  one per class), the group timer wheel (the ``cbtm_wheel`` instance in
+  ``cbtm_group_timer``) and, once built, the run slot blocks of dispatch
+  (``cbtm_run_block``, two slots each).
 - The remainder is the rest of the unit, laid out with its sub-blocks placed
   as macros.
 
@@ -2379,6 +2419,9 @@ Unit                  Layout blocks
                       the output slot and the payload RAM
 ``group``             the timer wheel, and the remainder with admission, returns,
                       parked lists, charges, commits and the scrubber
+``dispatch``          eight run slot blocks (``cbtm_run_block``, planned), and the
+                      remainder with the pick pipeline, stamp unit, ranking,
+                      shared multipliers and read arbiter
 every other unit      the whole unit
 ====================  ==============================================================
 

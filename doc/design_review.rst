@@ -575,12 +575,81 @@ runs (planned)") includes their fixes, and neither fix is built yet.
        84,400 flops, 49,000 of them rings, while at most one slot is picked,
        one read answered and one slot departs per cycle.
      - medium
-     - The ring bodies go into one RAM of 256 × 185 behind
-       ``cbtm_ram_1r1w``, written once per response and read once per
-       cycle. Each slot keeps a window of six entries in flops, enough for
-       a pick in every cycle with a refill three cycles after the pick. The
-       chain step stays per slot because restarts of different slots
-       overlap, and the restart operands come from one shared file of nine
-       entries. About 50,000 flops remain.
+     - The ring bodies go into RAMs behind ``cbtm_ram_1r1w``, one of
+       32 × 185 per block of two slots, written once per response and read
+       once per cycle. Each slot keeps a window of six entries in flops,
+       enough for a pick in every cycle with a refill three cycles after the
+       pick. The chain step stays per slot because restarts of different
+       slots overlap, and the restart operands come from one file of nine
+       entries per block. About 57,000 flops remain.
      - slot flops and RAM bits from ``make synth-unit`` of the slot once
        built, entered in ``doc/synthesis.rst``
+
+Review of the second link and ring RAM plan
+-------------------------------------------
+
+The plan change for R11 and R12 was reviewed by reading, with the
+requirements, the specification and the plan as input. Each case was worked
+by hand from the cycle numbers of the plan, and nothing was simulated. The
+plan includes the fixes, and none of them is built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A slot picked in every cycle requests the refill of entry *e* two
+       cycles before *e* is written, so the RAM returns the word of an
+       earlier occupant in the cycle of *e*'s direct load. With one cycle
+       without a pick the refill read meets *e*'s write, and the old word is
+       loaded a cycle after the correct one. The pick of *e* then sends the
+       wrong handle and releases with the wrong link, which joins lists.
+     - high
+     - A refill is read only for an entry written at least one cycle before
+       the read. The word carries its ring index and is dropped when its
+       entry was loaded directly since the read or has left the window. The
+       direct load wins in a cycle with both.
+     - not yet covered (planned: a checker assertion against a shadow of
+       ring writes, and ``run_ring`` cases picked in every cycle from the
+       first pick and with one-cycle gaps)
+   * - W2
+     - A slot freed at a run end with two reads in flight is given to
+       another queue in the next cycle. The old responses arrive for the
+       slot number and are taken as the new run's, so the new queue
+       dispatches another queue's descriptor and releases with its link.
+     - high
+     - A two-bit run number per slot, stepped at each allocation, goes out
+       with each read (``read_run``), comes back in the response and waits
+       with the record beside the multipliers. A response, ring write or
+       window load of another run number is dropped.
+     - not yet covered (planned: ``desc_store`` checks the run number
+       returned with every read, a checker assertion that no response of an
+       earlier run is written, and a case that ends a run with two reads in
+       flight and reallocates the slot at once)
+   * - W3
+     - A run packet bounces while the refills of the three picks before it
+       are still in flight. They arrive after the rewind emptied the window
+       and are loaded as its head, so a later descriptor departs ahead of
+       the bounced one and is popped twice.
+     - medium
+     - Each refill carries the slot's rewind count, and a word is loaded only
+       when its count is the present one and its index is inside the
+       window.
+     - not yet covered (planned: a bounce of a run packet after picks in
+       each of the three cycles before it)
+   * - W4
+     - Dispatch with 16 slots in one layout block: about 50,000 flops and a
+       select cell for each of the 17,760 window bits already pass 60,000
+       cells, and the 256 × 185 ring RAM has no ASAP7 macro shape.
+     - medium
+     - Eight layout blocks of two slots (``cbtm_run_block``), about 42,000
+       cells each by estimate, placed as macros in the dispatch run. Each
+       block's ring RAM of 32 × 185 is built from five 32 × 46 register
+       files through the RAM wrapper (the wrapper change of H3).
+     - not yet covered (planned: cells per layout block in ``make synth
+       SYNTH_FILELIST=rtl/cbtm_reduced.f`` once the slots are built)
