@@ -215,7 +215,8 @@ Descriptor store
 ~~~~~~~~~~~~~~~~
 
 The per-queue list state is split into an enqueue side (enable, limit,
-enqueue count, tail, first) and a dequeue side (head, head valid, pop count).
+enqueue count, tail, previous tail, first) and a dequeue side (head, head
+valid, pop count).
 Each pipeline reads its own side plus a mirror of the fields it needs from the
 other side, so every RAM has one reader.
 
@@ -223,7 +224,7 @@ other side, so every RAM has one reader.
 Stage      Enqueue
 =========  ==========================================================================
 0          handshake (or a descriptor commit, which takes the slot), read enqueue side and dequeue-count mirror, capture ``now`` + ``ARRIVAL_OFFSET`` as *A*
-1          forward last cycle's writes, depth = enqueue count − pop count, checks in spec order, allocate, write data RAM and old tail's link, update enqueue side and mirror, push activation (queue was empty) or reject, and a drop for a reject of a queue in range
+1          forward last cycle's writes, depth = enqueue count − pop count, checks in spec order, allocate, write data RAM, old tail's link and, at a depth of two or more, the previous tail's second link, update enqueue side and mirror, push activation (queue was empty) or reject, and a drop for a reject of a queue in range
 =========  ==========================================================================
 
 =========  ==========================================================================
@@ -814,12 +815,13 @@ RAM                    Module                      Depth × width               
 =====================  ==========================  ==========================  =====  =================================================================================
 queue shadow           ``cbtm_regs_shadow``        8,192 × 135                 1R1W   shadow queue configuration (``queue_cfg_t``)
 group shadow           ``cbtm_regs_shadow``        512 × 106                   1R1W   shadow group configuration
-enqueue side           ``cbtm_desc_store``         8,192 × 67                  1R1W   enable, limit, enqueue count, tail, first
+enqueue side           ``cbtm_desc_store``         8,192 × 83                  1R1W   enable, limit, enqueue count, tail, previous tail, first
 enqueue mirror         ``cbtm_desc_store``         8,192 × 33                  1R1W   enqueue count and first, for the pop pipeline
 dequeue side           ``cbtm_desc_store``         8,192 × 34                  1R1W   head, head valid, pop count
 dequeue mirror         ``cbtm_desc_store``         8,192 × 17                  1R1W   pop count, for the enqueue pipeline
 descriptor data        ``cbtm_desc_store``         65,536 × 46                 1R1W   handle, length
 descriptor link        ``cbtm_desc_store``         65,536 × 30                 1R1W   next descriptor and its length
+second link            ``cbtm_desc_store``         65,536 × 16                 1R1W   the descriptor two places behind, read only by run reads
 free FIFO              ``cbtm_desc_free``          65,536 × 16                 1R1W   recycled descriptor numbers
 state copy 1 and 2     ``cbtm_qstate``             8,192 × 353                 1R1W   *S*, *E*\ :sub:`st`, δ\ :sub:`st`, contract, class, group, generation
 arrival mark           ``cbtm_qstate_issue``       8,192 × 62                  1R1W   length and arrival of a packet that came while an entry was out
@@ -1451,10 +1453,11 @@ skip) are built as described under "Reading ahead" and "Feedback of a run
 packet". The chain step, the slot ranking and the slot's descriptor ring
 are built as units of their own (``cbtm_run_chain``, ``cbtm_run_rank`` and
 ``cbtm_run_ring``, see "Chain step and ranking as built" and "Ring as
-built"), with unit tests and synthesis figures. The second link of a read
-and the ring RAM with its window (rows R11 and R12 of
-``doc/design_review.rst``) are planned and not built. The rest of the run
-slots in dispatch is not built, and no unit is connected to dispatch or the top
+built"), with unit tests and synthesis figures. The descriptor store
+returns the second link, its valid bits and the run number of a read as
+described under "Reading ahead" (row R11 of ``doc/design_review.rst``). The
+ring RAM with its window (row R12) and the slot side of the second link are
+planned and not built. The rest of the run slots in dispatch is not built, and no unit is connected to dispatch or the top
 level, so no run starts. A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,

@@ -568,8 +568,9 @@ runs (planned)") includes their fixes, and neither fix is built yet.
        before last. A read returns both links with a valid bit each, and a
        slot keeps two reads in flight, so it reads one descriptor per cycle.
      - ``top_run_line_rate`` (rate within 0.01 % over 10,000 packets),
-       failing until the run slots are built. The store side is to be
-       covered by ``desc_store``
+       failing until the run slots are built. The store side by
+       ``desc_store``, ``desc_store_reduced`` and task ``second`` of
+       ``make formal-desc_store``
    * - R12
      - Sixteen slots with 16-entry rings of 185 bits in flops come to about
        84,400 flops, 49,000 of them rings, while at most one slot is picked,
@@ -627,10 +628,10 @@ plan includes the fixes, and none of them is built yet.
        with each read (``read_run``), comes back in the response and waits
        with the record beside the multipliers. A response, ring write or
        window load of another run number is dropped.
-     - not yet covered (planned: ``desc_store`` checks the run number
-       returned with every read, a checker assertion that no response of an
-       earlier run is written, and a case that ends a run with two reads in
-       flight and reallocates the slot at once)
+     - store side by ``desc_store`` (the run number returned with every
+       read). Slot side not yet covered (planned: a checker assertion that
+       no response of an earlier run is written, and a case that ends a run
+       with two reads in flight and reallocates the slot at once)
    * - W3
      - A run packet bounces while the refills of the three picks before it
        are still in flight. They arrive after the rewind emptied the window

@@ -147,6 +147,16 @@ All results were measured by ``make formal``.
      - abc bmc3
      - 13 cycles
      - pass
+   * - A read returns its run number and, once two descriptors are behind, the
+       second link. Each valid bit is set exactly when the count behind given
+       with the read or a link write of the RAM cycle shows it, and only for
+       a link that exists (task ``second``, with the client assumed to count
+       only descriptors behind the one it reads)
+     - cbtm_desc_store
+     - CBTM_FORMAL
+     - abc bmc3
+     - 13 cycles
+     - pass
    * - Released entry is in the wheel and equal to its inserted copy
      - cbtm_wheel
      - CBTM_FORMAL, 2 nodes
@@ -180,7 +190,12 @@ All results were measured by ``make formal``.
      - 20 cycles
      - pass
 
-The descriptor store proof is bounded. abc pdr did not close within 400
+The descriptor store proof is bounded. Its properties run as two tasks of
+one harness, ``bmc`` and ``second`` (the second link, its valid bits and
+the run number), because all of them in one task took 174 seconds for the
+last step alone, near the 300-second time-out. Split, the tasks took 47 and
+12 seconds side by side (``make formal-desc_store``, with other builds on
+the machine). abc pdr did not close within 400
 seconds on an earlier, larger setting of the harness (4 queues, 8
 descriptors), and k-induction was not tried, since the linked lists need
 strengthening invariants that the harness does not state. Each bounded step
@@ -279,6 +294,13 @@ also run in the Verilator testbench, where the concurrent checker must fire.
    * - ``cbtm_desc_store`` ``more`` one too high
      - desc_store bmc
      - ap_rsp_more
+   * - ``cbtm_desc_store`` read response drops its second link forward
+     - desc_store second
+     - ap_read_second
+   * - ``cbtm_desc_store`` writes the second link at the tail instead of the
+       tail before it
+     - desc_store second
+     - ap_read_link_valid, ap_read_second, ap_read_second_valid
    * - ``cbtm_wheel`` drops the tail forward between back-to-back commits
      - wheel bmc
      - ap_known

@@ -301,7 +301,10 @@ Unit tests
      - descriptor store: reject reasons in check order, depth and shared
        limits, limit and commit changes, reset and the sweep, one enqueue and
        one pop per cycle (R8), head releases with their links and reads of
-       queued descriptors mixed with enqueues, ``more`` saturating at 31
+       queued descriptors mixed with enqueues, ``more`` saturating at 31, and
+       the second link, run number and valid bits of every read against the
+       model, with a random count behind at or below the true one and
+       enqueues in the cycle of the read (R11)
    * - ``dispatch``
      - dispatch, group limiter and wire unit with scripted picks: stamp
        floor, group recurrence, group commits under traffic (S4), one group

@@ -30,9 +30,10 @@ module cbtm_desc_store
   typedef struct packed {
     logic   enable;
     count_t limit;
-    count_t count;   // descriptors ever linked, modulo 2^COUNT_W
+    count_t count;          // descriptors ever linked, modulo 2^COUNT_W
     desc_t  tail;
-    desc_t  first;   // linked into the empty queue, read by the pop that finds no head
+    desc_t  previous_tail;  // the tail before the last enqueue
+    desc_t  first;          // linked into the empty queue, read by the pop that finds no head
   } enq_state_t;
 
   // Copy of the enqueue side for the pop pipeline
@@ -185,9 +186,11 @@ module cbtm_desc_store
   end
 
   // READ STAGE 0
-  logic      r1_valid;
-  run_slot_t r1_slot;
-  desc_t     r1_desc;
+  logic        r1_valid;
+  run_slot_t   r1_slot;
+  run_number_t r1_run;
+  desc_t       r1_desc;
+  more_t       r1_behind;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -199,8 +202,10 @@ module cbtm_desc_store
 
   always_ff @(posedge clk) begin
     if (read_fire) begin
-      r1_slot <= pop.read_slot;
-      r1_desc <= pop.read_desc;
+      r1_slot   <= pop.read_slot;
+      r1_run    <= pop.read_run;
+      r1_desc   <= pop.read_desc;
+      r1_behind <= pop.read_behind;
     end
   end
 
@@ -384,6 +389,10 @@ module cbtm_desc_store
   desc_t      link_wr_addr;
   desc_link_t link_wr;
   desc_link_t link_rd;
+  logic       second_we;
+  desc_t      second_wr_addr;
+  desc_t      second_wr;
+  desc_t      second_rd;
   desc_t      p1_desc;
   logic       p1_head;
   logic       record_rd_en;
@@ -417,6 +426,20 @@ module cbtm_desc_store
       .rd_en  (record_rd_en),
       .rd_addr(record_rd_addr),
       .rd_data(link_rd)
+  );
+
+  // Only reads use the second link, so a head pop leaves this RAM idle
+  cbtm_ram_1r1w #(
+      .DEPTH(NUM_DESCRIPTORS),
+      .WIDTH(DESC_W)
+  ) u_second_link_ram (
+      .clk    (clk),
+      .wr_en  (second_we),
+      .wr_addr(second_wr_addr),
+      .wr_data(second_wr),
+      .rd_en  (r1_valid),
+      .rd_addr(r1_desc),
+      .rd_data(second_rd)
   );
 
   // POP STAGE 1
@@ -500,13 +523,20 @@ module cbtm_desc_store
   assign pop.rsp_more = p2_more;
 
   // READ STAGE 1
-  // The link RAM returns the old word when an enqueue links behind the read
-  // descriptor in the cycle of the RAM read, so that write is kept.
-  logic       r2_valid;
-  run_slot_t  r2_slot;
-  logic       r2_link_hit;
-  desc_link_t r2_link;
-  desc_link_t read_link;
+  // The link RAMs return the old word when an enqueue links behind the read
+  // descriptor in the cycle of the RAM read, so those writes are kept. A
+  // write of either link there also shows that the link exists.
+  logic        r2_valid;
+  run_slot_t   r2_slot;
+  run_number_t r2_run;
+  logic        r2_link_hit;
+  desc_link_t  r2_link;
+  logic        r2_second_hit;
+  desc_t       r2_second;
+  logic        r2_link_known;
+  logic        r2_second_known;
+  desc_link_t  read_link;
+  desc_t       read_second;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -518,22 +548,32 @@ module cbtm_desc_store
 
   always_ff @(posedge clk) begin
     if (r1_valid) begin
-      r2_slot     <= r1_slot;
-      r2_link_hit <= link_we && (link_wr_addr == r1_desc);
-      r2_link     <= link_wr;
+      r2_slot         <= r1_slot;
+      r2_run          <= r1_run;
+      r2_link_hit     <= link_we && (link_wr_addr == r1_desc);
+      r2_link         <= link_wr;
+      r2_second_hit   <= second_we && (second_wr_addr == r1_desc);
+      r2_second       <= second_wr;
+      r2_link_known   <= (r1_behind != '0);
+      r2_second_known <= (r1_behind > more_t'(1));
     end
   end
 
   // READ STAGE 2
   assign read_link = r2_link_hit ? r2_link : link_rd;
+  assign read_second = r2_second_hit ? r2_second : second_rd;
 
   assign pop.read_rsp_valid = r2_valid;
   assign pop.read_rsp = '{
           slot: r2_slot,
+          run: r2_run,
           handle: data_rd.handle,
           len: data_rd.len,
           link: read_link.next,
-          next_len: read_link.next_len
+          next_len: read_link.next_len,
+          link_valid: r2_link_known || r2_link_hit || r2_second_hit,
+          second_link: read_second,
+          second_valid: r2_second_known || r2_second_hit
       };
 
   // ENQUEUE STAGE 1
@@ -617,8 +657,9 @@ module cbtm_desc_store
       e1_state_next.enable = e1_commit_enable;
       e1_state_next.limit  = e1_commit_limit;
     end else begin
-      e1_state_next.count = e1_state.count + 1'b1;
-      e1_state_next.tail  = e1_desc;
+      e1_state_next.count         = e1_state.count + 1'b1;
+      e1_state_next.tail          = e1_desc;
+      e1_state_next.previous_tail = e1_state.tail;
       if (e1_empty) begin
         e1_state_next.first = e1_desc;
       end
@@ -636,6 +677,12 @@ module cbtm_desc_store
   assign link_we = e1_accept && !e1_empty;
   assign link_wr_addr = e1_state.tail;
   assign link_wr = '{next: e1_desc, next_len: e1_len};
+
+  // The tail before last is still linked only while the queue holds two
+  // descriptors after this cycle's pop. Below that it may be free again.
+  assign second_we = e1_accept && (e1_depth > count_t'(1));
+  assign second_wr_addr = e1_state.previous_tail;
+  assign second_wr = e1_desc;
 
   // FREE LIST
   cbtm_desc_free u_free (

@@ -78,7 +78,9 @@ module cbtm_dispatch
   assign pop.req_link = '0;
   assign pop.read_valid = 1'b0;
   assign pop.read_slot = '0;
+  assign pop.read_run = '0;
   assign pop.read_desc = '0;
+  assign pop.read_behind = '0;
   assign picked.ready = take_ok && (carried || pop.req_ready);
   assign fire = picked.valid && picked.ready;
 

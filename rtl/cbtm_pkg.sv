@@ -97,6 +97,7 @@ package cbtm_pkg;
   localparam int RING_DEPTH = 16;  // descriptors held by one run slot
   localparam int MORE_W = 5;  // queue depth after a pop or release, saturated
   localparam int MORE_MAX = (1 << MORE_W) - 1;
+  localparam int RUN_NUMBER_W = 2;  // stepped at each allocation of a slot
 
   // GLOBAL REGISTER RESET VALUES
   localparam logic [LEAD_W-1:0] RELEASE_LEAD_RESET = 160_000;  // 32 cycles
@@ -120,6 +121,7 @@ package cbtm_pkg;
   typedef logic [CHARGE_W-1:0] charge_t;
   typedef logic [MORE_W-1:0] more_t;
   typedef logic [RUN_SLOT_W-1:0] run_slot_t;
+  typedef logic [RUN_NUMBER_W-1:0] run_number_t;
 
   typedef enum logic [7:0] {
     REJ_NONE           = 8'd0,
@@ -177,11 +179,15 @@ package cbtm_pkg;
 
   // A descriptor read ahead by a run slot, nothing changes in its queue
   typedef struct packed {
-    run_slot_t slot;
-    handle_t   handle;
-    len_t      len;
-    desc_t     link;  // the descriptor behind it, valid only if one was there at the read
-    len_t      next_len;
+    run_slot_t   slot;
+    run_number_t run;
+    handle_t     handle;
+    len_t        len;
+    desc_t       link;  // the descriptor behind it, valid only if one was there at the read
+    len_t        next_len;
+    logic        link_valid;
+    desc_t       second_link;  // two places behind it
+    logic        second_valid;
   } read_rsp_t;
 
   // A queue's entry, from formation to pick

@@ -28,13 +28,18 @@ module cbtm_desc_store_tb;
   } rsp_exp_t;
 
   typedef struct {
-    longint    cycle;
-    run_slot_t slot;
-    handle_t   handle;
-    len_t      len;
-    logic      has_next;
-    handle_t   next_handle;
-    len_t      next_len;
+    longint      cycle;
+    run_slot_t   slot;
+    run_number_t run;
+    handle_t     handle;
+    len_t        len;
+    logic        has_next;
+    handle_t     next_handle;
+    len_t        next_len;
+    logic        link_valid;
+    logic        has_second;
+    handle_t     second_handle;
+    logic        second_valid;
   } read_exp_t;
 
   typedef struct {
@@ -164,6 +169,10 @@ module cbtm_desc_store_tb;
   longint reads = 0;
   longint reads_linked = 0;
   longint reads_same_cycle_link = 0;  // linked behind by an enqueue of the read's cycle
+  longint reads_second = 0;  // two descriptors behind
+  longint reads_second_valid = 0;
+  longint reads_same_cycle_second = 0;  // second link written by an enqueue of the read's cycle
+  longint reads_unknown_next = 0;  // a descriptor behind that the reader did not count
   longint reads_blocked = 0;  // read held by a head pop
   longint reads_with_release = 0;
   longint links_learned = 0;
@@ -466,25 +475,41 @@ module cbtm_desc_store_tb;
       end
     end
 
+    // The enqueue of the read's cycle writes its links in the cycle of the
+    // RAM read, which marks them valid whatever the reader counted. A
+    // descriptor released now gets no link from that enqueue.
     if (read_fire) begin
       int   next = read_index + 1;
-      logic has_next = (read_index < 0) ? (read_popped_depth != 0)
-                                        : (next < model_queue[read_queue].size());
+      int   size = model_queue[read_queue].size();
+      logic has_next = (read_index < 0) ? (read_popped_depth != 0) : (next < size);
+      logic has_second = (read_index < 0) ? (read_popped_depth > 1) : (next + 1 < size);
+      logic enq_here = enq_fire && (accepted_last_edge != 0) && (read_index >= 0)
+                    && (int'(enq.tdata[ENQ_QUEUE_LSB+:FIELD_W]) == read_queue);
+      logic link_hit = enq_here && (next == size - 1);
+      logic second_hit = enq_here && (next + 1 == size - 1);
+      logic link_valid = (pop.read_behind != '0) || link_hit || second_hit;
+      logic second_valid = (pop.read_behind > more_t'(1)) || second_hit;
+      int   second_index = (read_index < 0) ? 1 : next + 1;
       exp_read.push_back('{
           cycle: cycle + RSP_LATENCY,
           slot: pop.read_slot,
+          run: pop.read_run,
           handle: read_item.handle,
           len: read_item.len,
           has_next: has_next,
           next_handle: has_next ? model_queue[read_queue][next].handle : '0,
-          next_len: has_next ? model_queue[read_queue][next].len : '0
+          next_len: has_next ? model_queue[read_queue][next].len : '0,
+          link_valid: link_valid,
+          has_second: has_second,
+          second_handle: has_second ? model_queue[read_queue][second_index].handle : '0,
+          second_valid: second_valid
       });
       if (has_next) reads_linked++;
-      if (has_next && enq_fire && (accepted_last_edge != 0)
-          && (next == model_queue[read_queue].size() - 1)
-          && (int'(enq.tdata[ENQ_QUEUE_LSB+:FIELD_W]) == read_queue)) begin
-        reads_same_cycle_link++;
-      end
+      if (link_hit) reads_same_cycle_link++;
+      if (has_second) reads_second++;
+      if (second_valid) reads_second_valid++;
+      if (second_hit) reads_same_cycle_second++;
+      if (has_next && !link_valid) reads_unknown_next++;
     end
 
     if (commit_fire) begin
@@ -531,11 +556,20 @@ module cbtm_desc_store_tb;
         read_exp_t exp = exp_read.pop_front();
         if (exp.cycle != cycle)
           fail($sformatf("read response at latency %0d", cycle - exp.cycle + RSP_LATENCY));
-        if (pop.read_rsp.slot !== exp.slot || pop.read_rsp.handle !== exp.handle
-            || pop.read_rsp.len !== exp.len) begin
-          fail($sformatf("read response slot %0d handle %h len %0d, expected %0d %h %0d",
-                         pop.read_rsp.slot, pop.read_rsp.handle, pop.read_rsp.len, exp.slot,
-                         exp.handle, exp.len));
+        if (pop.read_rsp.slot !== exp.slot || pop.read_rsp.run !== exp.run
+            || pop.read_rsp.handle !== exp.handle || pop.read_rsp.len !== exp.len) begin
+          fail($sformatf("read response slot %0d run %0d handle %h len %0d, expected %0d %0d %h %0d",
+                         pop.read_rsp.slot, pop.read_rsp.run, pop.read_rsp.handle,
+                         pop.read_rsp.len, exp.slot, exp.run, exp.handle, exp.len));
+        end
+        if (pop.read_rsp.link_valid !== exp.link_valid
+            || pop.read_rsp.second_valid !== exp.second_valid) begin
+          fail($sformatf("read response valid bits %0d %0d, expected %0d %0d",
+                         pop.read_rsp.link_valid, pop.read_rsp.second_valid, exp.link_valid,
+                         exp.second_valid));
+        end
+        if (exp.has_second) begin
+          learn_link(exp.second_handle, pop.read_rsp.second_link, "read response second");
         end
         if (exp.has_next) begin
           if (pop.read_rsp.next_len !== exp.next_len) begin
@@ -647,6 +681,13 @@ module cbtm_desc_store_tb;
     return 1'b1;
   endfunction
 
+  // A reader counts at most the descriptors behind the one it reads, and
+  // often fewer, as a run slot that has not seen the latest enqueues.
+  function automatic more_t read_count(int behind);
+    int counted = ($urandom_range(1) == 0) ? behind : $urandom_range(behind);
+    return (counted > MORE_MAX) ? more_t'(MORE_MAX) : more_t'(counted);
+  endfunction
+
   // Reads go mostly to the last descriptor of the known front of a queue,
   // as a run slot does.
   function automatic logic read_target(int q, logic avoid_head, output int index);
@@ -731,9 +772,11 @@ module cbtm_desc_store_tb;
         if (read_target(q, head_now && (q == head_queue), index)) begin
           read_queue  = q;
           read_handle = model_queue[q][index].handle;
-          pop.read_valid <= 1'b1;
-          pop.read_slot  <= run_slot_t'($urandom());
-          pop.read_desc  <= desc_of[read_handle];
+          pop.read_valid  <= 1'b1;
+          pop.read_slot   <= run_slot_t'($urandom());
+          pop.read_run    <= run_number_t'($urandom());
+          pop.read_desc   <= desc_of[read_handle];
+          pop.read_behind <= read_count(model_queue[q].size() - index - 1);
         end
       end
     end
@@ -1486,7 +1529,8 @@ module cbtm_desc_store_tb;
     end
     if (releases_not_last == 0 || reads_linked == 0 || reads_same_cycle_link == 0
         || reads_blocked == 0 || reads_with_release == 0 || more_saturated == 0
-        || links_checked == 0) begin
+        || links_checked == 0 || reads_second == 0 || reads_second_valid == 0
+        || reads_same_cycle_second == 0 || reads_unknown_next == 0) begin
       fail("a release or read case was not reached");
     end
     $display("releases %0d (not last %0d), more saturated %0d", releases, releases_not_last,
@@ -1494,6 +1538,9 @@ module cbtm_desc_store_tb;
     $display(
         "reads %0d (linked %0d, linked in the read's cycle %0d, held %0d cycles, with a release %0d)",
         reads, reads_linked, reads_same_cycle_link, reads_blocked, reads_with_release);
+    $display(
+        "second links: two behind %0d, marked valid %0d, written in the read's cycle %0d, links not counted %0d",
+        reads_second, reads_second_valid, reads_same_cycle_second, reads_unknown_next);
     $display("descriptor links learned %0d, checked again %0d", links_learned, links_checked);
     $display("enqueues %0d (accepted %0d, rejected %0d), pops %0d, activations %0d, last %0d",
              enq_handshakes, accepts, rejects, pop_handshakes, activations, lasts);
@@ -1528,7 +1575,9 @@ module cbtm_desc_store_tb;
     pop.req_link = '0;
     pop.read_valid = 1'b0;
     pop.read_slot = '0;
+    pop.read_run = '0;
     pop.read_desc = '0;
+    pop.read_behind = '0;
     cnt.dep_valid = 1'b0;
     cnt.dep_queue = '0;
     release_departures();

@@ -20,7 +20,9 @@ module cbtm_desc_store_checker
     input logic      read_valid,
     input logic      read_ready,
     input run_slot_t read_slot,
+    input run_number_t read_run,
     input desc_t     read_desc,
+    input more_t     read_behind,
     input logic      read_rsp_valid,
     input read_rsp_t read_rsp,
     input count_t    in_use,
@@ -67,8 +69,10 @@ module cbtm_desc_store_checker
   } pop_exp_t;
 
   typedef struct packed {
-    run_slot_t slot;
-    desc_t     desc;
+    run_slot_t   slot;
+    run_number_t run;
+    desc_t       desc;
+    more_t       behind;
   } read_req_t;
 
   logic      pop_fire;
@@ -91,6 +95,10 @@ module cbtm_desc_store_checker
   logic      read_has_next;
   desc_t     read_next;
   len_t      read_next_len;
+  logic      read_has_second;
+  desc_t     read_second;
+  logic      read_link_hit;
+  logic      read_second_hit;
   count_t    depth_after;
   count_t    accept_depth;
   pop_exp_t  pop_exp;
@@ -101,6 +109,7 @@ module cbtm_desc_store_checker
   logic      read2_valid;
   read_rsp_t read2_exp;
   logic      read2_has_next;
+  logic      read2_has_second;
 
   assign pop_fire = pop_req_valid && pop_req_ready;
   assign read_fire = read_valid && read_ready;
@@ -138,6 +147,10 @@ module cbtm_desc_store_checker
       .read_has_next(read_has_next),
       .read_next    (read_next),
       .read_next_len(read_next_len),
+      .read_has_second(read_has_second),
+      .read_second  (read_second),
+      .read_link_hit(read_link_hit),
+      .read_second_hit(read_second_hit),
       .probe_depth  (accept_depth)
   );
 
@@ -178,15 +191,20 @@ module cbtm_desc_store_checker
     for (int i = 1; i < RSP_LATENCY; i++) begin
       pop_pipe[i] <= pop_pipe[i-1];
     end
-    read1 <= '{slot: read_slot, desc: read_desc};
+    read1 <= '{slot: read_slot, run: read_run, desc: read_desc, behind: read_behind};
     read2_exp <= '{
         slot: read1.slot,
+        run: read1.run,
         handle: read_handle,
         len: read_len,
         link: read_next,
-        next_len: read_next_len
+        next_len: read_next_len,
+        link_valid: (read1.behind != '0) || read_link_hit || read_second_hit,
+        second_link: read_second,
+        second_valid: (read1.behind > more_t'(1)) || read_second_hit
     };
     read2_has_next <= read_has_next;
+    read2_has_second <= read_has_second;
   end
 
   // CONSERVATION
@@ -323,9 +341,45 @@ module cbtm_desc_store_checker
   else $error("read response not exactly 2 cycles after the read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_rsp_valid |-> (read_rsp.slot == read2_exp.slot) && (read_rsp.handle == read2_exp.handle)
-                         && (read_rsp.len == read2_exp.len))
-  else $error("read response slot or record wrong");
+      read_rsp_valid |-> (read_rsp.slot == read2_exp.slot) && (read_rsp.run == read2_exp.run)
+                         && (read_rsp.handle == read2_exp.handle) && (read_rsp.len == read2_exp.len))
+  else $error("read response slot, run or record wrong");
+
+  // The client may count only descriptors that are behind at the RAM access
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read1_valid && (read1.behind != '0) |-> read_has_next)
+  else $error("read of descriptor %0d claims a descriptor behind it, none is", read1.desc);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read1_valid && (read1.behind > more_t'(1)) |-> read_has_second)
+  else $error("read of descriptor %0d claims two descriptors behind it, fewer are", read1.desc);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_rsp_valid |-> (read_rsp.link_valid == read2_exp.link_valid)
+                         && (read_rsp.second_valid == read2_exp.second_valid))
+  else
+    $error(
+        "read response valid bits %0d %0d, expected %0d %0d",
+        read_rsp.link_valid,
+        read_rsp.second_valid,
+        read2_exp.link_valid,
+        read2_exp.second_valid
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_rsp_valid && read_rsp.link_valid |-> read2_has_next)
+  else $error("read response marks a link valid with no descriptor behind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_rsp_valid && read_rsp.second_valid |-> read2_has_second)
+  else $error("read response marks a second link valid with fewer than two behind");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_rsp_valid && read2_has_second |-> (read_rsp.second_link == read2_exp.second_link))
+  else
+    $error(
+        "read response second link %0d, expected %0d", read_rsp.second_link, read2_exp.second_link
+    );
 
   // A link is defined once a descriptor is behind, written up to the read's RAM cycle
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,30 +19,35 @@ interface cbtm_pop_if;
   more_t     rsp_more;  // depth after the request
 
   // Read-ahead, taken only in a cycle without a POP_HEAD request
-  logic      read_valid;
-  logic      read_ready;
-  run_slot_t read_slot;
-  desc_t     read_desc;
-  logic      read_rsp_valid;  // no backpressure
-  read_rsp_t read_rsp;
+  logic        read_valid;
+  logic        read_ready;
+  run_slot_t   read_slot;
+  run_number_t read_run;
+  desc_t       read_desc;
+  more_t       read_behind;  // descriptors the client knows to be behind read_desc
+  logic        read_rsp_valid;  // no backpressure
+  read_rsp_t   read_rsp;
 `pragma diagnostic pop
 
   modport client(
       output req_valid, output req_kind, output req_queue, output req_link, input req_ready,
       input rsp_valid, input rsp, input rsp_released, input rsp_link, input rsp_more,
-      output read_valid, output read_slot, output read_desc, input read_ready,
+      output read_valid, output read_slot, output read_run, output read_desc,
+      output read_behind, input read_ready,
       input read_rsp_valid, input read_rsp
   );
   modport server(
       input req_valid, input req_kind, input req_queue, input req_link, output req_ready,
       output rsp_valid, output rsp, output rsp_released, output rsp_link, output rsp_more,
-      input read_valid, input read_slot, input read_desc, output read_ready,
+      input read_valid, input read_slot, input read_run, input read_desc,
+      input read_behind, output read_ready,
       output read_rsp_valid, output read_rsp
   );
   modport monitor(
       input req_valid, input req_kind, input req_queue, input req_link, input req_ready,
       input rsp_valid, input rsp, input rsp_released, input rsp_link, input rsp_more,
-      input read_valid, input read_slot, input read_desc, input read_ready,
+      input read_valid, input read_slot, input read_run, input read_desc,
+      input read_behind, input read_ready,
       input read_rsp_valid, input read_rsp
   );
 endinterface

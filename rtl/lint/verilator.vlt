@@ -14,6 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_qstate.sv" -match "*'fb_head'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_axis_if.sv" -match "*tuser*"
 // Run signals of the pop port, until the run slots use them
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_pop_if.sv"
+// The ring as built follows one link per read. The run number, the valid
+// bits and the second link of a read response are for its rework.
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_ring.sv" -match "*'read_rsp'*"
 // Run seed writes of the queue state table, until dispatch reads it
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_seed_if.sv"
 // Run status signals for the group limiter, until it reads them

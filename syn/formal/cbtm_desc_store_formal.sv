@@ -18,7 +18,9 @@ module cbtm_desc_store_formal
     input desc_t        pop_link,       // taken as the head's link unless the head is last
     input logic         read_valid,
     input run_slot_t    read_slot,
+    input run_number_t  read_run,
     input desc_t        read_desc,
+    input more_t        read_behind,    // held to what the client may know by an assumption
     input logic         commit_valid,
     input desc_commit_t commit,
     input count_t       shared_limit,
@@ -76,7 +78,9 @@ module cbtm_desc_store_formal
   assign pop.req_link = pop_link;
   assign pop.read_valid = read_valid;
   assign pop.read_slot = read_slot;
+  assign pop.read_run = read_run;
   assign pop.read_desc = read_desc;
+  assign pop.read_behind = read_behind;
   // Only the shared limit of the global settings reaches the store's control
   always_comb begin
     cfg.global_cfg = '0;
@@ -171,10 +175,16 @@ module cbtm_desc_store_formal
   logic    read_has_next;
   desc_t   read_next;
   len_t    read_next_len;
+  logic    read_has_second;
+  desc_t   read_second;
+  logic    read_link_hit;
+  logic    read_second_hit;
   count_t  tracked_depth;
   logic    read1_valid;
   run_slot_t read1_slot;
+  run_number_t read1_run;
   desc_t   read1_desc;
+  more_t   read1_behind;
 
   cbtm_desc_store_shadow u_shadow (
       .clk          (clk),
@@ -206,6 +216,10 @@ module cbtm_desc_store_formal
       .read_has_next(read_has_next),
       .read_next    (read_next),
       .read_next_len(read_next_len),
+      .read_has_second(read_has_second),
+      .read_second  (read_second),
+      .read_link_hit(read_link_hit),
+      .read_second_hit(read_second_hit),
       .probe_depth  (tracked_depth)
   );
 
@@ -216,6 +230,14 @@ module cbtm_desc_store_formal
     assume (!(pop_valid && pop_release && (pop_depth > count_t'(1))) || (pop_link == pop_next));
     assume (!read1_valid || read_linked);
   end
+
+`ifdef CBTM_SECOND_LINK
+  // The client counts only descriptors that are behind the one it reads
+  always_comb begin
+    assume (!read1_valid || (read1_behind == '0) || read_has_next);
+    assume (!read1_valid || (read1_behind <= more_t'(1)) || read_has_second);
+  end
+`endif
 
   // DEPARTURES
   // Popped descriptors not yet reported departed, per queue. A report only
@@ -357,6 +379,11 @@ module cbtm_desc_store_formal
   handle_t      read2_handle;
   logic         read2_has_next;
   desc_t        read2_next;
+  run_number_t  read2_run;
+  logic         read2_has_second;
+  desc_t        read2_second;
+  logic         read2_link_valid;
+  logic         read2_second_valid;
 
   assign depth_after = pop_depth - 1'b1;
 
@@ -388,11 +415,18 @@ module cbtm_desc_store_formal
                                                          : MORE_W'(depth_after);
     more_pipe[1]  <= more_pipe[0];
     read1_slot    <= read_slot;
+    read1_run     <= read_run;
     read1_desc    <= read_desc;
+    read1_behind  <= read_behind;
     read2_slot    <= read1_slot;
+    read2_run     <= read1_run;
     read2_handle  <= read_handle;
     read2_has_next <= read_has_next;
     read2_next    <= read_next;
+    read2_has_second <= read_has_second;
+    read2_second  <= read_second;
+    read2_link_valid <= (read1_behind != '0) || read_link_hit || read_second_hit;
+    read2_second_valid <= (read1_behind > more_t'(1)) || read_second_hit;
   end
 
   // DROP BALANCE
@@ -410,6 +444,25 @@ module cbtm_desc_store_formal
     end
   end
 
+  // SECOND LINK PROPERTIES
+  // These run as a task of their own, so that each task keeps a cone of
+  // logic that the bounded engine gets through within its time-out.
+`ifdef CBTM_SECOND_LINK
+  always_comb begin
+    if (started && rst_n) begin
+      ap_read_run : assert (!pop.read_rsp_valid || (pop.read_rsp.run == read2_run));
+      ap_read_second : assert (!pop.read_rsp_valid || !read2_has_second
+                               || (pop.read_rsp.second_link == read2_second));
+      ap_read_link_valid : assert (!pop.read_rsp_valid
+                                   || (pop.read_rsp.link_valid == read2_link_valid));
+      ap_read_second_valid : assert (!pop.read_rsp_valid
+                                     || (pop.read_rsp.second_valid == read2_second_valid));
+      ap_read_valid_sound : assert (!pop.read_rsp_valid
+                                    || ((!pop.read_rsp.link_valid || read2_has_next)
+                                        && (!pop.read_rsp.second_valid || read2_has_second)));
+    end
+  end
+`else
   // PROPERTIES
   always_comb begin
     if (started && rst_n) begin
@@ -460,5 +513,6 @@ module cbtm_desc_store_formal
       ap_drop_balance : assert (drops_owed == COUNT_W'(u_dut.drop_count));
     end
   end
+`endif
 
 endmodule

@@ -19,6 +19,8 @@ faults=(
   "read_link_stale|rtl/cbtm_desc_store.sv|assign read_link = r2_link_hit ? r2_link : link_rd;|assign read_link = link_rd;|syn/formal/cbtm_desc_store.sby|bmc"
   "read_with_head_pop|rtl/cbtm_desc_store.sv|assign pop.read_ready = cfg.sys_ready && !(pop.req_valid && (pop.req_kind == POP_HEAD));|assign pop.read_ready = cfg.sys_ready;|syn/formal/cbtm_desc_store.sby|bmc"
   "more_off_by_one|rtl/cbtm_desc_store.sv|assign p1_depth = p1_enq.count - p1_count_next;|assign p1_depth = p1_enq.count - p1_deq.count;|syn/formal/cbtm_desc_store.sby|bmc"
+  "second_link_stale|rtl/cbtm_desc_store.sv|assign read_second = r2_second_hit ? r2_second : second_rd;|assign read_second = second_rd;|syn/formal/cbtm_desc_store.sby|second"
+  "second_link_at_tail|rtl/cbtm_desc_store.sv|assign second_wr_addr = e1_state.previous_tail;|assign second_wr_addr = e1_state.tail;|syn/formal/cbtm_desc_store.sby|second"
   "wheel_tail_forward|rtl/cbtm_wheel.sv|assign tail_before = (last_commit && last_commit_slot == stage2_slot)|assign tail_before = (1'b0 && last_commit_slot == stage2_slot)|syn/formal/cbtm_wheel.sby|bmc"
   "wheel_head_overwrite|rtl/cbtm_wheel.sv|.wr_en  (commit && !commit_occupied),|.wr_en  (commit),|syn/formal/cbtm_wheel.sby|bmc"
   "wheel_scan_early|rtl/cbtm_wheel_scan.sv|budget_value[BIT_W-1:0] > BIT_W'(unsigned'(i))|budget_value[BIT_W-1:0] >= BIT_W'(unsigned'(i))|syn/formal/cbtm_wheel.sby|bmc"
