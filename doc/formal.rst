@@ -201,10 +201,10 @@ descriptors), and k-induction was not tried, since the linked lists need
 strengthening invariants that the harness does not state. Each bounded step
 past 12 costs several times the one before, and step 13 alone ran for more
 than two minutes. The 13 cycles include reset and the two-cycle init sweep,
-which leaves about nine cycles of traffic. That reaches the direct hand-over
-of a freed descriptor to a waiting enqueue (the planted fault below on that
-path is caught), but it does not reach the recycle RAM of the free list after
-it wraps.
+which leaves about nine cycles of traffic. It does not reach the recycle RAM
+of the free list after it wraps. The planted fault on the direct hand-over
+of a freed descriptor to a waiting enqueue is not caught either (see
+below).
 
 The wheel proof is bounded as well, and no unbounded engine was tried on it.
 With ``smtbmc`` (yices, bitwuzla) and ``btor`` (btormc) the steps came slower
@@ -278,7 +278,8 @@ also run in the Verilator testbench, where the concurrent checker must fire.
      - ap_first_data
    * - ``cbtm_desc_free`` keeps a descriptor it also hands over directly
      - desc_store bmc
-     - ap_alloc_unlinked, ap_conserve
+     - not caught: the task passed with the fault (``make formal-faults``
+       on ``9ef0be0`` and on the second-link change)
    * - ``cbtm_desc_store`` pop stage 1 drops its same-queue forward
      - desc_store bmc
      - ap_free_head, ap_free_linked, ap_rsp_last

@@ -181,8 +181,9 @@ Not built yet
   feedback loop between two of its packets, so a lone fast queue of small
   frames is capped by the 16-cycle turnaround (design review R2, second
   review S2). The plan is in ``doc/architecture.rst`` and has been reviewed
-  once (rows U1 to U5 of ``doc/design_review.rst``). The descriptor store's
-  release and read requests and the queue state table's run feedbacks,
+  three times (rows U1 to U5, R11, R12 and W1 to W4 of
+  ``doc/design_review.rst``). The descriptor store's release and read
+  requests with the second link, and the queue state table's run feedbacks,
   resume op, run seed writes and scrub skip are built and unit-tested, and
   so are the chain step (``cbtm_run_chain``), the slot ranking
   (``cbtm_run_rank``) and the slot's descriptor ring (``cbtm_run_ring``).
@@ -511,6 +512,12 @@ Verification
   feedbacks.
 - Descriptor store proofs are bounded at 13 cycles and never reach the wrap
   of the free-list RAM. The queue state table has no formal proof.
+- The planted fault ``free_direct_kept`` of ``make formal-faults`` is not
+  caught: task ``bmc`` passes with it, on ``9ef0be0`` as well, so the
+  direct hand-over of a freed descriptor is not reached within 13 cycles.
+- The second link of a read is checked only where the reader's count
+  behind is at or below the true count, as the bench and the proof assume.
+  No test drives a reader that counts too many.
 - The wheel proof is bounded at 20 cycles with 128 slots per level, where no
   entry that came through a cascade can leave, so FIFO order across cascades
   is not proved. It assumes the one-entry rule, holds reset for the first
