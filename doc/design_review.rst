@@ -492,6 +492,17 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        caps one run at about 107.5 Gb/s with 64-byte frames. That is open.
      - ``make synth-unit UNIT=cbtm_run_chain``, ``run_chain``,
        ``run_rank``, ``run_ring``
+   * - L11
+     - The group bench finds a group commit still pending 395 cycles after
+       its group's last lookup closed, in the overload phase (seed 1, and
+       seed 8), against its bound of 32 cycles.
+     - low
+     - The bench was at fault. It counted the commits pending at the record
+       and at the read, so it missed the 63 commits recorded after group 0
+       that the round robin switched ahead of it, because group 0 was in a
+       return pass in the one cycle the first switch was selected. The bench
+       now counts every group with a commit pending during the wait.
+     - ``group``, ``group_seeds``
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

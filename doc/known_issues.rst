@@ -71,22 +71,6 @@ Failing tests
        arm the timer itself. It also fails without the fast-offer hold and
        with the projection's total output kept. The cause has not been
        found.
-   * - ``group``, ``group_seeds``
-     - The group limiter unit bench fails with its default seed and with
-       seed 8, each with one error in the overload phase: GROUP_STATUS of
-       group 0 still reads pending 395 cycles after its commit (seed 1,
-       cycle 116,957; seed 8, cycle 116,714), 458 and 397 cycles after the
-       group's last lookup closed, against the bench's 32 cycles. It shows
-       only with the bench whose dispatch stand-in takes *S_g*, *E_g* and
-       the full flag from the first lookup under a new group generation
-       together with the return side that lets a departure arm the group
-       timer. Each of the two alone passes. Whether the RTL or the bench is
-       at fault has not been decided. By reading, not traced, a commit
-       switch also waits while its group is in a return pass, and under
-       overload group 0 may be in passes back to back. The other seeds pass,
-       among them seed 4 (the fast-path offer is now held until taken) and
-       seed 9 (the stand-in no longer lowers *E_g*).
-
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``

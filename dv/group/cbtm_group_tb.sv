@@ -207,7 +207,8 @@ module cbtm_group_tb;
   int zero_from[NUM_GROUPS];
   int last_zero[NUM_GROUPS];  // last cycle with no lookup of the group outstanding
   int pending_seen[NUM_GROUPS];  // last cycle at which the limiter was seen holding a commit
-  int waiting_at_record[NUM_GROUPS];  // commits pending when the group's commit was recorded
+  int waiting_groups[NUM_GROUPS];  // groups with a commit pending at some time since the group's commit was recorded
+  bit waited_with[NUM_GROUPS][NUM_GROUPS];
   int commits_applied = 0;
 
   // group state kept by the dispatch stand-in
@@ -477,7 +478,8 @@ module cbtm_group_tb;
       gen_active[g] = '0;
       pending[g] = 1'b0;
       record_edge[g] = -1_000_000;
-      waiting_at_record[g] = 0;
+      waiting_groups[g] = 0;
+      waited_with[g] = '{default: 1'b0};
       applied_edge[g] = -1_000_000;
       zero_since_record[g] = 1'b1;
       outstanding[g] = 0;
@@ -1202,12 +1204,12 @@ module cbtm_group_tb;
         g = cfg.group_commit.group;
         if (!pending[g]) begin
           zero_since_record[g] = outstanding[g] == 0;
+          waiting_groups[g] = 0;
+          waited_with[g] = '{default: 1'b0};
         end
         pending[g] = 1'b1;
         cfg_new[g] = cfg.group_commit.cfg;
         record_edge[g] = cycle;
-        waiting_at_record[g] = 0;
-        for (int k = 0; k < NUM_GROUPS; k++) waiting_at_record[g] += pending[k];
         trace(g, $sformatf("commit enable %0b sustain %0h burst %0d, outstanding %0d",
                            cfg.group_commit.cfg.enable, cfg.group_commit.cfg.sustain,
                            cfg.group_commit.cfg.burst, outstanding[g]));
@@ -1236,6 +1238,17 @@ module cbtm_group_tb;
       end
 
       // GROUP BOOKKEEPING
+      // The commit unit serves every ready group once per round, so a commit
+      // may wait behind every commit recorded after it as well as before it.
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (!pending[g]) continue;
+        for (int k = 0; k < NUM_GROUPS; k++) begin
+          if (pending[k] && !waited_with[g][k]) begin
+            waited_with[g][k] = 1'b1;
+            waiting_groups[g]++;
+          end
+        end
+      end
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (outstanding[g] == 0) begin
           zero_since_record[g] = 1'b1;
@@ -1547,7 +1560,7 @@ module cbtm_group_tb;
           int bound;
           waiting_commits = 0;
           for (int k = 0; k < NUM_GROUPS; k++) waiting_commits += pending[k];
-          if (waiting_at_record[r.group] > waiting_commits) waiting_commits = waiting_at_record[r.group];
+          if (waiting_groups[r.group] > waiting_commits) waiting_commits = waiting_groups[r.group];
           bound = waiting_commits > 1 ? APPLY_BOUND + APPLY_PER_COMMIT * NUM_GROUPS : APPLY_BOUND;
           r.must_applied = pending[r.group] && zero_from[r.group] >= 0 &&
               cycle - zero_from[r.group] > bound && cycle - record_edge[r.group] > bound;

@@ -131,8 +131,8 @@ unit-tested, and so are three units of the run slots (the chain step, the
 320 MHz. The rest of the run slots is not built and nothing of the runs is
 connected at the top, so no run starts. The full list of open items,
 including the parking throughput cases that miss their targets, a group
-commit that the group bench finds waiting too long under overload, and a
-charge assertion of the group checker that fires in `top_r7_wheel_level1`,
+commit that takes effect only once its group's picks stop, and a charge
+assertion of the group checker that fires in `top_r7_wheel_level1`,
 is in `doc/known_issues.rst`.
 
 ## Measured results
