@@ -1332,8 +1332,10 @@ A pending group with a zero count that is neither in the return pipeline
 nor under a scrub visit is switched, and then put on the request set. The
 search takes such groups in round-robin order from the one after the last
 switched, so a group whose commits follow each other closely cannot hold
-back the others. A commit recorded during its own group's switch keeps the
-group pending for another switch.
+back the others. A group that stays ready is switched after at most one
+switch of every other pending group, and the specification's commit bound
+allows 8 cycles for each. A commit recorded during its own group's switch
+keeps the group pending for another switch.
 
 The switch reads the old state and contract and writes the converted state
 five cycles later. The raised *E_g* is registered before the write, so the

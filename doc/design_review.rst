@@ -404,14 +404,18 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        group's entries park, so a busy group stalls its own traffic, and no
        bound on the wait is stated.
      - medium
-     - State a bound in the specification and keep the group sending at its
-       contract across the commit. Not built, and no bound is stated yet. A
-       switch that does not wait for the picks in flight needs the
-       generation of each command's lookup on dispatch's departure update
-       and return, so that writes of commands looked up before the switch
-       can be told apart.
-     - ``top_group_commit_traffic`` (up to 132 cycles to apply, 85.17 % of
-       the contracts across the enabling commit, fails and is listed)
+     - The specification bounds the switch from the later of the record
+       and the group going quiet (32 cycles, 8 more for every other pending
+       group commit), which the RTL meets. No bound is given from the write,
+       and the group is not kept at its contract across the commit. A switch
+       that does not wait for the picks in flight needs the generation of
+       each command's lookup on dispatch's departure update and return, so
+       that writes of commands looked up before the switch can be told
+       apart. Not built.
+     - ``group``, ``group_seeds``, ``top_group_commit_traffic`` (bound met
+       with 6 cycles, but up to 130 cycles from the write to the first
+       command under the new generation and 86.02 % of the contracts across
+       the enabling commit, fails and is listed)
    * - L3
      - The admission and return copies of the group state are read without
        forwarding and can miss one write.

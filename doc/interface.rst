@@ -524,6 +524,17 @@ nonconforming.
   ``GROUP_STATUS`` (0x0224, [0] ``PENDING``, [15:8] contract generation)
   reads it as pending. A commit that disables a group sends its parked
   entries to their heaps in list order.
+- A pending group commit is applied within 32 cycles from the later of its
+  record and the start of a stretch in which no command of its group is
+  picked (a command counts from its pick to its departure update or its
+  return to the limiter), provided the stretch lasts. Every other group with
+  a commit pending in that time can add 8 cycles, because commits are
+  switched one at a time in turn. The switch writes in a cycle without a
+  departure update, so the bound also needs departure updates to leave a
+  free cycle in every 8 cycles. How soon a group goes quiet depends on its
+  traffic. Every command of the group picked after the record goes back to
+  its parked list, and a stop or a stalled ``TREADY`` holds a presented
+  command, so no bound is given from the ``GROUP_COMMIT`` write itself.
 
 Same-queue runs
 ~~~~~~~~~~~~~~~

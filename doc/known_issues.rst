@@ -31,20 +31,23 @@ Failing tests
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_group_commit_traffic``
-     - The specification states no bound within which a group commit takes
-       effect. A commit is switched only when no pick of its group is in
-       flight, and while it waits the group's commands go back to their
-       parked list at the load. Five of the six commits of the test take 52
-       to 58 cycles from the write handshake to the first command under the
-       new generation and deliver 99.22 % or more of their contracts. The
-       commit that enables the group after a disable takes 132 cycles and
-       delivers 85.17 % (99 % required). While the group is disabled its
-       entries go straight to their heaps, so more of them are picked and
-       bounced before no pick is in flight (by reasoning, not traced). A switch
-       that does not wait needs the generation of each command's lookup on
-       the departure update and the return of dispatch, so that the limiter
-       can give new lookups the new contract at once and tell the writes of
-       older commands apart. That is not built, so no bound is stated.
+     - Every switch meets the specification's commit bound (6 cycles at
+       most from the record and the group going quiet, against 32), but no
+       bound is given from the write, and two commits miss the 99 % share.
+       A commit is recorded 30 cycles after its write handshake and switched
+       only once no command of its group is picked, and while it waits the
+       group's commands go back to their parked lists. The commit that
+       enables the group after a disable waits 79 cycles after its record
+       for the group to go quiet, its first command under the new generation
+       comes 130 cycles after the write, and the group delivers 86.02 % of
+       its contracts across it. While the group is disabled its entries go
+       straight to their heaps, so more of them are picked and bounced first
+       (by reasoning, not traced). The disabling commit delivers 98.96 %, the
+       other four 99.56 % or more. A switch that does not wait needs the
+       generation of each command's lookup on the departure update and the
+       return of dispatch, so that the limiter can give new lookups the new
+       contract at once and tell the writes of older commands apart. That is
+       not built.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps),
@@ -261,13 +264,15 @@ Design
 - A returned head whose charge changed at its send, because a commit of its
   group came after its admission, ends its walk, and the group needs a new
   pass for the next head. This costs one pass per list after such a commit.
-- A commit switch of a group waits while the scrubber visits that group,
-  and a visit that must write waits for a cycle without a departure or
-  commit write, so under back-to-back departures of other groups the commit
-  can wait as long as the visit. No test bounds this.
+- A commit switch writes in a cycle without a departure update, and waits
+  while the scrubber visits its group, whose write also waits for such a
+  cycle. The specification's commit bound therefore assumes that departure
+  updates leave a free cycle in every 8 cycles, and no test checks whether
+  its traffic meets that condition or runs longer trains of departures.
 - A commit switch is cancelled and retried when a pick of its group arrives
   during its five-cycle window, so a group that keeps being picked delays
-  its commit until its picks stop. No test bounds this.
+  its commit until its picks stop. The specification bounds the switch only
+  from the group going quiet, and gives no bound from the write.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
   within the lookahead once the output freed. A bounce waits while the
@@ -457,9 +462,8 @@ Verification
 - The ``group`` unit bench infers parking from bounds of the projected
   eligible time and does not judge entries near the bounds. Its return bound
   is checked only for groups with τ = 0, its order, pause and pending checks
-  allow 16 cycles of wait at the limiter output, and its commit apply bound
-  (32 cycles, or 32 + 8 · ``NUM_GROUPS`` with several commits waiting) is the
-  bench's own choice, because the specification gives none.
+  allow 16 cycles of wait at the limiter output, and it checks the commit
+  bound without checking the condition on free departure cycles.
 - The model allows a parked entry one order window (102 cycles) to return,
   because the specification gives no figure. EDD among entries of a group
   that is not open (every over-rate group and every group below 6.72 Gb/s)

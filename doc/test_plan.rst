@@ -431,10 +431,10 @@ checked through bounds and some not at all:
   order, pause and pending checks allow it 16 cycles.
 - The charge of an entry sent within 8 cycles of a commit may follow either
   contract.
-- No bound is specified for applying a commit. The bench requires 32 cycles
-  after the later of the commit and the group going quiet for a lone commit,
-  and 32 + 8 · ``NUM_GROUPS`` when several wait at the commit or at the
-  ``GROUP_STATUS`` read.
+- The commit bound of the specification is checked at ``GROUP_STATUS``
+  reads: 32 cycles after the later of the commit and the group going quiet,
+  and 8 more for every other group whose commit was pending at some time
+  from the commit to the read.
 - Timer arming, the return request set and the single read of a head in the
   return pipeline (P1) are seen only through their effect on ``to_sched``.
 - A lookup may report full whenever ⌈\ *S_g*\ ⌉ + τ is behind ``now``. It
@@ -619,9 +619,12 @@ Top-level tests
        switch, the share used by the parking tests. The contracts stay below
        the 36 Gb/s of 64-byte frames that one group can return today (see
        ``top_park_r2``). The model checks each stamp and the policer each
-       departure. 37,200 cycles. The specification states no bound within
-       which a group commit takes effect, so the test fails on that alone
-       (listed in ``dv/known_failures.txt``)
+       departure. Every switch must also meet the commit bound of the
+       specification, counted from the later of the record and the group
+       going quiet, with the group's commands followed inside the design
+       from pick to departure update or return. 37,200 cycles. The commits
+       that disable and enable the group miss the 99 % (listed in
+       ``dv/known_failures.txt``)
    * - ``top_turnaround``
      - default
      - normal-path turnaround, 16 cycles or fewer

@@ -23,9 +23,9 @@ module cbtm_group_tb;
   localparam int CONTRACT_SLACK = 8;
   localparam int OUTPUT_SLACK = 16;  // an entry taken from its list may still wait this long at the output
   localparam int PASS_BOUND = 64;
-  // No bound is specified for applying a commit. A lone commit must apply
-  // within APPLY_BOUND cycles of its group going quiet, and one among several
-  // within APPLY_PER_COMMIT cycles more per group, as they may apply one at a time.
+  // Commit bound of doc/interface.rst, "Group parking": a lone commit applies
+  // within APPLY_BOUND cycles of its record and its group going quiet, and
+  // every other commit pending in that time adds APPLY_PER_COMMIT cycles.
   localparam int APPLY_BOUND = 32;
   localparam int APPLY_PER_COMMIT = 8;
   localparam int STATUS_TIMEOUT = 64;
@@ -1561,7 +1561,7 @@ module cbtm_group_tb;
           waiting_commits = 0;
           for (int k = 0; k < NUM_GROUPS; k++) waiting_commits += pending[k];
           if (waiting_groups[r.group] > waiting_commits) waiting_commits = waiting_groups[r.group];
-          bound = waiting_commits > 1 ? APPLY_BOUND + APPLY_PER_COMMIT * NUM_GROUPS : APPLY_BOUND;
+          bound = APPLY_BOUND + APPLY_PER_COMMIT * (waiting_commits - 1);
           r.must_applied = pending[r.group] && zero_from[r.group] >= 0 &&
               cycle - zero_from[r.group] > bound && cycle - record_edge[r.group] > bound;
         end

@@ -446,9 +446,12 @@ endtask
 // one up to the switch point and the new one after it (the line rate while
 // disabled), and GROUP_STATUS must show the commit applied. The model checks
 // every stamp and the policer every departure.
-// The specification states no bound for a group commit to take effect, so
-// GROUP_COMMIT_BOUND is zero and the test fails on that.
-localparam int GROUP_COMMIT_BOUND = 0;
+// Each commit must also meet the bound of doc/interface.rst, "Group parking",
+// counted from the later of its record and the start of the stretch in which
+// no command of the group is picked. The group's commands are followed inside
+// the design, from the pick to the departure update or the return. No bound
+// is specified from the write handshake, which is measured only.
+localparam int GROUP_COMMIT_BOUND = 32;
 localparam int COMMIT_GROUP = 9;
 localparam int COMMIT_FIRST_QUEUE = 120;
 localparam int COMMIT_QUEUES = 64;
@@ -466,6 +469,44 @@ typedef struct {
 
 bit group_commit_on = 0;
 group_departure_t commit_log[$];
+
+// COMMIT BOUND
+int commit_flight = 0;  // commands of the group between pick and departure update or return
+longint unsigned commit_quiet_from = 0;
+longint unsigned commit_record_cycle = 0;
+longint unsigned commit_apply_cycle = 0;
+longint unsigned commit_apply_from = 0;  // later of the record and the start of the quiet stretch
+int commit_worst_quiet = -1;
+
+function automatic void group_commit_cycle();
+  longint unsigned from;
+  if (!rst_n) begin
+    commit_flight = 0;
+    commit_quiet_from = cycle;
+    return;
+  end
+  if (group_commit_on && dut.u_group.applied_valid && int'(dut.u_group.applied_group) == COMMIT_GROUP) begin
+    from = commit_record_cycle > commit_quiet_from ? commit_record_cycle : commit_quiet_from;
+    commit_apply_cycle = cycle;
+    commit_apply_from = from;
+    if (commit_flight != 0)
+      tb_error($sformatf("group_commit: commit of group %0d applied with %0d of its commands picked", COMMIT_GROUP,
+                         commit_flight));
+    if (int'(cycle - from) > commit_worst_quiet) commit_worst_quiet = int'(cycle - from);
+    if (cycle - from > GROUP_COMMIT_BOUND)
+      tb_error($sformatf("group_commit: commit applied %0d cycles after its record and the group going quiet, bound %0d",
+                         cycle - from, GROUP_COMMIT_BOUND));
+  end
+  if (dut.cfg.group_commit_valid && dut.cfg.group_commit_ready && int'(dut.cfg.group_commit.group) == COMMIT_GROUP)
+    commit_record_cycle = cycle;
+  if (dut.grp.check_valid && int'(dut.grp.check_group) == COMMIT_GROUP) commit_flight++;
+  if (dut.grp.upd_valid && int'(dut.grp.upd_group) == COMMIT_GROUP) commit_flight--;
+  if (dut.returned.valid && dut.returned.ready && int'(dut.returned.data.item.entry.group) == COMMIT_GROUP)
+    commit_flight--;
+  if (group_commit_on && commit_flight < 0)
+    tb_error("group_commit: more departures and returns of the group than picks");
+  if (commit_flight != 0) commit_quiet_from = cycle + 1;
+endfunction
 
 function automatic void review_departed(int wire_bytes, logic [47:0] dep_time);
   group_departure_t d;
@@ -523,11 +564,11 @@ task automatic group_commit_step(int step, longint unsigned sustain, bit enable,
   switch_cycle = group_gen_change_cycle[COMMIT_GROUP];
   if (int'(switch_cycle - issued) > worst_apply) worst_apply = int'(switch_cycle - issued);
   if (int'(status_cycle - responded) > worst_status) worst_status = int'(status_cycle - responded);
-  $display("INFO %s: write handshake in cycle %0d, response %0d, first command under generation %0d in cycle %0d, GROUP_STATUS applied by cycle %0d",
-           what, issued, responded, group_gen_last[COMMIT_GROUP], switch_cycle, status_cycle);
-  if (GROUP_COMMIT_BOUND > 0 && switch_cycle - issued > GROUP_COMMIT_BOUND)
-    tb_error($sformatf("%s: commit applied %0d cycles after its write, bound %0d", what, switch_cycle - issued,
-                       GROUP_COMMIT_BOUND));
+  $display("INFO %s: write handshake in cycle %0d, recorded %0d, recorded and group quiet from %0d, applied %0d, response %0d, first command under generation %0d in cycle %0d, GROUP_STATUS applied by cycle %0d",
+           what, issued, commit_record_cycle, commit_apply_from, commit_apply_cycle, responded,
+           group_gen_last[COMMIT_GROUP], switch_cycle, status_cycle);
+  if (commit_apply_cycle < commit_record_cycle)
+    tb_error($sformatf("%s: GROUP_STATUS shows the commit applied and the limiter applied none since the record", what));
 
   // delivered rate before the commit and from the commit to a window after the switch
   wait_cycles(COMMIT_WINDOW + 100);
@@ -579,8 +620,9 @@ task automatic test_group_commit_traffic();
   group_commit_on = 0;
   $display("MEASURE group_commit_apply worst %0d cycles from the write handshake to the first command under the new generation, GROUP_STATUS applied %0d cycles after the write response",
            worst_apply, worst_status);
-  if (GROUP_COMMIT_BOUND == 0)
-    tb_error("group_commit: doc/interface.rst states no bound within which a group commit takes effect under traffic");
+  $display("MEASURE group_commit_bound worst %0d cycles from the record and the group going quiet to the switch, bound %0d",
+           commit_worst_quiet, GROUP_COMMIT_BOUND);
+  if (commit_worst_quiet < 0) tb_error("group_commit: no commit of the group seen applied");
   wait_cycles(200);
   end_of_test();
 endtask
@@ -592,6 +634,7 @@ endfunction
 
 function automatic void review_cycle();
   access_cycle();
+  group_commit_cycle();
   group_sample_enqueued();
 endfunction
 
