@@ -404,14 +404,18 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        group's entries park, so a busy group stalls its own traffic, and no
        bound on the wait is stated.
      - medium
-     - State a bound in the specification and keep the group sending at its
-       contract across the commit. Not built, and no bound is stated yet. A
-       switch that does not wait for the picks in flight needs the
-       generation of each command's lookup on dispatch's departure update
-       and return, so that writes of commands looked up before the switch
-       can be told apart.
-     - ``top_group_commit_traffic`` (up to 132 cycles to apply, 85.17 % of
-       the contracts across the enabling commit, fails and is listed)
+     - The specification bounds the switch from the later of the record
+       and the group going quiet (32 cycles, 8 more for every other pending
+       group commit), which the RTL meets. No bound is given from the write,
+       and the group is not kept at its contract across the commit. A switch
+       that does not wait for the picks in flight needs the generation of
+       each command's lookup on dispatch's departure update and return, so
+       that writes of commands looked up before the switch can be told
+       apart. Not built.
+     - ``group``, ``group_seeds``, ``top_group_commit_traffic`` (bound met
+       with 6 cycles, but up to 130 cycles from the write to the first
+       command under the new generation and 86.02 % of the contracts across
+       the enabling commit, fails and is listed)
    * - L3
      - The admission and return copies of the group state are read without
        forwarding and can miss one write.
@@ -508,6 +512,17 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - case "parked list behind an entry that may wait in the wheel" of
        ``top_model_selftest``, and ``top_park_s3`` (no order error, its
        utilization still fails)
+   * - L12
+     - The group bench finds a group commit still pending 395 cycles after
+       its group's last lookup closed, in the overload phase (seed 1, and
+       seed 8), against its bound of 32 cycles.
+     - low
+     - The bench was at fault. It counted the commits pending at the record
+       and at the read, so it missed the 63 commits recorded after group 0
+       that the round robin switched ahead of it, because group 0 was in a
+       return pass in the one cycle the first switch was selected. The bench
+       now counts every group with a commit pending during the wait.
+     - ``group``, ``group_seeds``
 
 Group limiter faults found by the directed cases
 ------------------------------------------------
