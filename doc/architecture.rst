@@ -1383,8 +1383,8 @@ Checkers
 ``cbtm_group_checker`` keeps a shadow of the parked queues and list lengths
 and asserts that no queue is parked twice or returned without being parked,
 that a list's non-empty bit matches its length after every change, that no
-class owes a negative charge at the admission reader, and that a group never
-has two timers. It also asserts that a commit is switched only with no pick
+class owes a negative charge in a read of the admission reader made after
+the init sweep, and that a group never has two timers. It also asserts that a commit is switched only with no pick
 of its group in flight and none in the switch cycle. ``cbtm_location_checker``
 follows every queue through the wheel, the group limiter, the parked lists,
 the heaps and dispatch, and counts a claim of the early lane as the entry's

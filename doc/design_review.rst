@@ -540,3 +540,15 @@ the top-level random tests, and each row names the case that shows it.
      - low
      - Not built. Listed in ``doc/known_issues.rst``.
      - none
+   * - P4
+     - The group checker's charge assertion fired in the first cycle after
+       the init sweep (``top_r7_wheel_level1``, seed 79, group 511). In the
+       sweep's last cycle admission read the sums of the merge register's
+       group, which was the last group, cleared in that cycle, so the read
+       returned the words from before the sweep. Nothing takes that read.
+       The timer commits only changed the merge register's power-up value.
+     - low
+     - The checker judges only the sums of reads made after the sweep. The
+       RTL is unchanged.
+     - directed case "sweep read of the merge register's group" of
+       ``group``, ``top_r7_wheel_level1``

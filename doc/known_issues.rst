@@ -58,19 +58,6 @@ Failing tests
        reach 100 %. The projection lets a group hold at most *R* of charges
        in the heaps and in dispatch, also while its bucket has burst room, so
        a group that falls behind its quarter of the link cannot catch up.
-   * - ``top_r7_wheel_level1``
-     - The group checker's charge assertion fires early in the run (seed 79,
-       default build, "class 0 charge below zero" at 1,630,000 ps): the
-       charge sums read for one group show more retired than added in
-       class 0. The test passed before the group parking work merged (the
-       charges added at the send decisions in two banks, the return walk,
-       the early admission lane and the timer changes). It passes on the
-       RTL of ``23ef972``, before the return side took over every timer,
-       and fails in the same way on ``46f487a``, where the return side arms
-       every timer, admission asks for a pass instead and a departure can
-       arm the timer itself. It also fails without the fast-offer hold and
-       with the projection's total output kept. The cause has not been
-       found.
    * - ``group``, ``group_seeds``
      - The group limiter unit bench fails with its default seed and with
        seed 8, each with one error in the overload phase: GROUP_STATUS of

@@ -348,7 +348,10 @@ Unit tests
        replaced, and a disable drains the parked entries in list order.
        Every lookup is answered three cycles after its check with the
        expected fields, and ``group_commit_ready`` stays high after the init
-       sweep. Reset in traffic, and returns per cycle
+       sweep. A reset that leaves the merge register on the last group, whose
+       charge words hold one tick more retired than added, must pass the
+       group checker (admission reads that group in the sweep's last cycle).
+       Reset in traffic, and returns per cycle
        with every group over its rate (printed, not judged)
    * - ``group_seeds``
      - the ``group`` bench with seeds 2 to 11, one log per seed
@@ -2028,8 +2031,8 @@ An 8-core run of this scheme was made later on a clean clone with an empty
 HOME (commit ``7c0f47f``, all 8 cores, one full-size synthesis process at
 nice 10 beside it). It took 1,883 s in all, 1,287 s of it in ``make test``
 with the mutants and the proofs beside, so it meets the 35-minute aim on
-this machine. It failed on one test, ``top_r7_wheel_level1``, which is
-now listed in ``dv/known_failures.txt``, and every other test ended as
+this machine. It failed on one test, ``top_r7_wheel_level1``, through a
+fault of the group checker that has since been fixed, and every other test ended as
 expected (76 passed, 18 listed failures). The earlier runs below are kept
 for comparison. They overlapped, so
 each shared the memory and the caches of the machine with the other.

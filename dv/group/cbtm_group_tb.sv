@@ -2373,6 +2373,68 @@ module cbtm_group_tb;
     drain("after reset", 5000);
   endtask
 
+  // Admission reads the charge sums of the merge register's group in every
+  // cycle, also in the last cycle of the init sweep, when that group may be
+  // the last one, which the sweep clears in the same cycle. The read then
+  // returns the words from before the sweep, and nothing may take them as
+  // charges. The merge register keeps the group of the last direct offer
+  // across the reset, and the RAM words of the last group are set to
+  // contents that a power-up can leave: one tick more retired than added in
+  // every class.
+`ifndef GROUP_MODEL
+  event power_up_words;
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_power_up
+    always @(power_up_words) begin
+      u_group.u_added.g_bank[c].u_own.mem[NUM_GROUPS-1] = '0;
+      u_group.u_added.g_bank[c].u_first.mem[NUM_GROUPS-1] = '0;
+      u_group.u_added.g_bank[c].u_second.mem[NUM_GROUPS-1] = '0;
+      u_group.u_readded.g_bank[c].u_own.mem[NUM_GROUPS-1] = '0;
+      u_group.u_readded.g_bank[c].u_first.mem[NUM_GROUPS-1] = '0;
+      u_group.u_readded.g_bank[c].u_second.mem[NUM_GROUPS-1] = '0;
+      u_group.u_retired.g_bank[c].u_own.mem[NUM_GROUPS-1] = 1;
+      u_group.u_retired.g_bank[c].u_first.mem[NUM_GROUPS-1] = 1;
+      u_group.u_retired.g_bank[c].u_second.mem[NUM_GROUPS-1] = 1;
+    end
+  end
+`endif
+
+  task automatic phase_sweep_read();
+    int q;
+    int start;
+    bit seen;
+    set_map_default();
+    q = NUM_GROUPS - 1;
+    start = cycle;
+    inject(q, cycle);
+    while (leave_cycle[q] < start && cycle - start < 100) @(posedge clk);
+    drain("sweep read", 2000);
+    if (direct.data.group != group_t'(NUM_GROUPS - 1))
+      fail($sformatf("sweep read: the last direct offer is of group %0d", direct.data.group));
+`ifndef GROUP_MODEL
+    ->power_up_words;
+`endif
+    fork
+      do_reset(4);
+      begin
+        seen = 1'b0;
+        @(posedge rst_n);
+        while (!cfg.group_init_done) begin
+          @(negedge clk);
+`ifndef GROUP_MODEL
+          if (!u_group.init_done && u_group.init_group == group_t'(NUM_GROUPS - 1))
+            seen = u_group.admit_rd_group == group_t'(NUM_GROUPS - 1);
+`else
+          seen = 1'b1;
+`endif
+        end
+      end
+    join
+    resets_done++;
+    if (!seen) fail("sweep read: admission did not read the last group in the last cycle of the sweep");
+    repeat (20) @(posedge clk);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2415,6 +2477,8 @@ module cbtm_group_tb;
     phase_stale_return(1'b1);
     $display("cycle %0d: return after a burst", cycle);
     phase_burst_return();
+    $display("cycle %0d: sweep read of the merge register's group", cycle);
+    phase_sweep_read();
 
     $display(
         "SUMMARY cycles %0d admitted %0d to_sched %0d departures %0d bounces %0d paused returns %0d lookups %0d status reads %0d commits applied %0d longest eligible wait %0d",

@@ -136,8 +136,14 @@ module cbtm_group_checker
     end
   end
 
+  // The sums shown in the first cycle after the sweep were read in its last
+  // cycle, when the group read may be the one being cleared, whose RAM word
+  // is still the one from before the sweep. Nothing takes that read, so only
+  // the reads made after the sweep are checked.
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_charge
-    assert property (@(posedge clk) disable iff (!rst_n) init_done |-> !owed[c][SUM_W-1])
+    assert property (@(posedge clk) disable iff (!rst_n) init_done && $past(
+        init_done
+    ) |-> !owed[c][SUM_W-1])
     else $error("class %0d charge below zero", c);
   end
 

@@ -130,10 +130,9 @@ unit-tested, and so are three units of the run slots (the chain step, the
 16-way slot ranking and the descriptor ring), which close timing alone at
 320 MHz. The rest of the run slots is not built and nothing of the runs is
 connected at the top, so no run starts. The full list of open items,
-including the parking throughput cases that miss their targets, a group
-commit that the group bench finds waiting too long under overload, and a
-charge assertion of the group checker that fires in `top_r7_wheel_level1`,
-is in `doc/known_issues.rst`.
+including the parking throughput cases that miss their targets and a group
+commit that the group bench finds waiting too long under overload, is in
+`doc/known_issues.rst`.
 
 ## Measured results
 
