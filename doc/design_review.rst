@@ -546,7 +546,8 @@ the top-level random tests, and each row names the case that shows it.
        sweep's last cycle admission read the sums of the merge register's
        group, which was the last group, cleared in that cycle, so the read
        returned the words from before the sweep. Nothing takes that read.
-       The timer commits only changed the merge register's power-up value.
+       The timer commits changed the simulator's power-up values, which
+       moved the group read in that cycle from 196 (``23ef972``) to 511.
      - low
      - The checker judges only the sums of reads made after the sweep. The
        RTL is unchanged.

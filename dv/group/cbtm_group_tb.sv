@@ -2411,9 +2411,12 @@ module cbtm_group_tb;
     drain("sweep read", 2000);
     if (direct.data.group != group_t'(NUM_GROUPS - 1))
       fail($sformatf("sweep read: the last direct offer is of group %0d", direct.data.group));
-`ifndef GROUP_MODEL
+    // The behavioural limiter has no charge RAMs and no bound checker, so
+    // around it this case is a plain reset.
+`ifdef GROUP_MODEL
+    do_reset(4);
+`else
     ->power_up_words;
-`endif
     fork
       do_reset(4);
       begin
@@ -2421,17 +2424,14 @@ module cbtm_group_tb;
         @(posedge rst_n);
         while (!cfg.group_init_done) begin
           @(negedge clk);
-`ifndef GROUP_MODEL
           if (!u_group.init_done && u_group.init_group == group_t'(NUM_GROUPS - 1))
             seen = u_group.admit_rd_group == group_t'(NUM_GROUPS - 1);
-`else
-          seen = 1'b1;
-`endif
         end
       end
     join
-    resets_done++;
     if (!seen) fail("sweep read: admission did not read the last group in the last cycle of the sweep");
+`endif
+    resets_done++;
     repeat (20) @(posedge clk);
   endtask
 
