@@ -540,7 +540,7 @@ the top-level random tests, and each row names the case that shows it.
      - Severity
      - Fix
      - Covered by
-   * - P1
+   * - D1
      - A group timer armed from the projection (*E_p* − *R*, charges
        included) cannot move earlier, so a departure that retires a large
        charge of a group with burst room leaves the parked head waiting for
@@ -555,7 +555,7 @@ the top-level random tests, and each row names the case that shows it.
        asks. Admission arms no timer and asks for a pass instead.
      - directed case "return after a burst" of ``group`` (18 cycles against
        a bound of 576), ``top_random_default`` (seed 53), ``group_seeds``
-   * - P2
+   * - D2
      - An entry parked just after a departure, on a projection read before
        it, leaves no return request when a timer is armed, and a parked head
        of a group whose *E_g* is behind ``now`` with only its own charge
@@ -564,13 +564,26 @@ the top-level random tests, and each row names the case that shows it.
      - A departure that would have asked is kept for eight cycles and asks
        when the group gets a parked entry, and bounce retires always ask.
      - ``top_random_rejects``, ``group_seeds``
-   * - P3
+   * - D3
      - While a tight timer (armed from the charges) is set, a departure that
        moves the projection earlier without bringing it within *R* leaves the
        heads up to *R* (32 cycles) late. Found by reasoning.
      - low
      - Not built. Listed in ``doc/known_issues.rst``.
      - none
+   * - D4
+     - The group checker's charge assertion fired in the first cycle after
+       the init sweep (``top_r7_wheel_level1``, seed 79, group 511). In the
+       sweep's last cycle admission read the sums of the merge register's
+       group, which was the last group, cleared in that cycle, so the read
+       returned the words from before the sweep. Nothing takes that read.
+       The timer commits changed the simulator's power-up values, which
+       moved the group read in that cycle from 196 (``23ef972``) to 511.
+     - low
+     - The checker judges only the sums of reads made after the sweep. The
+       RTL is unchanged.
+     - directed case "sweep read of the merge register's group" of
+       ``group``, ``top_r7_wheel_level1``
 
 Review of the run plan and the group limiter as landed
 ------------------------------------------------------
