@@ -430,6 +430,7 @@ module cbtm_dispatch_tb;
     bit           pick;  // offered to dispatch when it leaves
     bit           bounce;
     int           since;  // cycle in which the limiter took it
+    bit           judged;  // its group was enabled when the limiter took it
     command_t     cmd;
   } held_t;
 
@@ -477,6 +478,139 @@ module cbtm_dispatch_tb;
     end
     return ahead > longint'(cfg.global_cfg.release_lead);
   endfunction
+
+  // PROJECTION AT THE SEND
+  // E_g and the full flag as the limiter holds them, written at the departure
+  // update (with the retire of its charge), the commit and the scrub, unlike
+  // the model's state, which moves at the handshake.
+  time_t seen_eligible[NUM_GROUPS];
+  bit    seen_full    [NUM_GROUPS];
+
+  initial begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      seen_eligible[g] = groups[g].eligible;
+      seen_full[g]     = groups[g].full;
+    end
+  end
+
+  function automatic void see_state(int g, time_t eligible, bit full);
+    seen_eligible[g] = eligible;
+    seen_full[g]     = full;
+  endfunction
+
+  // E_p - (now + R) of an entry of group g and class c, from the state of
+  // this cycle and the charges of the sends that have left the limiter
+  function automatic longint send_excess(int g, int c);
+    longint ahead;
+    ahead = seen_full[g] ? 0 : view(seen_eligible[g], tm.now);
+    if (ahead < 0) ahead = 0;
+    for (int k = 0; k <= c; k++) begin
+      if (!tm.class_paused[k]) ahead += owed[g][k];
+    end
+    return ahead - longint'(cfg.global_cfg.release_lead);
+  endfunction
+
+  // A send may be decided on the state of any cycle of the entry's stay. A
+  // send that left before that cycle was decided before it, and so was every
+  // send of the same group and class that left ahead of the entry and came
+  // in before it, because a list sends in order. The lowest excess over the
+  // stay, each with the charges of those sends that left after its cycle,
+  // therefore bounds the one the decision saw. Each (g, c) keeps its samples
+  // as a rising trail, because a sample followed by a lower one can never
+  // give the lowest bound.
+  typedef struct {
+    int     at;
+    longint excess;
+  } sample_t;
+
+  typedef struct {
+    int     at;
+    int     since;
+    longint charge;
+  } sent_t;
+
+  sample_t excess_trail[NUM_GROUPS * NUM_CLASSES][$];
+  sent_t   list_sent   [NUM_GROUPS * NUM_CLASSES][$];
+  int      sends_checked = 0;
+  longint  send_excess_max = -64'sd1 << 62;
+  longint  phase_excess_max;  // the same since the start of a phase
+
+  always @(negedge clk) begin
+    if (rst_n && cfg.group_init_done) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (groups[g].enable) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            int l;
+            longint x;
+            l = g * NUM_CLASSES + c;
+            x = send_excess(g, c);
+            while (excess_trail[l].size() != 0 && excess_trail[l][$].excess >= x) begin
+              void'(excess_trail[l].pop_back());
+            end
+            excess_trail[l].push_back('{at: cycle, excess: x});
+          end
+        end
+      end
+    end
+  end
+
+  // Samples and sends older than every held entry are dropped
+  always @(negedge clk) begin
+    if (cycle % 1024 == 0) begin
+      int oldest;
+      oldest = cycle;
+      foreach (held[q]) if (held[q].since < oldest) oldest = held[q].since;
+      for (int l = 0; l < NUM_GROUPS * NUM_CLASSES; l++) begin
+        while (excess_trail[l].size() > 1 && excess_trail[l][0].at < oldest) begin
+          void'(excess_trail[l].pop_front());
+        end
+        while (list_sent[l].size() != 0 && list_sent[l][0].at < oldest) begin
+          void'(list_sent[l].pop_front());
+        end
+      end
+    end
+  end
+
+  // The sample is taken in the read cycle of a decision, whose offset of
+  // E_g the limiter forms with now one cycle later.
+  localparam longint SEND_MARGIN = TICKS_PER_CYCLE;
+
+  task automatic check_send(int q, held_t h);
+    int l;
+    bit found;
+    longint lowest;
+    l = int'(h.item.entry.group) * NUM_CLASSES + int'(h.item.entry.cls);
+    found = 1'b0;
+    foreach (excess_trail[l][i]) begin
+      if (excess_trail[l][i].at >= h.since) begin
+        longint bound;
+        bound = excess_trail[l][i].excess;
+        foreach (list_sent[l][k]) begin
+          if (list_sent[l][k].at >= excess_trail[l][i].at && list_sent[l][k].since < h.since) begin
+            bound += list_sent[l][k].charge;
+          end
+        end
+        if (!found || bound < lowest) lowest = bound;
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("queue %0d sent with no projection sample since cycle %0d", q, h.since));
+    end else begin
+      sends_checked++;
+      if (lowest > send_excess_max) send_excess_max = lowest;
+      if (lowest > phase_excess_max) phase_excess_max = lowest;
+      if (lowest > SEND_MARGIN) begin
+        string how;
+        how = h.bounce ? "bounced" : h.pick ? "new pick" : "new entry";
+        fail($sformatf("queue %0d of group %0d class %0d sent to its heap (%s since cycle %0d) with E_p - now at least %0d ticks at its decision, R %0d",
+                       q, h.item.entry.group, h.item.entry.cls,
+                       how, h.since, lowest + longint'(cfg.global_cfg.release_lead),
+                       cfg.global_cfg.release_lead));
+      end
+    end
+    list_sent[l].push_back('{at: cycle, since: h.since, charge: longint'(h.item.charge)});
+  endtask
 
   initial begin
     direct.valid   = 1'b0;
@@ -559,6 +693,7 @@ module cbtm_dispatch_tb;
     h.fast = fast;
     h.bounce = 1'b0;
     h.since = cycle;
+    h.judged = groups[int'(e.group)].enable;
     h.pick = feed_cmd.exists(q);
     if (h.pick) begin
       h.cmd = feed_cmd[q];
@@ -607,6 +742,9 @@ module cbtm_dispatch_tb;
             fast_delays++;
           end
           if (q == fast_queue) fast_queue = -1;
+          if (!h.fast && h.judged && groups[int'(h.item.entry.group)].enable) begin
+            check_send(q, h);
+          end
           if (!h.fast) owed[int'(h.item.entry.group)][int'(h.item.entry.cls)] += longint'(h.item.charge);
           if (h.item.desc.valid) begin
             reoffers.push_back('{h.item.entry, h.item.desc.rsp, h.item.tie, h.item.charge, 1'b1,
@@ -643,6 +781,7 @@ module cbtm_dispatch_tb;
           h.pick = 1'b0;
           h.bounce = returned_group.data.bounce;
           h.since = cycle;
+          h.judged = groups[int'(h.item.entry.group)].enable;
           if (!h.fast) begin
             parked_in++;
             retire_charge(int'(h.item.entry.group), int'(h.item.entry.cls), h.item.charge);
@@ -994,6 +1133,7 @@ module cbtm_dispatch_tb;
           group_write_t x;
           x = expect_write.pop_front();
           retire_charge(int'(grp.upd_group), int'(grp.upd_class), grp.upd_charge);
+          if (x.enable) see_state(x.group, x.eligible, 1'b0);
           if (int'(grp.upd_group) != x.group || grp.upd_class != x.cls
               || grp.upd_charge != x.charge) begin
             fail($sformatf("departure update group %0d class %0d charge %0h, expected %0d %0d %0h",
@@ -1302,6 +1442,7 @@ module cbtm_dispatch_tb;
           groups[g].s_point  = s_expect;
           groups[g].eligible = e_expect;
           groups[g].full     = full_expect;
+          see_state(g, e_expect, full_expect);
           scrub_checked++;
         end
       end
@@ -1396,6 +1537,7 @@ module cbtm_dispatch_tb;
       groups[g].limit = limit;
       groups[g].enable = enable;
       groups[g].gen = groups[g].gen + 1'b1;
+      see_state(g, e_new, groups[g].full);
       contract_history[g].push_back('{applied: cycle, sustain: sustain, enable: enable});
     end
   endtask
@@ -1548,6 +1690,7 @@ module cbtm_dispatch_tb;
       groups[6].s_point = longint'(far_ahead) << 16;
       groups[6].eligible = far_ahead;
       groups[6].full = 1'b1;
+      see_state(6, far_ahead, 1'b1);
     end
     for (int i = 0; i < 4; i++) add_pick(20, 1, 6, 500, 0);
     drain(20000);
@@ -1745,6 +1888,43 @@ module cbtm_dispatch_tb;
       if (edge_hits != 1) fail("wire end never landed exactly on the window edge");
     end
 
+    // Walk against its own charges
+    // A command of group 1 is held at the stalled output, so a commit of the
+    // group stays pending while 16 entries of class 0 park behind it. When
+    // the output frees, the commit is applied and return passes send the
+    // heads. Each head is charged 44,800 ticks, more than the group's
+    // departures retire in the cycles between two heads, so the projection
+    // reaches R before the list is empty, and each head must be decided with
+    // the charges of the heads sent before it.
+    begin
+      int checked_before;
+      int start;
+      checked_before = sends_checked;
+      phase_excess_max = -64'sd1 << 62;
+      ready_percent = 0;
+      pick_gap_percent = 0;
+      feed_limiter = 1'b1;
+      add_pick(300, 0, 1, 680, 0);
+      start = cycle;
+      while (!disp.tvalid && cycle - start < 2000) @(posedge clk);
+      if (!disp.tvalid) fail("walk against its charges: holding command not presented");
+      fork
+        commit_group(1, 64 << 16, 64 << 16, 20000, 1'b1);
+      join_none
+      repeat (8) @(posedge clk);
+      for (int i = 0; i < 16; i++) add_pick(301 + i, 0, 1, 680, 0);
+      repeat (60) @(posedge clk);
+      if (!commit_waiting[1]) fail("walk against its charges: commit applied before the output freed");
+      ready_percent = 100;
+      wait fork;
+      feed_limiter = 1'b0;
+      drain(20000);
+      $display("walk against its charges: %0d sends checked, highest excess %0d ticks",
+               sends_checked - checked_before, phase_excess_max);
+      if (sends_checked - checked_before < 17) fail("walk against its charges: sends missing");
+      if (phase_excess_max < -64'sd44800) fail("walk against its charges: R never came within a charge");
+    end
+
     // Entries pass the group limiter unchanged, first back to back, then with gaps
     for (int pass = 0; pass < 2; pass++) begin
       int merged_before;
@@ -1790,6 +1970,9 @@ module cbtm_dispatch_tb;
       fail("command RAM paths not exercised");
     end
     $display("%0d departures, time wrapped: %0b", departures, tm.now < START);
+    $display("sends of enabled groups checked against R: %0d, highest excess %0d ticks",
+             sends_checked, send_excess_max);
+    if (sends_checked < 100) fail("too few sends of enabled groups checked against R");
     if (errors != 0) begin
       $fatal(1, "FAIL: dispatch, %0d errors", errors);
     end
