@@ -523,6 +523,22 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        return pass in the one cycle the first switch was selected. The bench
        now counts every group with a commit pending during the wait.
      - ``group``, ``group_seeds``
+   * - L13
+     - A trace of the dispatch bench showed an entry sent to its heap with
+       its projection beyond *R* (cycle 37,633, queue 1,186 of group 1,
+       180,288 ticks against *R* = 160,000). A charge then entered the
+       charge sums only when its entry was inserted into the scheduler, and
+       the return pass that sent queue 1,186 read the sums before the head
+       sent six cycles ahead of it was inserted, so its decision missed that
+       head's charge.
+     - high
+     - None needed. Since the charge forwarding merged, a charge is added at
+       its send decision and the projection forwards the sends decided after
+       its read (row L3). The present RTL sends no entry beyond *R* in the
+       dispatch bench with seeds 1 to 11.
+     - ``dispatch`` (check of every send of an enabled group against *R*,
+       and the directed walk after a held commit, which fail on the RTL of
+       the trace)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

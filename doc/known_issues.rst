@@ -238,11 +238,6 @@ Design
   timer set from the charges, starts a return pass, and most of them fail.
   Under heavy parking these passes take return pipeline slots from passes
   that would send. Not measured on its own.
-- Tracing the dispatch bench with the group limiter of the main line shows
-  an entry sent to its heap with its projection beyond *R* (cycle 37,633,
-  queue 1,186 of group 1, 180,288 ticks against *R* = 160,000), which the
-  group parking rule of the specification forbids. The group bench reports
-  the same kind of send (row ``group`` above).
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
@@ -338,6 +333,11 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- The ``dispatch`` check of sends against *R* cannot see the decision
+  cycle, so it takes the lowest projection over the entry's stay. A parked
+  entry whose stay had room and whose list sent nothing ahead of it is
+  judged by that room, and a late decision beyond *R* of such an entry
+  passes unseen. Found by reasoning.
 - The first phase of ``top_latency_group`` sends 60 packets one at a time
   with lengths up to 9,216 bytes through a group of 100 Gb/s with a
   2,000-byte burst, 150 to 250 cycles apart, which is faster than the group

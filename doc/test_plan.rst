@@ -314,7 +314,13 @@ Unit tests
        floor, group recurrence, group commits under traffic (S4), one group
        at line rate with 64-byte frames (R2), and bounced commands that
        reach the scheduler again charged under the contract in force at
-       their send
+       their send. No entry of an enabled group reaches the scheduler
+       while a lower bound of the *E_p* its decision saw lies more than one
+       cycle of ticks beyond ``now`` + *R*. The bound is the lowest excess
+       over the entry's stay, each taken with *E_g* as of the departure
+       updates and with the charges of the entries of its list that left
+       ahead of it. A directed walk after a held commit sends 16 heads of
+       one group whose charges reach *R* before the list is empty
    * - ``group``
      - group limiter alone in the reduced build, with stand-ins for the
        scheduler (random TREADY), dispatch (pick-time lookups, departure
