@@ -534,8 +534,8 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - high
      - None needed. Since the charge forwarding merged, a charge is added at
        its send decision and the projection forwards the sends decided after
-       its read (row L3). The present RTL sends no entry beyond *R* in the
-       dispatch bench with seeds 1 to 11.
+       its read (row L3). On the present RTL the dispatch bench finds no
+       send beyond *R* with seeds 1 to 11.
      - ``dispatch`` (check of every send of an enabled group against *R*,
        and the directed walk after a held commit, which fail on the RTL of
        the trace)
