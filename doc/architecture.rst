@@ -1384,7 +1384,16 @@ Checkers
 and asserts that no queue is parked twice or returned without being parked,
 that a list's non-empty bit matches its length after every change, that no
 class owes a negative charge at the admission reader, and that a group never
-has two timers. It also asserts that a commit is switched only with no pick
+has two timers. It keeps its own charge sums per group and class from the
+send broadcasts and the retires, and checks them against the admission
+reader in every cycle. It follows every queue from its arrival to its heap
+insert, and checks that the last entry of a group and class to reach the
+port carries all the charge still decided for it, that lists give up their
+entries in stamp order from the head, that every charged send of admission
+(merge ops) and of the return side had *E_p* − ``now`` within *R* on the
+state of its read, and that a group within *R* with parked entries starts a
+pass at least every 2 · ``NUM_GROUPS`` + 64 cycles, not counting cycles in
+which its timer is due and still in the wheel. It also asserts that a commit is switched only with no pick
 of its group in flight and none in the switch cycle. ``cbtm_location_checker``
 follows every queue through the wheel, the group limiter, the parked lists,
 the heaps and dispatch, and counts a claim of the early lane as the entry's

@@ -1,8 +1,8 @@
 Formal verification
 ===================
 
-We prove the shared stream primitives, the descriptor store and the timing
-wheel at small sizes with SymbiYosys. The harnesses and task files are in
+We prove the shared stream primitives, the descriptor store, the timing
+wheel and the group limiter at small sizes with SymbiYosys. The harnesses and task files are in
 ``syn/formal/``, and ``make formal`` runs every task and fails unless each one
 ends in PASS. An undecided, timed-out or erroring task fails the target. The
 whole target took 172 seconds on a shared eight-core machine, 150 of them in
@@ -48,6 +48,62 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   an entry that is alone in the wheel must leave within 12 cycles of the
   first cycle in which its slot end is at or behind ``now`` + *R*, counted
   from the cycle after its insert.
+
+- ``cbtm_group_formal`` wraps ``cbtm_group`` with two groups, two classes
+  and two queues. Entries are offered on the direct and released ports, each
+  held until taken, and a queue is offered only while it has no entry
+  anywhere. A free dispatch picks an entry from its heap with a group lookup
+  and, from the second cycle after the pick, departs it with a state update
+  that carries its class and charge, or gives it back to its heap or as a
+  bounce. The heap insert port is never low two cycles in a row. The group
+  timer wheel is cut out of the limiter by the task script
+  (``cutpoint``). Its insert ready is never low two cycles in a row, and it
+  releases a timer only once the timer's fine slot ends within ``now`` +
+  *R*, and at the latest ``TIMER_BOUND`` cycles after that. Commits choose
+  one of four rates (8 to 300.5 ticks per byte) and a burst of 0 or 1,500
+  bytes, with the derived τ and debt limit, and wire lengths are 64, 333,
+  1,024 or 1,518 bytes, so charges run from 512 to 456,159 ticks against
+  *R* = 20,000. A departure sets *E_g* to one of four offsets from ``now``
+  (−10,000 to 60,000 ticks) and never behind an *E_g* that is still ahead.
+  The pause mask and ``GROUP_STATUS`` reads are free. The early lane is
+  not driven.
+
+  The harness follows every queue through the limiter, its heap and
+  dispatch. It keeps per group and class the charges that the two send
+  broadcasts decided, the charges that left with departures and bounces
+  (the amount the entry carried), and the decided charges that have not yet
+  reached the port. It checks the following:
+
+  - Charges. The sums that the admission reader shows for a group equal
+    the decided less the retired charges, and never go below zero. A bounce
+    retires the charge its entry carried. The decided charges of a group
+    and class that are not yet at the port are zero whenever none of its
+    entries is in the limiter, so every entry reaches its heap with exactly
+    the charge that was added for it. Every entry at the port is one that
+    arrived, with its group, class and wire length, and a paused pick comes
+    back with its charge.
+  - List order. Each list is a run of stamps from its head to its tail. An
+    append takes the tail stamp and a bounce push the stamp below the head,
+    and a removal must take the head stamp of the list of its own group and
+    class. A queue is parked only once, only while it is in the limiter, is
+    pushed exactly when it bounced, and never reaches its heap while parked.
+  - Projection. At every charged send, *E_p* − ``now`` is at most *R*,
+    computed from the harness's own sums with *E_g*, the full flag and the
+    retired charges as they stood at the end of the cycle before the read,
+    ``now`` of the cycle after it and every send decided before the
+    decision. Admission reads five cycles before it decides, and a return
+    pass at its take, whose reading a walk step keeps. As in the admission
+    checker, a decision within six cycles of a change of the pause mask is
+    not checked.
+  - Return pass. While an enabled group without a pending commit has a
+    parked entry in an unpaused class whose *E_p* − ``now`` is at most *R*,
+    a pass of the group starts at least once every ``PASS_BOUND`` (12)
+    cycles, with a timer wheel that releases within ``TIMER_BOUND`` (2)
+    cycles.
+
+The group harness is built with ``CBTM_FORMAL`` and ``CBTM_FORMAL_GROUP``,
+which gives the formal size two classes instead of four. ``now`` steps by
+5,000 ticks from the same fixed start as in the wheel harness.
 
 The descriptor store is built with ``CBTM_FORMAL``, a size block in
 ``rtl/cbtm_pkg.sv`` with 2 queues, 2 groups, 4 classes and 4 descriptors. Only
@@ -179,6 +235,34 @@ All results were measured by ``make formal``.
      - abc bmc3
      - 20 cycles
      - pass
+   * - Group charge sums at the admission reader equal the decided less
+       the retired charges and are never negative, every entry reaches its
+       heap with the charge added for it, a bounce retires its carried charge
+     - cbtm_group
+     - CBTM_FORMAL, two classes
+     - abc bmc3
+     - 16 cycles
+     - pass
+   * - Parked lists give up their entries from the head in stamp order,
+       each queue is parked once and only on its own list, pushed exactly
+       when it bounced, and never sent while parked
+     - cbtm_group
+     - CBTM_FORMAL, two classes
+     - abc bmc3
+     - 16 cycles
+     - pass
+   * - No charged send with *E_p* − ``now`` beyond *R*
+     - cbtm_group
+     - CBTM_FORMAL, two classes
+     - abc bmc3
+     - 16 cycles
+     - pass, not reached (below)
+   * - A group within *R* with parked entries starts a pass every 12 cycles
+     - cbtm_group
+     - CBTM_FORMAL, two classes
+     - abc bmc3
+     - 16 cycles
+     - pass, not reached (below)
 
 The descriptor store proof is bounded. abc pdr did not close within 400
 seconds on an earlier, larger setting of the harness (4 queues, 8
@@ -213,6 +297,28 @@ trace shows 13 cycles. An entry that is lost alone exceeds the bound at step
 19, so it is inside the depth, but an entry lost behind another one is not
 (see the planted faults).
 
+The group limiter proof is bounded at 16 cycles. Each step past 13 cost
+about one and a half to two times the one before, and step 17 alone ran for
+220 seconds on the loaded machine, so a deeper bound does not fit the time
+limit of the CI engines. In trial runs smtbmc with bitwuzla needed more than
+a minute to reach step 6, and yices was as slow in cover mode, so abc bmc3
+is used. No unbounded engine was tried. The init sweep ends in cycle 3 and a
+group commit needs about six cycles from its record to its switch, so a
+group is first enabled near cycle 10. A one-off run that asserted the
+negation of each event of interest (abc bmc3 with ``-a``, not part of the
+target) reached the first park, an append behind a pending commit, at step
+10, a bounce retire and a paused pick going back to its heap at step 11, and
+two entries in one list at step 12, and abc then crashed at step 15. By
+reasoning, a charged admission send can fall in the last step at the
+earliest, and a removal from a list, a return send, a timer and the
+departure of a charged entry all fall after it. Within the bound the charge
+and list checks therefore see parking, pushes, bounces and the fast path
+with zero charges, and the projection and return-pass checks see nothing.
+The group timer wheel is cut, so the proof holds for any wheel that keeps
+the release rule above. Each property has a concurrent form in the
+simulation checker (below), which runs in every test that builds the group
+limiter.
+
 Concurrent forms
 ----------------
 
@@ -228,6 +334,18 @@ contents and their timing also exist as concurrent SVA in
 ``cbtm_desc_store_checker``, which runs in the unit tests against the same
 shadow module as the harness. The tracked-descriptor property has no
 concurrent form yet.
+
+For the group limiter, ``cbtm_group_checker`` holds the four properties
+as concurrent SVA with its own charge sums and queue shadow, fed from the
+limiter's ports and its send, retire, park and return events. Two things
+differ from the harness. The charges retired by departures are taken from
+the update port, because the checker does not follow a pick through
+dispatch, and early ops are left to the projection check of
+``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
+cycles, because every group can wait its turn in the round-robin with a full
+return FIFO, and cycles in which the group's timer is due but still in the
+wheel are not counted. The checker runs in the ``group`` unit bench and in
+every top-level test.
 
 For the wheel, ``cbtm_wheel_checker`` already holds the one-entry rule, the
 release of a node that is in the wheel, and the early-release rules for the
@@ -320,4 +438,12 @@ Not covered
 - At the ``CBTM_FORMAL`` size a queue holds at most 4 descriptors, so the
   saturation of ``more`` at 31 is left to the unit test.
 - Reset in mid-traffic is exercised for the stream primitives only. The
-  descriptor store and wheel harnesses hold reset for the first cycle alone.
+  descriptor store, wheel and group harnesses hold reset for the first cycle
+  alone.
+- The group proof is bounded at 16 cycles, within which no list removal,
+  return send, timer or charged departure can happen, so the projection and
+  return-pass properties and the removal half of the list order are not
+  proved at any depth. The group harness does not drive the early lane,
+  holds *R* fixed, assumes that a departure never moves *E_g* back while it
+  is ahead of ``now``, and does not check a decision within six cycles of a
+  change of the pause mask.

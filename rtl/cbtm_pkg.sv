@@ -5,7 +5,11 @@ package cbtm_pkg;
 `ifdef CBTM_FORMAL
   localparam int NUM_QUEUES = 2;
   localparam int NUM_GROUPS = 2;
+`ifdef CBTM_FORMAL_GROUP
+  localparam int NUM_CLASSES = 2;  // group limiter harness
+`else
   localparam int NUM_CLASSES = 4;
+`endif
   localparam int NUM_DESCRIPTORS = 4;
 `elsif CBTM_REDUCED
   localparam int NUM_QUEUES = 256;
