@@ -2,11 +2,14 @@ Formal verification
 ===================
 
 We prove the shared stream primitives, the descriptor store, the timing
-wheel and the group limiter at small sizes with SymbiYosys. The harnesses and task files are in
-``syn/formal/``, and ``make formal`` runs every task and fails unless each one
-ends in PASS. An undecided, timed-out or erroring task fails the target. The
-whole target took 172 seconds on a shared eight-core machine, 150 of them in
-the wheel task.
+wheel and the group limiter at small sizes with SymbiYosys. The harnesses
+and task files are in ``syn/formal/``, and ``make formal`` runs every task
+and fails unless each one ends in PASS. An undecided, timed-out or erroring
+task fails the target. The whole target took 172 seconds on a shared
+eight-core machine, 150 of them in the wheel task, before the two group
+tasks were added. The group tasks took 418 and 553 seconds of wall-clock
+time on their own (below), and the whole target has not been timed with
+them.
 
 Harnesses
 ---------
@@ -53,7 +56,7 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   and two queues. Entries are offered on the direct and released ports, each
   held until taken, and a queue is offered only while it has no entry
   anywhere. A free dispatch picks an entry from its heap with a group lookup
-  and, from the second cycle after the pick, departs it with a state update
+  and, from the third cycle after the pick, departs it with a state update
   that carries its class and charge, or gives it back to its heap or as a
   bounce. The heap insert port is never low two cycles in a row. The group
   timer wheel is cut out of the limiter by the task script
@@ -99,11 +102,19 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     parked entry in an unpaused class whose *E_p* − ``now`` is at most *R*,
     a pass of the group starts at least once every ``PASS_BOUND`` (12)
     cycles, with a timer wheel that releases within ``TIMER_BOUND`` (2)
-    cycles.
+    cycles. The wheel itself is held to 12 cycles for a lone entry, so with
+    it the bound would be about ten cycles longer.
 
 The group harness is built with ``CBTM_FORMAL`` and ``CBTM_FORMAL_GROUP``,
 which gives the formal size two classes instead of four. ``now`` steps by
-5,000 ticks from the same fixed start as in the wheel harness.
+5,000 ticks from the same fixed start as in the wheel harness. The task
+``bmc`` starts from reset as the chip does, with every group disabled until
+a commit enables it. The task ``enabled`` sets the parameters
+``INIT_ENABLE`` and ``INIT_SUSTAIN`` of ``cbtm_group``, so that the init
+sweep writes an enabled contract of 20.25 ticks per byte with τ = 0 into
+every group. The default of both is the disabled contract of the product,
+and no other build sets them. This saves the seven cycles of a commit
+switch at the start, which the bound cannot spare.
 
 The descriptor store is built with ``CBTM_FORMAL``, a size block in
 ``rtl/cbtm_pkg.sv`` with 2 queues, 2 groups, 4 classes and 4 descriptors. Only
@@ -239,7 +250,7 @@ All results were measured by ``make formal``.
        the retired charges and are never negative, every entry reaches its
        heap with the charge added for it, a bounce retires its carried charge
      - cbtm_group
-     - CBTM_FORMAL, two classes
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
      - abc bmc3
      - 16 cycles
      - pass
@@ -247,19 +258,19 @@ All results were measured by ``make formal``.
        each queue is parked once and only on its own list, pushed exactly
        when it bounced, and never sent while parked
      - cbtm_group
-     - CBTM_FORMAL, two classes
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
      - abc bmc3
      - 16 cycles
      - pass
    * - No charged send with *E_p* − ``now`` beyond *R*
      - cbtm_group
-     - CBTM_FORMAL, two classes
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
      - abc bmc3
      - 16 cycles
      - pass, not reached (below)
    * - A group within *R* with parked entries starts a pass every 12 cycles
      - cbtm_group
-     - CBTM_FORMAL, two classes
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
      - abc bmc3
      - 16 cycles
      - pass, not reached (below)
@@ -297,27 +308,57 @@ trace shows 13 cycles. An entry that is lost alone exceeds the bound at step
 19, so it is inside the depth, but an entry lost behind another one is not
 (see the planted faults).
 
-The group limiter proof is bounded at 16 cycles. Each step past 13 cost
-about one and a half to two times the one before, and step 17 alone ran for
-220 seconds on the loaded machine, so a deeper bound does not fit the time
-limit of the CI engines. In trial runs smtbmc with bitwuzla needed more than
-a minute to reach step 6, and yices was as slow in cover mode, so abc bmc3
-is used. No unbounded engine was tried. The init sweep ends in cycle 3 and a
-group commit needs about six cycles from its record to its switch, so a
-group is first enabled near cycle 10. A one-off run that asserted the
-negation of each event of interest (abc bmc3 with ``-a``, not part of the
-target) reached the first park, an append behind a pending commit, at step
-10, a bounce retire and a paused pick going back to its heap at step 11, and
-two entries in one list at step 12, and abc then crashed at step 15. By
-reasoning, a charged admission send can fall in the last step at the
-earliest, and a removal from a list, a return send, a timer and the
-departure of a charged entry all fall after it. Within the bound the charge
-and list checks therefore see parking, pushes, bounces and the fast path
-with zero charges, and the projection and return-pass checks see nothing.
-The group timer wheel is cut, so the proof holds for any wheel that keeps
-the release rule above. Each property has a concurrent form in the
-simulation checker (below), which runs in every test that builds the group
-limiter.
+The group limiter proofs are bounded at 16 cycles (cycles 0 to 15, reset in
+cycle 0). ``make formal-group`` took 175 seconds of process time for
+``bmc`` and 281 for ``enabled``, and 418 and 553 seconds of wall-clock time
+on the shared machine at a load average of about 17. Each step past 12
+cost about one and a half to two times the one before, and in a trial run
+step 17 alone took 220 seconds, so a deeper bound does not fit the time
+limit of the CI engines. smtbmc with bitwuzla needed more than a minute to
+reach step 6 and yices was as slow in cover mode, so abc bmc3 is used. No
+unbounded engine was tried.
+
+What the bound reaches was measured by one-off runs with all properties off
+and the negation of one event asserted (not part of the target):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``bmc``
+     - ``enabled``
+   * - first park (an append)
+     - cycle 9, behind a pending commit
+     - not measured
+   * - bounce retire, paused pick back to its heap
+     - cycle 10
+     - not measured
+   * - two entries in one list
+     - cycle 11
+     - not measured
+   * - charged admission send
+     - not within 16 cycles
+     - cycle 9
+   * - departure of a charged entry
+     - not measured
+     - cycle 14
+   * - return send, so a removal from a list
+     - not measured
+     - cycle 15
+   * - a group within *R* with parked entries and no pass for 4 cycles
+     - not measured
+     - cycle 15
+
+The first three were measured together in one run with ``abc bmc3 -a``,
+which then crashed in step 15. In ``bmc`` a group is first enabled near
+cycle 10, after the init sweep (to cycle 3) and the seven cycles of a commit
+switch. So ``bmc`` checks the charge and list rules on parking, pushes,
+bounces and the zero charges of the fast path, and ``enabled`` adds charged
+sends and their departures, the projection of admission sends, and the
+first removal and return send in the last cycle. The return-pass bound of 12
+cycles cannot be exceeded within 16 cycles in either task, so it is not
+proved. The group timer wheel is cut, so the proofs hold for any wheel that
+keeps the release rule above. No property failed.
 
 Concurrent forms
 ----------------
@@ -345,7 +386,12 @@ dispatch, and early ops are left to the projection check of
 cycles, because every group can wait its turn in the round-robin with a full
 return FIFO, and cycles in which the group's timer is due but still in the
 wheel are not counted. The checker runs in the ``group`` unit bench and in
-every top-level test.
+every top-level test. As a one-off by hand, a copy of the sources whose
+return side sends a head with the charge stored at admission instead of the
+one added at its send, a deliberate test bug, was run in the ``group``
+bench, and the checker stopped it at simulation time 19,901 on the new
+charge check (queue 103 sent with 150,000 ticks against less decided for
+its group and class).
 
 For the wheel, ``cbtm_wheel_checker`` already holds the one-entry rule, the
 release of a node that is in the wheel, and the early-release rules for the
@@ -410,10 +456,20 @@ also run in the Verilator testbench, where the concurrent checker must fire.
        scan waits a lap
      - wheel bmc
      - ap_progress
+   * - ``cbtm_group_charge`` adds one tick more than the charge at every add
+     - group bmc
+     - ap_bank_nonnegative
+   * - ``cbtm_group_admit`` reads and parks on the class 0 list of the group
+     - group bmc
+     - ap_park_list
 
 On the DEPTH 3 FIFO, abc pdr returns FAIL but the trace converter then stops
-with an error on the unreachable read port bits of the three-entry memory, so
-sby reports ERROR. ``make formal`` treats that as a failure as well.
+with an error on the unreachable read port bits of the three-entry memory,
+so sby reports ERROR. ``make formal`` treats that as a failure as well. The
+group task behaves the same way: abc bmc3 returns FAIL with the failing
+output and frame, and the witness converter then stops with an assertion
+error of its own (cause not found), so no trace is written. The failing
+assertion is found from the output number in ``model/design_aiger.ywa``.
 
 Not covered
 -----------
@@ -440,10 +496,10 @@ Not covered
 - Reset in mid-traffic is exercised for the stream primitives only. The
   descriptor store, wheel and group harnesses hold reset for the first cycle
   alone.
-- The group proof is bounded at 16 cycles, within which no list removal,
-  return send, timer or charged departure can happen, so the projection and
-  return-pass properties and the removal half of the list order are not
-  proved at any depth. The group harness does not drive the early lane,
-  holds *R* fixed, assumes that a departure never moves *E_g* back while it
-  is ahead of ``now``, and does not check a decision within six cycles of a
-  change of the pause mask.
+- The group proofs are bounded at 16 cycles. A list removal and a return send
+  are reached only in the last cycle of ``enabled``, and by reasoning no
+  timer can fire, so the removal order and the return-side projection are
+  checked on very few paths, and the return-pass bound is not proved. The
+  group harness does not drive the early lane, holds *R* fixed, assumes that
+  a departure never moves *E_g* back while it is ahead of ``now``, and does
+  not check a decision within six cycles of a change of the pause mask.

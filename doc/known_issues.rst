@@ -519,10 +519,11 @@ Verification
   (the release forward removed, every drained list ended at its head) are
   not caught within 20 cycles, and the payload check and progress bound have
   no concurrent form in the simulation checker.
-- The group limiter proof is bounded at 16 cycles, and no list removal,
-  return send, timer or charged departure fits in them, so the projection
-  rule, the return-pass bound and the removal order are checked only by the
-  simulation checker. The harness leaves the early lane idle and holds *R*.
+- The group limiter proofs are bounded at 16 cycles. A list removal and a
+  return send fall only in the last cycle, no group timer can fire, and the
+  return-pass bound cannot be exceeded within the bound, so it is checked
+  only by the simulation checker. The harness leaves the early lane idle
+  and holds *R*.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero.

@@ -1,7 +1,10 @@
 // Group limiter: group state and contracts, parking, returns, commits and scrubbing.
 module cbtm_group
   import cbtm_pkg::*;
-(
+#(
+    parameter logic      INIT_ENABLE  = 1'b0,  // the formal harness starts groups enabled
+    parameter interval_t INIT_SUSTAIN = '0
+) (
     input logic                clk,
     input logic                rst_n,
           cbtm_entry_if.sink   direct,
@@ -119,6 +122,9 @@ module cbtm_group
       contract_we       = 1'b1;
       contract_wr_group = init_group;
       contract_wr_data  = '0;
+      contract_wr_data.enable  = INIT_ENABLE;
+      contract_wr_data.sustain = INIT_SUSTAIN;
+      contract_wr_data.peak    = INIT_SUSTAIN;
     end else if (commit_write) begin
       state_we       = 1'b1;
       state_wr_group = commit_group;

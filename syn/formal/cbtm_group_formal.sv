@@ -3,6 +3,7 @@ module cbtm_group_formal
   import cbtm_pkg::*;
 #(
     parameter bit [3:0] CHECK = 4'b1111,  // charges, list order, projection, return pass
+    parameter bit ENABLED = 1'b0,  // groups start enabled at 20.25 ticks per byte
     parameter int PASS_BOUND = 12,  // cycles from a group coming within R to a return pass
     parameter int TIMER_BOUND = 2  // cycles from a timer's slot end within R to its release
 ) (
@@ -87,7 +88,10 @@ module cbtm_group_formal
   cbtm_cfg_if cfg ();
   cbtm_time_if tm ();
 
-  cbtm_group u_dut (
+  cbtm_group #(
+      .INIT_ENABLE (ENABLED),
+      .INIT_SUSTAIN(ENABLED ? INTERVAL_W'(40'h14_4000) : '0)
+  ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .direct    (direct),
@@ -296,7 +300,7 @@ module cbtm_group_formal
   assign emit_fresh = state[emit_queue] == Q_INSIDE;
 
   // DISPATCH
-  // A pick takes an entry from its heap with a group lookup. From the second
+  // A pick takes an entry from its heap with a group lookup. From the third
   // cycle after its pick, dispatch departs it with a group state update or
   // gives it back, to its heap or as a bounce to its parked list.
   logic   pick;
@@ -642,8 +646,9 @@ module cbtm_group_formal
 
   // PROPERTY 1: CHARGES
   // The admission reader shows in cycle r + 1 the sums of group g read in
-  // cycle r, with every add and retire taken up to cycle r - 1.
-  logic   [3:0] settled;
+  // cycle r, with every add and retire taken up to cycle r - 1. The sums are
+  // compared from the cycle after the init sweep.
+  logic         settled;
   group_t read_group_1;
   owed_t  expect_owed_1[NUM_CLASSES];
   logic   [SUM_W-1:0] bank_owed[NUM_CLASSES];
@@ -652,8 +657,8 @@ module cbtm_group_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled <= '0;
-    end else if (u_dut.init_done && settled != '1) begin
-      settled <= settled + 1'b1;
+    end else begin
+      settled <= u_dut.init_done;
     end
   end
 
@@ -680,7 +685,7 @@ module cbtm_group_formal
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_bank
     always_comb begin
-      if (CHECK[0] && rst_n && settled == '1) begin
+      if (CHECK[0] && rst_n && settled) begin
         ap_bank_sum : assert (bank_owed[c] == SUM_W'(expect_owed_1[c]));
         ap_bank_nonnegative : assert (!bank_owed[c][SUM_W-1]);
       end

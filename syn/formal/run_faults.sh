@@ -23,6 +23,8 @@ faults=(
   "wheel_head_overwrite|rtl/cbtm_wheel.sv|.wr_en  (commit && !commit_occupied),|.wr_en  (commit),|syn/formal/cbtm_wheel.sby|bmc"
   "wheel_scan_early|rtl/cbtm_wheel_scan.sv|budget_value[BIT_W-1:0] > BIT_W'(unsigned'(i))|budget_value[BIT_W-1:0] >= BIT_W'(unsigned'(i))|syn/formal/cbtm_wheel.sby|bmc"
   "wheel_late_ignored|rtl/cbtm_wheel.sv|assign stage0_late = stage0_offset[POINT_W-1];|assign stage0_late = 1'b0;|syn/formal/cbtm_wheel.sby|bmc"
+  "group_charge_extra|rtl/cbtm_group_charge.sv|sum_2        <= old_1 + SUM_W'(add_charge_1);|sum_2        <= old_1 + SUM_W'(add_charge_1) + 1'b1;|syn/formal/cbtm_group.sby|bmc"
+  "group_park_class_lost|rtl/cbtm_group_admit.sv|assign list_read_list  = {stage_op[3].item.entry.group, stage_op[3].item.entry.cls};|assign list_read_list  = {stage_op[3].item.entry.group, class_t'(0)};|syn/formal/cbtm_group.sby|bmc"
 )
 
 for entry in "${faults[@]}"; do
