@@ -7,7 +7,7 @@ and task files are in ``syn/formal/``, and ``make formal`` runs every task
 and fails unless each one ends in PASS. An undecided, timed-out or erroring
 task fails the target. The whole target took 172 seconds on a shared
 eight-core machine, 150 of them in the wheel task, before the two group
-tasks were added. The group tasks took 418 and 553 seconds of wall-clock
+tasks were added. The group tasks took 254 and 383 seconds of wall-clock
 time on their own (below), and the whole target has not been timed with
 them.
 
@@ -309,14 +309,15 @@ trace shows 13 cycles. An entry that is lost alone exceeds the bound at step
 (see the planted faults).
 
 The group limiter proofs are bounded at 16 cycles (cycles 0 to 15, reset in
-cycle 0). ``make formal-group`` took 175 seconds of process time for
-``bmc`` and 281 for ``enabled``, and 418 and 553 seconds of wall-clock time
-on the shared machine at a load average of about 17. Each step past 12
-cost about one and a half to two times the one before, and in a trial run
-step 17 alone took 220 seconds, so a deeper bound does not fit the time
-limit of the CI engines. smtbmc with bitwuzla needed more than a minute to
-reach step 6 and yices was as slow in cover mode, so abc bmc3 is used. No
-unbounded engine was tried.
+cycle 0). ``make formal-group`` ran both tasks side by side in 254 seconds
+(``bmc``) and 383 seconds (``enabled``) of wall-clock time on the shared
+machine at a load average of about 17. About 140 seconds of each went to
+building the model, mostly the AIGER conversion, and the abc bmc3 engines
+ran for 95 and 224 seconds. Each step past 12 cost about one and a half to
+two times the one before, and in a trial run step 17 alone took 220 seconds,
+so a deeper bound does not fit the time limit of the CI engines. smtbmc with
+bitwuzla needed more than a minute to reach step 6 and yices was as slow in
+cover mode, so abc bmc3 is used. No unbounded engine was tried.
 
 What the bound reaches was measured by one-off runs with all properties off
 and the negation of one event asserted (not part of the target):
