@@ -62,7 +62,7 @@ and how the tests are scheduled are described in `doc/test_plan.rst`.
 | `make lint` | Verilator `-Wall` and slang `-Weverything` on the default and reduced builds, with and without the bound checkers |
 | `make elab` | Yosys reads the whole design and fails on latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store, and a bounded check of the timing wheel (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store, and bounded checks of the timing wheel and the group limiter (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against the unit test named in its row (`doc/mutants.rst`) |
 | `make synth` | Yosys synthesis on ASAP7, one process per unit, class heap and group timer wheel, OpenSTA timing at 320 MHz and the cells of every layout block (outside CI) |
 | `make synth-unit UNIT=name` | one unit of `rtl/cbtm_units.f` synthesized and timed alone, with flop-driven inputs (outside CI) |
