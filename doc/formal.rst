@@ -1,12 +1,15 @@
 Formal verification
 ===================
 
-We prove the shared stream primitives, the descriptor store and the timing
-wheel at small sizes with SymbiYosys. The harnesses and task files are in
-``syn/formal/``, and ``make formal`` runs every task and fails unless each one
-ends in PASS. An undecided, timed-out or erroring task fails the target. The
-whole target took 172 seconds on a shared eight-core machine, 150 of them in
-the wheel task.
+We prove the shared stream primitives, the descriptor store, the timing
+wheel and the group limiter at small sizes with SymbiYosys. The harnesses
+and task files are in ``syn/formal/``, and ``make formal`` runs every task
+and fails unless each one ends in PASS. An undecided, timed-out or erroring
+task fails the target. The whole target took 172 seconds on a shared
+eight-core machine, 150 of them in the wheel task, before the two group
+tasks were added. The group tasks took 254 and 383 seconds of wall-clock
+time on their own (below), and the whole target has not been timed with
+them.
 
 Harnesses
 ---------
@@ -48,6 +51,70 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   an entry that is alone in the wheel must leave within 12 cycles of the
   first cycle in which its slot end is at or behind ``now`` + *R*, counted
   from the cycle after its insert.
+
+- ``cbtm_group_formal`` wraps ``cbtm_group`` with two groups, two classes
+  and two queues. Entries are offered on the direct and released ports, each
+  held until taken, and a queue is offered only while it has no entry
+  anywhere. A free dispatch picks an entry from its heap with a group lookup
+  and, from the third cycle after the pick, departs it with a state update
+  that carries its class and charge, or gives it back to its heap or as a
+  bounce. The heap insert port is never low two cycles in a row. The group
+  timer wheel is cut out of the limiter by the task script
+  (``cutpoint``). Its insert ready is never low two cycles in a row, and it
+  releases a timer only once the timer's fine slot ends within ``now`` +
+  *R*, and at the latest ``TIMER_BOUND`` cycles after that. Commits choose
+  one of four rates (8 to 300.5 ticks per byte) and a burst of 0 or 1,500
+  bytes, with the derived τ and debt limit, and wire lengths are 64, 333,
+  1,024 or 1,518 bytes, so charges run from 512 to 456,159 ticks against
+  *R* = 20,000. A departure sets *E_g* to one of four offsets from ``now``
+  (−10,000 to 60,000 ticks) and never behind an *E_g* that is still ahead.
+  The pause mask and ``GROUP_STATUS`` reads are free. The early lane is
+  not driven.
+
+  The harness follows every queue through the limiter, its heap and
+  dispatch. It keeps per group and class the charges that the two send
+  broadcasts decided, the charges that left with departures and bounces
+  (the amount the entry carried), and the decided charges that have not yet
+  reached the port. It checks the following:
+
+  - Charges. The sums that the admission reader shows for a group equal
+    the decided less the retired charges, and never go below zero. A bounce
+    retires the charge its entry carried. The decided charges of a group
+    and class that are not yet at the port are zero whenever none of its
+    entries is in the limiter, so every entry reaches its heap with exactly
+    the charge that was added for it. Every entry at the port is one that
+    arrived, with its group, class and wire length, and a paused pick comes
+    back with its charge.
+  - List order. Each list is a run of stamps from its head to its tail. An
+    append takes the tail stamp and a bounce push the stamp below the head,
+    and a removal must take the head stamp of the list of its own group and
+    class. A queue is parked only once, only while it is in the limiter, is
+    pushed exactly when it bounced, and never reaches its heap while parked.
+  - Projection. At every charged send, *E_p* − ``now`` is at most *R*,
+    computed from the harness's own sums with *E_g*, the full flag and the
+    retired charges as they stood at the end of the cycle before the read,
+    ``now`` of the cycle after it and every send decided before the
+    decision. Admission reads five cycles before it decides, and a return
+    pass at its take, whose reading a walk step keeps. As in the admission
+    checker, a decision within six cycles of a change of the pause mask is
+    not checked.
+  - Return pass. While an enabled group without a pending commit has a
+    parked entry in an unpaused class whose *E_p* − ``now`` is at most *R*,
+    a pass of the group starts at least once every ``PASS_BOUND`` (12)
+    cycles, with a timer wheel that releases within ``TIMER_BOUND`` (2)
+    cycles. The wheel itself is held to 12 cycles for a lone entry, so with
+    it the bound would be about ten cycles longer.
+
+The group harness is built with ``CBTM_FORMAL`` and ``CBTM_FORMAL_GROUP``,
+which gives the formal size two classes instead of four. ``now`` steps by
+5,000 ticks from the same fixed start as in the wheel harness. The task
+``bmc`` starts from reset as the chip does, with every group disabled until
+a commit enables it. The task ``enabled`` sets the parameters
+``INIT_ENABLE`` and ``INIT_SUSTAIN`` of ``cbtm_group``, so that the init
+sweep writes an enabled contract of 20.25 ticks per byte with τ = 0 into
+every group. The default of both is the disabled contract of the product,
+and no other build sets them. This saves the seven cycles of a commit
+switch at the start, which the bound cannot spare.
 
 The descriptor store is built with ``CBTM_FORMAL``, a size block in
 ``rtl/cbtm_pkg.sv`` with 2 queues, 2 groups, 4 classes and 4 descriptors. Only
@@ -189,6 +256,34 @@ All results were measured by ``make formal``.
      - abc bmc3
      - 20 cycles
      - pass
+   * - Group charge sums at the admission reader equal the decided less
+       the retired charges and are never negative, every entry reaches its
+       heap with the charge added for it, a bounce retires its carried charge
+     - cbtm_group
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
+     - abc bmc3
+     - 16 cycles
+     - pass
+   * - Parked lists give up their entries from the head in stamp order,
+       each queue is parked once and only on its own list, pushed exactly
+       when it bounced, and never sent while parked
+     - cbtm_group
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
+     - abc bmc3
+     - 16 cycles
+     - pass
+   * - No charged send with *E_p* − ``now`` beyond *R*
+     - cbtm_group
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
+     - abc bmc3
+     - 16 cycles
+     - pass, not reached (below)
+   * - A group within *R* with parked entries starts a pass every 12 cycles
+     - cbtm_group
+     - CBTM_FORMAL, two classes, tasks bmc and enabled
+     - abc bmc3
+     - 16 cycles
+     - pass, not reached (below)
 
 The descriptor store proof is bounded. Its properties run as two tasks of
 one harness, ``bmc`` and ``second`` (the second link, its valid bits and
@@ -228,6 +323,59 @@ trace shows 13 cycles. An entry that is lost alone exceeds the bound at step
 19, so it is inside the depth, but an entry lost behind another one is not
 (see the planted faults).
 
+The group limiter proofs are bounded at 16 cycles (cycles 0 to 15, reset in
+cycle 0). ``make formal-group`` ran both tasks side by side in 254 seconds
+(``bmc``) and 383 seconds (``enabled``) of wall-clock time on the shared
+machine at a load average of about 17. About 140 seconds of each went to
+building the model, mostly the AIGER conversion, and the abc bmc3 engines
+ran for 95 and 224 seconds. Each step past 12 cost about one and a half to
+two times the one before, and in a trial run step 17 alone took 220 seconds,
+so a deeper bound does not fit the time limit of the CI engines. smtbmc with
+bitwuzla needed more than a minute to reach step 6 and yices was as slow in
+cover mode, so abc bmc3 is used. No unbounded engine was tried.
+
+What the bound reaches was measured by one-off runs with all properties off
+and the negation of one event asserted (not part of the target):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - ``bmc``
+     - ``enabled``
+   * - first park (an append)
+     - cycle 9, behind a pending commit
+     - not measured
+   * - bounce retire, paused pick back to its heap
+     - cycle 10
+     - not measured
+   * - two entries in one list
+     - cycle 11
+     - not measured
+   * - charged admission send
+     - not within 16 cycles
+     - cycle 9
+   * - departure of a charged entry
+     - not measured
+     - cycle 14
+   * - return send, so a removal from a list
+     - not measured
+     - cycle 15
+   * - a group within *R* with parked entries and no pass for 4 cycles
+     - not measured
+     - cycle 15
+
+The first three were measured together in one run with ``abc bmc3 -a``,
+which then crashed in step 15. In ``bmc`` a group is first enabled near
+cycle 10, after the init sweep (to cycle 3) and the seven cycles of a commit
+switch. So ``bmc`` checks the charge and list rules on parking, pushes,
+bounces and the zero charges of the fast path, and ``enabled`` adds charged
+sends and their departures, the projection of admission sends, and the
+first removal and return send in the last cycle. The return-pass bound of 12
+cycles cannot be exceeded within 16 cycles in either task, so it is not
+proved. The group timer wheel is cut, so the proofs hold for any wheel that
+keeps the release rule above. No property failed.
+
 Concurrent forms
 ----------------
 
@@ -243,6 +391,23 @@ contents and their timing also exist as concurrent SVA in
 ``cbtm_desc_store_checker``, which runs in the unit tests against the same
 shadow module as the harness. The tracked-descriptor property has no
 concurrent form yet.
+
+For the group limiter, ``cbtm_group_checker`` holds the four properties
+as concurrent SVA with its own charge sums and queue shadow, fed from the
+limiter's ports and its send, retire, park and return events. Two things
+differ from the harness. The charges retired by departures are taken from
+the update port, because the checker does not follow a pick through
+dispatch, and early ops are left to the projection check of
+``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
+cycles, because every group can wait its turn in the round-robin with a full
+return FIFO, and cycles in which the group's timer is due but still in the
+wheel are not counted. The checker runs in the ``group`` unit bench and in
+every top-level test. As a one-off by hand, a copy of the sources whose
+return side sends a head with the charge stored at admission instead of the
+one added at its send, a deliberate test bug, was run in the ``group``
+bench, and the checker stopped it at simulation time 19,901 on the new
+charge check (queue 103 sent with 150,000 ticks against less decided for
+its group and class).
 
 For the wheel, ``cbtm_wheel_checker`` already holds the one-entry rule, the
 release of a node that is in the wheel, and the early-release rules for the
@@ -315,10 +480,20 @@ also run in the Verilator testbench, where the concurrent checker must fire.
        scan waits a lap
      - wheel bmc
      - ap_progress
+   * - ``cbtm_group_charge`` adds one tick more than the charge at every add
+     - group bmc
+     - ap_bank_nonnegative
+   * - ``cbtm_group_admit`` reads and parks on the class 0 list of the group
+     - group bmc
+     - ap_park_list
 
 On the DEPTH 3 FIFO, abc pdr returns FAIL but the trace converter then stops
-with an error on the unreachable read port bits of the three-entry memory, so
-sby reports ERROR. ``make formal`` treats that as a failure as well.
+with an error on the unreachable read port bits of the three-entry memory,
+so sby reports ERROR. ``make formal`` treats that as a failure as well. The
+group task behaves the same way: abc bmc3 returns FAIL with the failing
+output and frame, and the witness converter then stops with an assertion
+error of its own (cause not found), so no trace is written. The failing
+assertion is found from the output number in ``model/design_aiger.ywa``.
 
 Not covered
 -----------
@@ -343,4 +518,12 @@ Not covered
 - At the ``CBTM_FORMAL`` size a queue holds at most 4 descriptors, so the
   saturation of ``more`` at 31 is left to the unit test.
 - Reset in mid-traffic is exercised for the stream primitives only. The
-  descriptor store and wheel harnesses hold reset for the first cycle alone.
+  descriptor store, wheel and group harnesses hold reset for the first cycle
+  alone.
+- The group proofs are bounded at 16 cycles. A list removal and a return send
+  are reached only in the last cycle of ``enabled``, and by reasoning no
+  timer can fire, so the removal order and the return-side projection are
+  checked on very few paths, and the return-pass bound is not proved. The
+  group harness does not drive the early lane, holds *R* fixed, assumes that
+  a departure never moves *E_g* back while it is ahead of ``now``, and does
+  not check a decision within six cycles of a change of the pause mask.

@@ -499,6 +499,14 @@ Verification
   (the release forward removed, every drained list ended at its head) are
   not caught within 20 cycles, and the payload check and progress bound have
   no concurrent form in the simulation checker.
+- The group limiter proofs are bounded at 16 cycles. A list removal and a
+  return send fall only in the last cycle, no group timer can fire, and the
+  return-pass bound cannot be exceeded within the bound, so it is checked
+  only by the simulation checker. The harness leaves the early lane idle
+  and holds *R*.
+- The group checker takes retired charges from the update port, so a
+  departure that retires a charge other than its entry carried is caught
+  only when a class charge goes below zero.
 - ``run_chain`` checks the chain alone. The slot around it (which packet
   is stepped, restarts from the exact registers, two chains for the next two
   packets) is not built, and the bench keeps *S* and *E* within
