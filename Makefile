@@ -8,6 +8,9 @@ TOP := cbtm_top
 BUILDS := default reduced
 FILELIST_default := rtl/cbtm.f
 FILELIST_reduced := rtl/cbtm_reduced.f
+# The reduced build with the run slots in use, linted and elaborated beside
+# the shipped builds
+FILELIST_runs := rtl/cbtm_runs.f
 RTL_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt')
 
 VERILATOR ?= verilator
@@ -85,7 +88,7 @@ ci-mutants:
 # their own tops, with the same rules.
 UNITS := cbtm_run_chain cbtm_run_rank cbtm_run_ring
 
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+lint: $(addprefix lint-verilator-,$(BUILDS) runs) $(addprefix lint-slang-,$(BUILDS) runs) \
 	$(addprefix lint-unit-,$(UNITS))
 
 lint-verilator-%:
@@ -102,10 +105,9 @@ lint-unit-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/cbtm_units.f --top-module $*
 	$(VERILATOR) --lint-only -Wall rtl/lint/verilator.vlt -f rtl/cbtm_units.f -f rtl/cbtm_units_chk.f \
 	  --top-module $*
-	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f -f rtl/cbtm_units.f \
-	  --top $(TOP) --top $*
+	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f --top $(TOP) --top $*
 	$(SLANG) --quiet -Weverything -Werror $(SLANG_WAIVERS) -f rtl/cbtm.f -f rtl/cbtm_chk.f \
-	  -f rtl/cbtm_units.f -f rtl/cbtm_units_chk.f --top $(TOP) --top $*
+	  --top $(TOP) --top $*
 
 # Waivers, each with its reason:
 #   unused-def: the checkers are bound, never instantiated, so slang sees them as unused definitions
@@ -114,7 +116,7 @@ lint-unit-%:
 SLANG_WAIVERS := -Wno-unused-def -Wno-unused-package-parameter -Wno-case-enum-explicit
 
 # ELABORATION
-elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-unit-,$(UNITS))
+elab: $(addprefix elab-,$(BUILDS) runs) $(addprefix elab-unit-,$(UNITS))
 
 elab-unit-%:
 	@mkdir -p $(BUILD)/elab

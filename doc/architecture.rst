@@ -1451,11 +1451,11 @@ skip) are built as described under "Reading ahead" and "Feedback of a run
 packet". The chain step, the slot ranking and the slot's descriptor ring
 are built as units of their own (``cbtm_run_chain``, ``cbtm_run_rank`` and
 ``cbtm_run_ring``, see "Chain step and ranking as built" and "Ring as
-built"), with unit tests and synthesis figures. The second link of a read
-and the ring RAM with its window (rows R11 and R12 of
-``doc/design_review.rst``) are planned and not built. The rest of the run
-slots in dispatch is not built, and no unit is connected to dispatch or the top
-level, so no run starts. A backlogged
+built"), with unit tests and synthesis figures. The slot control is built
+and wired to dispatch and the top level with the differences listed under
+"Slot control as built". The second link of a read and the ring RAM with its
+window (rows R11 and R12 of ``doc/design_review.rst``) are planned and not
+built. A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,
 the route FIFOs and the scheduler. The slot reads the queue's next linked
@@ -2263,6 +2263,55 @@ The failing cases of the review, worked through the plan above:
 - Two slots of class 3 with equal *D̃*: the lower slot goes first, and the
   specification leaves the order free.
 
+Slot control as built
+~~~~~~~~~~~~~~~~~~~~~
+
+``cbtm_run_slots`` holds the slots, the seed RAM, the start test, the read
+arbiter, the shared multipliers and the ranking, with one ``cbtm_run_ring``
+and one ``cbtm_run_chain`` per slot. ``cbtm_dispatch_lane`` forms the exact
+state of a run queue at its departures. Dispatch takes the slot count as the
+parameter ``RUN_SLOT_COUNT`` (``RUN_SLOTS_BUILT`` in ``rtl/cbtm_pkg.sv``).
+The shipped builds set it to zero, so no run starts in them and the pick,
+the feedback and the pop port behave as on the normal path. Defining
+``CBTM_RUNS_ON`` sets it to ``RUN_SLOTS``. ``rtl/cbtm_runs.f`` is the
+reduced build with the slots in use, and ``make lint`` and ``make elab``
+cover it beside the shipped builds. The slots differ from the plan above
+in these places:
+
+- A slot is picked at most once per four cycles. The offer is registered,
+  ranked in the next cycle and picked in the one after, and the chain steps
+  with operands given two cycles ahead, so a slot offers only once its last
+  pick has stepped the chain. The window, the second link and the
+  one-step-ahead chain of rows R11 and R12 are not built, and the ring reads
+  one link at a time.
+- The exact lane is computed in dispatch after the handshake, from the
+  stamp unit's departure time, with the calculator's rules and window
+  compares. A run packet is not loaded in the cycle in which the packet
+  before it departs. It takes *E* and *S* from that departure one cycle
+  later, and from the slot's exact registers after that. So a run sends at
+  most one packet every two cycles, even with picks in every cycle.
+- The chain never restarts from the exact registers. It keeps its lower
+  bounds from the start of the run, so a run ends after 30 picks from its
+  slot, which keeps every run packet within 31 packets of the exact state
+  that the chain started from, as the specification's lower bound of the
+  run due date needs. The next run starts from the exact state after one
+  normal-path turnaround.
+- Run packets are not rewound. A run packet that is paused past the cutoff,
+  or whose group is beyond Λ at the load, waits in the next stage, except
+  the last outstanding packet of a stopped slot, which goes back on
+  ``returned`` as the queue's entry with its exact *E*, and frees the slot.
+  A run packet with a pending group commit that is not the last of its slot
+  is presented. The slot stops at the group commit's offer.
+- The group bound of the chain is *E_g* as written after each departure,
+  without the run charges, and the group limiter does not add run charges
+  to *E_p*.
+- One feedback credit is kept back from picks while any slot is in use, so
+  a run-end op always finds one. A run-end op takes a cycle without a
+  handshake.
+- The start test also reads the queue's pending commit flag from the queue
+  state table (``seed.pending``, one cycle after the pick), so no run starts
+  on a queue whose commit waits for its next feedback.
+
 Throughput
 ~~~~~~~~~~
 
@@ -2388,8 +2437,9 @@ first.
 Not built yet
 -------------
 
-- Same-queue runs (run registers that compete with the heap roots), so a fast
-  queue still goes around the normal loop between packets.
+- Same-queue runs in the shipped builds. The slot control is built and
+  wired with the slot count at zero (see "Slot control as built"), so a
+  fast queue still goes around the normal loop between packets.
 
 Layout blocks of the reduced build
 ----------------------------------

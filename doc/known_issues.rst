@@ -18,13 +18,13 @@ Failing tests
      - Reason
    * - ``top_r1_rate``
      - The lone 100 Gb/s queue of 64-byte frames goes around the 16-cycle
-       feedback loop between two of its packets, because same-queue runs are
-       not built, so it delivers a small share of its rate. The 63, 20 and
+       feedback loop between two of its packets, because the shipped builds
+       keep the run slots at zero, so it delivers a small share of its rate. The 63, 20 and
        4 Gb/s cases meet the target.
    * - ``top_rate_fast_short``, ``top_rate_r2``, ``top_rate_s2``
      - A lone queue whose packet interval is shorter than the 16-cycle
-       turnaround is capped at one packet per turnaround, because same-queue
-       runs are not built: 64 and 256-byte frames at 200, 100 and 50 Gb/s
+       turnaround is capped at one packet per turnaround, because the shipped
+       builds keep the run slots at zero: 64 and 256-byte frames at 200, 100 and 50 Gb/s
        miss the rate by 11.68 % (50 Gb/s, 256 bytes) to 93.28 % (200 Gb/s,
        64 bytes). A 100 Gb/s queue of 64-byte frames beside 1,000 backlogged
        100 Mb/s queues of its class sends one packet per 16.4 cycles
@@ -91,7 +91,7 @@ Failing tests
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
      - These tests judge same-queue runs at the ports, and no run starts
-       because the run registers are not built. Every rate window of a fast
+       because the shipped builds keep the run slots at zero. Every rate window of a fast
        queue of 64-byte frames sees one packet per turnaround and no packet
        presented within 16 cycles of the handshake before it. At 200 Gb/s
        (``top_run_line_rate``) 3,749 of 10,000 packets depart within the
@@ -104,7 +104,8 @@ Failing tests
        the RTL as it stands.
    * - ``top_run_commit_held``, ``top_run_park``
      - These tests judge runs that meet a held port, a pause and a parking
-       group, and no run starts because the run registers are not built.
+       group, and no run starts because the shipped builds keep the run slots
+       at zero.
        The held queue misses by −86.56 % at 100 Gb/s, −73.12 % at 50 Gb/s
        and −83.20 % at 80 Gb/s. Its commit checks pass: in each of the six
        held cases the write response returned under the hold, 36 cycles
@@ -177,19 +178,29 @@ Missed targets
 Not built yet
 -------------
 
-- Same-queue runs and the run registers. A queue goes around the whole
-  feedback loop between two of its packets, so a lone fast queue of small
-  frames is capped by the 16-cycle turnaround (design review R2, second
-  review S2). The plan is in ``doc/architecture.rst`` and has been reviewed
-  once (rows U1 to U5 of ``doc/design_review.rst``). The descriptor store's
-  release and read requests and the queue state table's run feedbacks,
-  resume op, run seed writes and scrub skip are built and unit-tested, and
-  so are the chain step (``cbtm_run_chain``), the slot ranking
-  (``cbtm_run_rank``) and the slot's descriptor ring (``cbtm_run_ring``).
-  The rest of the run slots in dispatch (slot control, the second chain, the
-  exact and group registers, the shared multipliers, the pick path) is not
-  built, and nothing of the runs is connected at the top level, so no run
-  starts and those paths carry no traffic there.
+- Same-queue runs in the shipped builds. The slot control
+  (``cbtm_run_slots``, ``cbtm_dispatch_lane``) is built and wired through
+  dispatch to the top level, but the shipped builds keep the slot count at
+  zero (``RUN_SLOTS_BUILT``), so a queue still goes around the whole feedback
+  loop between two of its packets and a lone fast queue of small frames is
+  capped by the 16-cycle turnaround (design review R2, second review S2).
+  The default-build tests have not all been run with the slots in use.
+  With ``CBTM_RUNS_ON`` on the reduced build, ``top_random_rejects``,
+  ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
+  tests and rate tests fail only on their rates: a run slot is picked at most
+  once per four cycles and a run ends after 30 picks, so a lone 200 Gb/s
+  queue of 64-byte frames reaches 57 Mpps (−80.84 %,
+  ``top_run_line_rate``) and the 100 Gb/s queues of the run tests miss by
+  about −61.7 %. The model and the policer found no error in these runs,
+  except that ``top_run_commit`` showed one *E* early by 25,000 ticks per
+  commit, from a run-end op that read the exact registers one cycle before
+  the last departure reached them. The fix (the op waits for that write) has
+  not been run yet.
+- The run slots as built lack the window, the second link, the chain
+  restart, rewinds at a pause and the run charges in the group limiter's
+  *E_p* of the plan, and ``rtl/cbtm_dispatch.sv`` (944 lines) and
+  ``rtl/cbtm_run_slots.sv`` (886 lines) are over the 600-line split. The
+  list is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
   every block and the slack across every block boundary, but no layout run

@@ -1,4 +1,5 @@
 rtl/cbtm_pkg.sv
+rtl/cbtm_run_pkg.sv
 rtl/if/cbtm_axis_if.sv
 rtl/if/cbtm_axil_if.sv
 rtl/if/cbtm_cfg_if.sv
@@ -56,6 +57,11 @@ rtl/cbtm_group_scrub.sv
 rtl/cbtm_sched.sv
 rtl/cbtm_sched_heap.sv
 rtl/cbtm_wire.sv
+rtl/cbtm_run_chain.sv
+rtl/cbtm_run_rank.sv
+rtl/cbtm_run_ring.sv
+rtl/cbtm_run_slots.sv
+rtl/cbtm_dispatch_lane.sv
 rtl/cbtm_dispatch.sv
 rtl/cbtm_dispatch_stamp.sv
 rtl/cbtm_top.sv

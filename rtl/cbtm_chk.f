@@ -25,3 +25,11 @@ rtl/chk/cbtm_qstate_checker.sv
 rtl/chk/cbtm_qstate_bind.sv
 rtl/chk/cbtm_location_checker.sv
 rtl/chk/cbtm_top_bind.sv
+rtl/chk/cbtm_run_chain_checker.sv
+rtl/chk/cbtm_run_chain_bind.sv
+rtl/chk/cbtm_run_rank_checker.sv
+rtl/chk/cbtm_run_rank_bind.sv
+rtl/chk/cbtm_run_ring_checker.sv
+rtl/chk/cbtm_run_ring_bind.sv
+rtl/chk/cbtm_run_slots_checker.sv
+rtl/chk/cbtm_run_slots_bind.sv

@@ -1,7 +1,9 @@
 // Dispatch and feedback: picks, descriptor pop, command output and departure reports.
 module cbtm_dispatch
   import cbtm_pkg::*;
-(
+#(
+    parameter int RUN_SLOT_COUNT = RUN_SLOTS_BUILT
+) (
     input  logic                             clk,
     input  logic                             rst_n,
            cbtm_sched_entry_if.sink          picked,
@@ -15,8 +17,10 @@ module cbtm_dispatch
            cbtm_count_if.dispatch            cnt,
            cbtm_group_if.dispatch            grp,
            cbtm_wire_if.dispatch             wire_link,
-           cbtm_cfg_if.user                  cfg,
-           cbtm_time_if.user                 tm
+           cbtm_cfg_if.dispatch              cfg,
+           cbtm_time_if.user                 tm,
+           cbtm_seed_if.sink                 seed,
+           cbtm_run_if.source                run
 );
 
   localparam int CAPACITY = 8;  // picked and not yet presented
@@ -61,41 +65,111 @@ module cbtm_dispatch
   logic [FLIGHT_W-1:0] in_flight;
   logic [CREDIT_W-1:0] credit_used;
 
+  // Run side of a command
+  typedef struct packed {
+    logic      lane;  // a run queue's packet, whose E and state come from the slot
+    logic      ring;  // picked from the slot, not the starting packet
+    run_slot_t slot;
+    handle_t   handle;
+    len_t      len;
+    logic      released;
+    len_t      next_len;  // from the ring entry, for a release
+  } run_command_t;
+
   // PICK
   // An entry that dispatch returned to its heap brings its popped descriptor
-  // back with it and is not popped again.
-  logic take_ok;
-  logic fire;
-  logic carried;
+  // back with it and is not popped again. A run slot wins against the root
+  // on a more urgent class or a smaller due date, and the root then stays.
+  logic         base_ok;
+  logic         take_ok;
+  logic         run_ok;
+  logic         run_select;
+  logic         run_fire;
+  logic         heap_fire;
+  logic         fire;
+  logic         carried;
+  logic         runs_busy;
+  logic         end_go;
+  sched_entry_t pick_data;
+  run_command_t pick_run;
 
-  assign take_ok = cfg.sys_ready && wire_link.pick_allowed && !tm.stop
-      && (in_flight < CAPACITY_COUNT) && (credit_used < CREDIT_LIMIT)
-      && !tm.class_paused[picked.data.entry.cls];
+  logic         best_valid;
+  run_slot_t    best_slot;
+  class_t       best_class;
+  time_t        best_due;
+  entry_t       best_entry;
+  handle_t      best_handle;
+  len_t         best_len;
+  logic         best_link_valid;
+  desc_t        best_link;
+  len_t         best_next_len;
+
+  assign base_ok = cfg.sys_ready && wire_link.pick_allowed && !tm.stop
+      && (in_flight < CAPACITY_COUNT)
+      && (credit_used < CREDIT_LIMIT - CREDIT_W'(runs_busy));
+  assign take_ok = base_ok && !tm.class_paused[picked.data.entry.cls];
+  assign run_ok = base_ok && !tm.class_paused[best_class];
+  assign run_select = best_valid && (!picked.valid || (best_class < picked.data.entry.cls)
+      || (best_class == picked.data.entry.cls
+          && time_diff(picked.data.entry.due, best_due) > 0));
   assign carried = picked.data.desc.valid;
-  assign pop.req_valid = picked.valid && take_ok && !carried;
-  assign pop.req_queue = picked.data.entry.queue;
-  assign pop.req_kind = POP_HEAD;
-  assign pop.req_link = '0;
-  assign pop.read_valid = 1'b0;
-  assign pop.read_slot = '0;
-  assign pop.read_desc = '0;
-  assign picked.ready = take_ok && (carried || pop.req_ready);
-  assign fire = picked.valid && picked.ready;
+  assign pop.req_valid = run_select ? run_ok : (picked.valid && take_ok && !carried);
+  assign pop.req_queue = run_select ? best_entry.queue : picked.data.entry.queue;
+  assign pop.req_kind = (run_select && best_link_valid) ? POP_RELEASE : POP_HEAD;
+  assign pop.req_link = best_link;
+  assign picked.ready = !run_select && take_ok && (carried || pop.req_ready);
+  assign heap_fire = picked.valid && picked.ready;
+  assign run_fire = run_select && run_ok && pop.req_ready;
+  assign fire = heap_fire || run_fire;
+
+  always_comb begin
+    pick_data = picked.data;
+    pick_run  = '0;
+    if (run_select) begin
+      pick_data = '{entry: best_entry, tie: '0, charge: '0, desc: '0};
+      pick_run = '{
+          lane: 1'b1,
+          ring: 1'b1,
+          slot: best_slot,
+          handle: best_handle,
+          len: best_len,
+          released: best_link_valid,
+          next_len: best_next_len
+      };
+    end
+  end
 
   assign grp.check_valid = fire;
-  assign grp.check_group = picked.data.entry.group;
-  assign grp.check_wire = picked.data.entry.wire_len;
+  assign grp.check_group = pick_data.entry.group;
+  assign grp.check_wire = pick_data.entry.wire_len;
   assign wire_link.reserve_valid = fire;
-  assign wire_link.reserve_wire = picked.data.entry.wire_len;
+  assign wire_link.reserve_wire = pick_data.entry.wire_len;
 
   // Entries travel beside the group lookup, which answers a fixed three
   // cycles after the pick.
   sched_entry_t lookup_pick[CHECK_LATENCY];
+  run_command_t lookup_run [CHECK_LATENCY];
+  logic         lookup_fire[CHECK_LATENCY];
 
   always_ff @(posedge clk) begin
-    lookup_pick[0] <= picked.data;
+    lookup_pick[0] <= pick_data;
+    lookup_run[0]  <= pick_run;
     for (int i = 1; i < CHECK_LATENCY; i++) begin
       lookup_pick[i] <= lookup_pick[i-1];
+      lookup_run[i]  <= lookup_run[i-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < CHECK_LATENCY; i++) begin
+        lookup_fire[i] <= 1'b0;
+      end
+    end else begin
+      lookup_fire[0] <= run_fire;
+      for (int i = 1; i < CHECK_LATENCY; i++) begin
+        lookup_fire[i] <= lookup_fire[i-1];
+      end
     end
   end
 
@@ -169,6 +243,19 @@ module cbtm_dispatch
   pop_rsp_t                    command_desc;
   logic                        command_ready;
   logic                        command_take;
+  run_command_t                incoming_run;
+  run_command_t                slot_run         [CAPACITY];
+  run_command_t                command_run;
+  logic                        alloc_valid;
+  run_slot_t                   alloc_slot;
+
+  always_comb begin
+    incoming_run = lookup_run[CHECK_LATENCY-1];
+    if (alloc_valid) begin
+      incoming_run.lane = 1'b1;
+      incoming_run.slot = alloc_slot;
+    end
+  end
 
   assign incoming = '{
           pick: lookup_pick[CHECK_LATENCY-1],
@@ -219,14 +306,23 @@ module cbtm_dispatch
     if (slot_count == '0) begin
       command_head  = incoming;
       command_state = incoming_state;
+      command_run   = incoming_run;
     end else begin
       command_head  = forward_valid ? forward_word : stored;
       command_state = slot_state[slot_head];
+      command_run   = slot_run[slot_head];
       if (written_valid && written_group == slot_group[slot_head]) begin
         command_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
       end
     end
-    command_desc  = command_head.pick.desc.valid ? command_head.pick.desc.rsp : pop_head;
+    command_desc = command_head.pick.desc.valid ? command_head.pick.desc.rsp : pop_head;
+    if (command_run.ring) begin
+      command_desc.handle = command_run.handle;
+      command_desc.len = command_run.len;
+      if (command_run.released) begin
+        command_desc.next_len = command_run.next_len;
+      end
+    end
     command_ready = command_valid && (command_head.pick.desc.valid || pop_head_valid);
   end
 
@@ -255,6 +351,7 @@ module cbtm_dispatch
     if (grp.rsp_valid) begin
       slot_group[slot_tail] <= incoming.pick.entry.group;
       slot_state[slot_tail] <= incoming_state;
+      slot_run[slot_tail]   <= incoming_run;
     end
   end
 
@@ -290,6 +387,12 @@ module cbtm_dispatch
   logic    send_back;
   logic    next_written;
   time_t   now_next;
+  logic    next_lane;
+  logic    next_ring;
+  run_slot_t next_slot;
+  logic    out_lane;
+  logic    out_ring;
+  run_slot_t out_slot;
 
   logic take_after;
   logic take_idle;
@@ -340,6 +443,9 @@ module cbtm_dispatch
           - {command_head.tau + STEP, FRAC_W'(0)}) >> FRAC_W);
       next_sustain_step <= SPOINT_W'(command_head.sustain) - STEP_POINT;
       next_sustain_up_step <= SPOINT_W'(command_head.sustain) + ROUND_UP - STEP_POINT;
+      next_lane <= command_run.lane;
+      next_ring <= command_run.ring;
+      next_slot <= command_run.slot;
     end else begin
       next_eligible       <= next_eligible - STEP;
       next_s_point        <= (next_written ? written_s_offset : next_s_point) - STEP_POINT;
@@ -406,12 +512,51 @@ module cbtm_dispatch
   logic    pause_back;
   logic    bounce;
 
+  // RUN LANE OF THE NEXT COMMAND
+  // A run queue's packet takes its E and bucket state from the departure of
+  // the packet before it, one cycle back or from the slot. It is not loaded
+  // in the cycle of that departure. It can go back only as the last packet of
+  // a stopped slot, which then hands the queue's entry back to the group
+  // limiter. Otherwise it waits, and a pending group commit does not send it
+  // back, because packets of its queue may be behind it.
+  logic                        lane_1_valid;
+  run_slot_t                   lane_1_slot;
+  queue_times_t                lane_1_times;
+  time_t                       lane_1_eligible;
+  spoint_t                     lane_slot_point;
+  logic                        lane_slot_full;
+  time_t                       lane_slot_eligible;
+  tau_t                        lane_slot_tau;
+  spoint_t                     next_q_point;
+  logic                        next_q_full;
+  time_t                       next_q_eligible;
+  logic                        lane_wait;
+  logic                        lane_stuck;
+  logic                        next_pending_live;
+  logic        [RUN_SLOTS-1:0] handback_allowed;
+
+  always_comb begin
+    next_q_point    = lane_slot_point;
+    next_q_full     = lane_slot_full;
+    next_q_eligible = lane_slot_eligible;
+    if (lane_1_valid && lane_1_slot == next_slot) begin
+      next_q_point    = lane_1_times.s_point;
+      next_q_full     = lane_1_times.full;
+      next_q_eligible = lane_1_eligible;
+    end
+  end
+
+  assign lane_wait = next_lane && out_valid && out_lane && out_slot == next_slot;
+  assign lane_stuck = next_lane && !(handback_allowed[next_slot] && !lane_wait);
+  assign next_pending_live = next_pending && !lane_stuck;
+
   assign presentable = next_valid && !next_paused && !next_stopped;
-  assign state_bounce = next_pending || state_beyond;
-  assign chain_bounce = next_pending || chain_beyond;
+  assign state_bounce = next_pending_live || state_beyond;
+  assign chain_bounce = next_pending_live || chain_beyond;
   assign return_free = !return_valid || returned.ready;
-  assign pause_back = next_valid && next_paused && return_free;
-  assign bounce = presentable && state_bounce && !(out_valid && chain) && return_free;
+  assign pause_back = next_valid && next_paused && return_free && !lane_stuck;
+  assign bounce = presentable && state_bounce && !(out_valid && chain) && return_free
+      && !lane_stuck;
   assign send_back = pause_back || bounce;
 
   always_ff @(posedge clk) begin
@@ -424,11 +569,20 @@ module cbtm_dispatch
     end
   end
 
+  entry_t next_return_entry;
+
+  always_comb begin
+    next_return_entry = next_entry;
+    if (next_lane) begin
+      next_return_entry.eligible = next_q_eligible;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (send_back) begin
       return_data <= '{
           item: '{
-              entry: next_entry,
+              entry: next_return_entry,
               tie: next_tie,
               charge: next_charge,
               desc: '{
@@ -466,10 +620,13 @@ module cbtm_dispatch
   time_t   stamp;
   time_t   departure;
   time_t   launch_ahead;
+  spoint_t out_q_point;
+  logic    out_q_full;
+  tau_t    out_q_tau;
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
-  assign load_ready = presentable && !state_bounce && !(chain && chain_bounce);
+  assign load_ready = presentable && !state_bounce && !(chain && chain_bounce) && !lane_wait;
   assign load_idle = presentable && !out_valid && !state_bounce;
   assign load = handshake ? load_ready : load_idle;
 
@@ -493,6 +650,15 @@ module cbtm_dispatch
       out_next_len  <= next_next_len;
       out_group_gen <= next_group_gen;
       out_charge    <= next_charge;
+      out_lane      <= next_lane;
+      out_ring      <= next_ring;
+      out_slot      <= next_slot;
+      out_q_point   <= next_q_point;
+      out_q_full    <= next_q_full;
+      out_q_tau     <= lane_slot_tau;
+      if (next_lane) begin
+        out_entry.eligible <= next_q_eligible;
+      end
     end
   end
 
@@ -507,7 +673,7 @@ module cbtm_dispatch
       .load_idle           (load_idle),
       .next_group          (next_entry.group),
       .next_enable         (next_enable),
-      .next_eligible       (next_eligible),
+      .next_eligible       (next_lane ? next_q_eligible - tm.now : next_eligible),
       .next_s_point        (next_s_point),
       .next_group_eligible (next_group_eligible),
       .next_full           (next_full),
@@ -562,22 +728,63 @@ module cbtm_dispatch
   assign grp.upd_class = update_class;
   assign grp.upd_charge = update_charge;
 
+  // EXACT STATE OF A RUN QUEUE
+  queue_times_t lane_times;
+  time_t        lane_eligible;
+  logic         lane_late;
+  logic         depart_final;
+
+  cbtm_dispatch_lane u_lane (
+      .departure    (departure),
+      .s_point      (out_q_point),
+      .full         (out_q_full),
+      .eligible     (out_entry.eligible),
+      .tau          (out_q_tau),
+      .sustain      (out_entry.prod_sustain),
+      .peak         (out_entry.prod_peak),
+      .overhead     (cfg.global_cfg.overhead),
+      .times        (lane_times),
+      .eligible_next(lane_eligible),
+      .late         (lane_late)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_1_valid <= 1'b0;
+    end else begin
+      lane_1_valid <= handshake && out_lane;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_1_slot     <= out_slot;
+    lane_1_times    <= lane_times;
+    lane_1_eligible <= lane_eligible;
+  end
+
   // FEEDBACK AND DEPARTURE REPORT
   // Both leave one cycle after the handshake. The data registers load in
-  // every cycle, so only the valid flop sees TREADY.
+  // every cycle, so only the valid flop sees TREADY. A run-end op takes a
+  // cycle without a handshake and is not reported as a departure.
   logic      feedback_valid;
+  logic      report_valid;
   feedback_t feedback_data;
   len_t      departed_wire;
   class_t    departed_class;
   charge_t   departed_charge;
+  logic      end_valid;
+  feedback_t end_data;
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       feedback_valid <= 1'b0;
+      report_valid   <= 1'b0;
       update_valid   <= 1'b0;
     end else begin
-      feedback_valid <= handshake;
-      update_valid   <= feedback_valid;
+      feedback_valid <= handshake || end_go;
+      report_valid   <= handshake;
+      update_valid   <= report_valid;
     end
   end
 
@@ -587,33 +794,140 @@ module cbtm_dispatch
     departed_charge <= out_charge;
     update_class <= departed_class;
     update_charge <= departed_charge;
-    feedback_data <= '{
-        queue: out_entry.queue,
-        gen: out_entry.gen,
-        departure: departure,
-        eligible: out_entry.eligible,
-        prod_sustain: out_entry.prod_sustain,
-        prod_peak: out_entry.prod_peak,
-        last: out_last,
-        next_len: out_next_len,
-        run: 1'b0,
-        exact: 1'b0,
-        run_end: 1'b0,
-        times: '0,
-        late: 1'b0
-    };
+    if (end_go) begin
+      feedback_data <= end_data;
+    end else begin
+      feedback_data <= '{
+          queue: out_entry.queue,
+          gen: out_entry.gen,
+          departure: departure,
+          eligible: out_entry.eligible,
+          prod_sustain: out_entry.prod_sustain,
+          prod_peak: out_entry.prod_peak,
+          last: out_last,
+          next_len: out_next_len,
+          run: out_lane && !depart_final,
+          exact: out_lane,
+          run_end: 1'b0,
+          times: out_lane ? lane_times : '0,
+          late: out_lane && lane_late
+      };
+    end
   end
 
   assign fb.valid = feedback_valid;
   assign fb.data = feedback_data;
 
-  assign dep_valid = feedback_valid;
+  assign dep_valid = report_valid;
   assign dep_queue = 16'(feedback_data.queue);
   assign dep_time = feedback_data.departure;
 
-  assign cnt.dep_valid = feedback_valid;
+  assign cnt.dep_valid = report_valid;
   assign cnt.dep_queue = feedback_data.queue;
   assign cnt.dep_wire = departed_wire;
+
+  // RUN SLOTS
+  logic      start_pick;
+  logic      start_group_ready;
+  time_t     start_group_eligible;
+  logic      pick_rsp_valid;
+  len_t      pick_rsp_next_len;
+  logic      depart_valid;
+  logic      handback_valid;
+  logic      end_ready;
+
+  assign start_pick = heap_fire && !carried;
+  assign seed.pending_queue = picked.data.entry.queue;
+  assign start_group_ready = grp.rsp_full
+      || time_diff(grp.rsp_eligible, tm.now) <= $signed(TIME_W'(cfg.global_cfg.release_lead));
+  assign start_group_eligible = grp.rsp_full ? tm.now : grp.rsp_eligible;
+  assign pick_rsp_valid = lookup_fire[1] && pop.rsp_valid;
+  assign pick_rsp_next_len = lookup_run[1].released ? lookup_run[1].next_len : pop.rsp.next_len;
+  assign depart_valid = handshake && out_lane;
+  assign handback_valid = send_back && next_lane;
+  assign end_ready = !handshake && (credit_used < CREDIT_LIMIT);
+  assign end_go = end_valid && end_ready;
+
+  // With no slots the unit is still elaborated and every output is constant.
+  cbtm_run_slots #(
+      .SLOTS(RUN_SLOT_COUNT)
+  ) u_run_slots (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .now                 (tm.now),
+      .lead                (cfg.global_cfg.release_lead),
+      .overhead            (cfg.global_cfg.overhead),
+      .class_paused        (tm.class_paused),
+      .seed_valid          (seed.valid),
+      .seed_queue          (seed.queue),
+      .seed_data           (seed.data),
+      .seed_pending        (seed.pending),
+      .start_pick          (start_pick),
+      .start_entry         (picked.data.entry),
+      .start_rsp_valid     (pop.rsp_valid),
+      .start_rsp_more      (pop.rsp_more),
+      .start_rsp_link      (pop.rsp_link),
+      .start_rsp_next_len  (pop.rsp.next_len),
+      .start_group_valid   (grp.rsp_valid),
+      .start_group_enable  (grp.rsp_enable),
+      .start_group_ready   (start_group_ready),
+      .start_group_pending (grp.rsp_pending),
+      .start_group_eligible(start_group_eligible),
+      .alloc_valid         (alloc_valid),
+      .alloc_slot          (alloc_slot),
+      .best_valid          (best_valid),
+      .best_slot           (best_slot),
+      .best_class          (best_class),
+      .best_due            (best_due),
+      .best_entry          (best_entry),
+      .best_handle         (best_handle),
+      .best_len            (best_len),
+      .best_link_valid     (best_link_valid),
+      .best_link           (best_link),
+      .best_next_len       (best_next_len),
+      .pick                (run_fire),
+      .pick_rsp_valid      (pick_rsp_valid),
+      .pick_rsp_slot       (lookup_run[1].slot),
+      .pick_rsp_more       (pop.rsp_more),
+      .pick_rsp_popped     (!pop.rsp_released),
+      .pick_rsp_link       (pop.rsp_link),
+      .pick_rsp_next_len   (pick_rsp_next_len),
+      .lane_slot           (next_slot),
+      .lane_point          (lane_slot_point),
+      .lane_full           (lane_slot_full),
+      .lane_eligible       (lane_slot_eligible),
+      .lane_tau            (lane_slot_tau),
+      .depart_valid        (depart_valid),
+      .depart_slot         (out_slot),
+      .depart_ring         (out_ring),
+      .depart_final        (depart_final),
+      .exact_valid         (lane_1_valid),
+      .exact_slot          (lane_1_slot),
+      .exact_times         (lane_1_times),
+      .exact_eligible      (lane_1_eligible),
+      .handback_valid      (handback_valid),
+      .handback_slot       (next_slot),
+      .handback_ring       (next_ring),
+      .handback_allowed    (handback_allowed),
+      .group_write_valid   (written_valid),
+      .group_write_group   (written_group),
+      .group_write_eligible(written_eligible),
+      .queue_commit_valid  (cfg.queue_commit_valid),
+      .queue_commit_queue  (cfg.queue_commit.queue),
+      .group_commit_valid  (cfg.group_commit_valid),
+      .group_commit_group  (cfg.group_commit.group),
+      .end_valid           (end_valid),
+      .end_data            (end_data),
+      .end_ready           (end_ready),
+      .busy                (runs_busy),
+      .read_valid          (pop.read_valid),
+      .read_slot           (pop.read_slot),
+      .read_desc           (pop.read_desc),
+      .read_ready          (pop.read_ready),
+      .read_rsp_valid      (pop.read_rsp_valid),
+      .read_rsp            (pop.read_rsp),
+      .run                 (run)
+  );
 
   // FLOW CONTROL
   always_ff @(posedge clk) begin
@@ -622,8 +936,8 @@ module cbtm_dispatch
       credit_used <= '0;
     end else begin
       in_flight <= in_flight + FLIGHT_W'(fire) - FLIGHT_W'(load) - FLIGHT_W'(send_back);
-      credit_used <= credit_used + CREDIT_W'(fire) - CREDIT_W'(fb.release_credit)
-          - CREDIT_W'(send_back);
+      credit_used <= credit_used + CREDIT_W'(fire) + CREDIT_W'(end_go)
+          - CREDIT_W'(fb.release_credit) - CREDIT_W'(send_back);
     end
   end
 

@@ -95,6 +95,13 @@ package cbtm_pkg;
   localparam int RUN_SLOTS = 16;
   localparam int RUN_SLOT_W = $clog2(RUN_SLOTS);
   localparam int RING_DEPTH = 16;  // descriptors held by one run slot
+  // Slots in use, up to RUN_SLOTS. The shipped builds keep them at zero
+  // until the top-level tests pass with them (doc/known_issues.rst).
+`ifdef CBTM_RUNS_ON
+  localparam int RUN_SLOTS_BUILT = RUN_SLOTS;
+`else
+  localparam int RUN_SLOTS_BUILT = 0;
+`endif
   localparam int MORE_W = 5;  // queue depth after a pop or release, saturated
   localparam int MORE_MAX = (1 << MORE_W) - 1;
 

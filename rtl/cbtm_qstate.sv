@@ -401,6 +401,11 @@ module cbtm_qstate
   // RUN SEED
   // Dispatch keeps a third copy of the bucket state and contract, written
   // with the two copies here.
+  // A run must not start on a queue whose commit waits for its next feedback
+  always_ff @(posedge clk) begin
+    seed.pending <= commit_pending[seed.pending_queue];
+  end
+
   assign seed.valid = state_write;
   assign seed.queue = state_write_queue;
   assign seed.data = '{

@@ -127,12 +127,6 @@ module cbtm_top #(
 
   assign cfg.sys_ready = sys_ready;
 
-  // RUN STATUS until dispatch drives it
-  assign run.active = '0;
-  assign run.queue = '0;
-  assign run.group = '0;
-  assign run.cls = '0;
-  assign run.charge = '0;
 
   // UNITS
   cbtm_regs u_regs (
@@ -241,7 +235,9 @@ module cbtm_top #(
       .grp      (grp),
       .wire_link(wire_link),
       .cfg      (cfg),
-      .tm       (tm)
+      .tm       (tm),
+      .seed     (seed),
+      .run      (run)
   );
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/cbtm_pkg.sv
+rtl/cbtm_run_pkg.sv
 rtl/if/cbtm_axis_if.sv
 rtl/if/cbtm_cfg_if.sv
 rtl/if/cbtm_time_if.sv

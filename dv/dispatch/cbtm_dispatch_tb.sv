@@ -69,7 +69,18 @@ module cbtm_dispatch_tb;
   assign activation.res_valid = 1'b0;
   assign activation.res = '0;
 
-  cbtm_dispatch u_dispatch (
+  // The bench has no queue state table, so it runs dispatch without run slots
+  cbtm_seed_if seed ();
+  cbtm_run_if run ();
+
+  assign seed.valid = 1'b0;
+  assign seed.queue = '0;
+  assign seed.data = '0;
+  assign seed.pending = 1'b0;
+
+  cbtm_dispatch #(
+      .RUN_SLOT_COUNT(0)
+  ) u_dispatch (
       .clk      (clk),
       .rst_n    (rst_n),
       .picked   (picked),
@@ -84,7 +95,9 @@ module cbtm_dispatch_tb;
       .grp      (grp),
       .wire_link(wire_link),
       .cfg      (cfg),
-      .tm       (tm)
+      .tm       (tm),
+      .seed     (seed),
+      .run      (run)
   );
 
   // RETURN STALL

@@ -1,4 +1,5 @@
 rtl/cbtm_pkg.sv
+rtl/cbtm_run_pkg.sv
 rtl/if/cbtm_axis_if.sv
 rtl/if/cbtm_cfg_if.sv
 rtl/if/cbtm_time_if.sv
@@ -11,6 +12,8 @@ rtl/if/cbtm_count_if.sv
 rtl/if/cbtm_calc_if.sv
 rtl/if/cbtm_group_if.sv
 rtl/if/cbtm_wire_if.sv
+rtl/if/cbtm_seed_if.sv
+rtl/if/cbtm_run_if.sv
 rtl/cbtm_ram_1r1w.sv
 rtl/cbtm_fifo.sv
 rtl/cbtm_fifo_ram.sv
@@ -33,6 +36,12 @@ rtl/cbtm_wheel_scan.sv
 rtl/cbtm_wheel_list_fifo.sv
 rtl/cbtm_wheel_drain.sv
 rtl/cbtm_wheel_coarse.sv
+rtl/cbtm_calc_mult.sv
+rtl/cbtm_run_chain.sv
+rtl/cbtm_run_rank.sv
+rtl/cbtm_run_ring.sv
+rtl/cbtm_run_slots.sv
+rtl/cbtm_dispatch_lane.sv
 rtl/cbtm_dispatch.sv
 rtl/cbtm_dispatch_stamp.sv
 dv/dispatch/cbtm_dispatch_tb.sv

@@ -32,6 +32,8 @@ module cbtm_qstate_tb;
   cbtm_run_if run ();
   cbtm_seed_if seed ();
 
+  assign seed.pending_queue = '0;
+
   // A directed case may move time forward by time_jump in one cycle.
   // now_abs is the same time base without the wrap.
   longint unsigned time_jump = 0;

@@ -1,7 +1,7 @@
 TESTS += wheel wheel_reduced wheel_coarse wheel_groups
 
 WHEEL_DIR := $(BUILD)/wheel
-WHEEL_SOURCES := rtl/cbtm_pkg.sv rtl/if/cbtm_entry_if.sv rtl/if/cbtm_cfg_if.sv \
+WHEEL_SOURCES := rtl/cbtm_pkg.sv rtl/cbtm_run_pkg.sv rtl/if/cbtm_entry_if.sv rtl/if/cbtm_cfg_if.sv \
 	rtl/if/cbtm_time_if.sv rtl/cbtm_ram_1r1w.sv rtl/cbtm_fifo.sv rtl/cbtm_fifo_ram.sv rtl/cbtm_skid.sv \
 	rtl/cbtm_wheel.sv rtl/cbtm_wheel_scan.sv rtl/cbtm_wheel_list_fifo.sv \
 	rtl/cbtm_wheel_drain.sv rtl/cbtm_wheel_coarse.sv dv/wheel/cbtm_wheel_tb.sv

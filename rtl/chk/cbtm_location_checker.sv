@@ -29,8 +29,21 @@ module cbtm_location_checker
     input logic   return_ready,
     input queue_t return_queue,
     input logic   feedback_valid,
-    input queue_t feedback_queue
+    input queue_t feedback_queue,
+    input logic   feedback_run,  // the queue's run slot holds its next packet
+    input logic   [RUN_SLOTS-1:0] run_active,
+    input queue_t [RUN_SLOTS-1:0] run_queue
 );
+
+  // A queue with a run slot has its one entry there
+  function automatic logic in_run(queue_t queue);
+    for (int s = 0; s < RUN_SLOTS; s++) begin
+      if (run_active[s] && run_queue[s] == queue) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   typedef enum logic [2:0] {
     AT_NONE,
@@ -63,7 +76,7 @@ module cbtm_location_checker
         location[q] <= AT_NONE;
       end
     end else begin
-      if (feedback_valid) begin
+      if (feedback_valid && !feedback_run) begin
         location[feedback_queue] <= AT_NONE;
       end
       if (claim_valid) begin
@@ -97,6 +110,14 @@ module cbtm_location_checker
   end
 
   // RULES
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(form_wheel && in_run(form_wheel_queue)) && !(form_group && in_run(form_group_queue)))
+  else $error("entry formed for a queue in a run");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(insert && in_run(insert_queue)) && !(pick && in_run(pick_queue)))
+  else $error("heap entry of a queue in a run");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       form_wheel |-> location[form_wheel_queue] == AT_NONE
       || (feedback_valid && feedback_queue == form_wheel_queue))

@@ -27,5 +27,8 @@ bind cbtm_top cbtm_location_checker u_location_checker (
     .return_ready    (returned.ready),
     .return_queue    (returned.data.item.entry.queue),
     .feedback_valid  (fb.valid),
-    .feedback_queue  (fb.data.queue)
+    .feedback_queue  (fb.data.queue),
+    .feedback_run    (fb.data.run),
+    .run_active      (run.active),
+    .run_queue       (run.queue)
 );

@@ -74,7 +74,8 @@ interface cbtm_cfg_if;
   );
   modport user(input global_cfg, input sys_ready);
   modport dispatch(
-      input global_cfg, input sys_ready, input queue_commit_valid, input queue_commit
+      input global_cfg, input sys_ready, input queue_commit_valid, input queue_commit,
+      input group_commit_valid, input group_commit
   );
   modport top(
       output sys_ready, input desc_init_done, input qstate_init_done, input group_init_done

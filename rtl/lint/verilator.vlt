@@ -12,10 +12,21 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_qstate.sv" -match "*'fb_head'*"
 // The enqueue and reject streams carry no TUSER. The shared stream interface
 // declares it for the dispatch stream.
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_axis_if.sv" -match "*tuser*"
-// Run signals of the pop port, until the run slots use them
-lint_off -rule UNUSEDSIGNAL -file "*/cbtm_pop_if.sv"
-// Run seed writes of the queue state table, until dispatch reads it
+// Run signals that only the run slots read, unused while the shipped builds
+// keep the slot count at zero
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_seed_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'lane_1_times'*"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'depart_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'handback_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'out_ring'*"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'pick_rsp_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'start_*'*"
+// The shipped builds elaborate the run slots with no slot, so most of their
+// inputs are unused there. With slots, the unit also leaves the chain state,
+// the ring's head index and popped flag (no rewinds yet) and the top bits of
+// the ranked due offset unread, and some signals are read only by its
+// checker.
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_slots.sv"
 // Run status signals for the group limiter, until it reads them
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'group'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'cls'*"

@@ -1,0 +1,2 @@
++define+CBTM_RUNS_ON
+-f rtl/cbtm_reduced.f
