@@ -184,6 +184,9 @@ Not built yet
   zero (``RUN_SLOTS_BUILT``), so a queue still goes around the whole feedback
   loop between two of its packets and a lone fast queue of small frames is
   capped by the 16-cycle turnaround (design review R2, second review S2).
+  The plan has been reviewed three times (rows U1 to U5, R11, R12 and W1 to
+  W4 of ``doc/design_review.rst``), and the descriptor store returns the
+  second link of a read.
   The default-build tests have not all been run with the slots in use.
   With ``CBTM_RUNS_ON`` on the reduced build, ``top_random_rejects``,
   ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
@@ -196,7 +199,7 @@ Not built yet
   commit, from a run-end op that read the exact registers one cycle before
   the last departure reached them. The fix (the op waits for that write) has
   not been run yet.
-- The run slots as built lack the window, the second link, the chain
+- The run slots as built lack the window, the slot side of the second link, the chain
   restart, rewinds at a pause and the run charges in the group limiter's
   *E_p* of the plan, and ``rtl/cbtm_dispatch.sv`` (944 lines) and
   ``rtl/cbtm_run_slots.sv`` (886 lines) are over the 600-line split. The
@@ -522,6 +525,12 @@ Verification
   feedbacks.
 - Descriptor store proofs are bounded at 13 cycles and never reach the wrap
   of the free-list RAM. The queue state table has no formal proof.
+- The planted fault ``free_direct_kept`` of ``make formal-faults`` is not
+  caught: task ``bmc`` passes with it, on ``9ef0be0`` as well, so the
+  direct hand-over of a freed descriptor is not reached within 13 cycles.
+- The second link of a read is checked only where the reader's count
+  behind is at or below the true count, as the bench and the proof assume.
+  No test drives a reader that counts too many.
 - The wheel proof is bounded at 20 cycles with 128 slots per level, where no
   entry that came through a cascade can leave, so FIFO order across cascades
   is not proved. It assumes the one-entry rule, holds reset for the first

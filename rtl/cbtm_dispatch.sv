@@ -117,6 +117,9 @@ module cbtm_dispatch
   assign pop.req_queue = run_select ? best_entry.queue : picked.data.entry.queue;
   assign pop.req_kind = (run_select && best_link_valid) ? POP_RELEASE : POP_HEAD;
   assign pop.req_link = best_link;
+  // The ring follows one link per read, so it gives no count and no run number
+  assign pop.read_run = '0;
+  assign pop.read_behind = '0;
   assign picked.ready = !run_select && take_ok && (carried || pop.req_ready);
   assign heap_fire = picked.valid && picked.ready;
   assign run_fire = run_select && run_ok && pop.req_ready;

@@ -12,6 +12,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_qstate.sv" -match "*'fb_head'*"
 // The enqueue and reject streams carry no TUSER. The shared stream interface
 // declares it for the dispatch stream.
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_axis_if.sv" -match "*tuser*"
+// The ring as built follows one link per read. The run number, the valid
+// bits and the second link of a read response are for its rework.
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_ring.sv" -match "*'read_rsp'*"
 // Run signals that only the run slots read, unused while the shipped builds
 // keep the slot count at zero
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_seed_if.sv"
