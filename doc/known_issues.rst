@@ -187,8 +187,21 @@ Not built yet
   The plan has been reviewed three times (rows U1 to U5, R11, R12 and W1 to
   W4 of ``doc/design_review.rst``), and the descriptor store returns the
   second link of a read.
-  The default-build tests have not all been run with the slots in use.
-  With ``CBTM_RUNS_ON`` on the reduced build, ``top_random_rejects``,
+  With the slots in use (``CBTM_RUNS_ON``) ``top_r8_one_class`` fails on the
+  default build (seed 37): 191.29 Mpps and 64.39 % utilization against
+  297.6 Mpps and 99.5 %, and 12 EDD errors from the model, all in one cycle
+  (queue 16 presented while queues 4 to 15 with earlier due dates had waited
+  too long). The cause has not been traced. One candidate is that a run
+  packet is not loaded in the cycle in which the packet of its queue before
+  it departs, which leaves the output empty for a cycle. ``top_latency``
+  (19 cycles), ``top_turnaround`` (16 cycles) and ``top_utilization`` pass
+  with the slots in use. ``top_rate_r2`` misses by −37.05 % (−77.92 %
+  without runs). ``top_rate_s2`` misses by −63.25 % and the model reports 5
+  EDD errors, each a slow queue presented while the run queue 1000 with an
+  earlier due date had waited too long, because a slot is offered at most
+  once per four cycles. ``top_r6_empty`` and ``top_random_default`` have not
+  been run with the slots in use.
+  On the reduced build with the slots in use, ``top_random_rejects``,
   ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
   tests and rate tests fail only on their rates: a run slot is picked at most
   once per four cycles and a run ends after 30 picks, so a lone 200 Gb/s
