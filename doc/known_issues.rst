@@ -199,8 +199,8 @@ Not built yet
   without runs). ``top_rate_s2`` misses by −63.25 % and the model reports 5
   EDD errors, each a slow queue presented while the run queue 1000 with an
   earlier due date had waited too long, because a slot is offered at most
-  once per four cycles. ``top_r6_empty`` and ``top_random_default`` have not
-  been run with the slots in use.
+  once per four cycles. ``top_r6_empty`` and ``top_random_default`` pass
+  with the slots in use.
   On the reduced build with the slots in use, ``top_random_rejects``,
   ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
   tests and rate tests fail only on their rates: a run slot is picked at most
