@@ -70,9 +70,10 @@ and how the tests are scheduled are described in `doc/test_plan.rst`.
 
 File lists: `rtl/cbtm.f` (default build), `rtl/cbtm_reduced.f` (256 queues,
 64 groups, 4 classes, 4,096 descriptors, 2,048 wheel slots per level),
-`rtl/cbtm_chk.f` (bound checkers), `rtl/cbtm_units.f` and
-`rtl/cbtm_units_chk.f` (run units not yet instantiated by the top, linted,
-elaborated and tested through their own tops).
+`rtl/cbtm_chk.f` (bound checkers), `rtl/cbtm_runs.f` (the reduced build
+with the run slots in use), `rtl/cbtm_units.f` and `rtl/cbtm_units_chk.f`
+(the run units, also linted, elaborated, tested and synthesized through
+their own tops).
 
 The reduced build is the one laid out. It is laid out unit by unit, and a
 unit over 60,000 cells as its sub-blocks (each class heap, the group timer
@@ -122,16 +123,15 @@ wheel) and its remainder, from one configuration and SDC
   clear is answered within 16 cycles whatever the traffic.
 - AXI4-Lite registers with SLVERR checks and a level interrupt.
 
-Not built yet: same-queue runs (planned and reviewed in
-`doc/architecture.rst`), so a lone queue whose packet interval is shorter
-than the 16-cycle turnaround misses its rate. The descriptor store's release
-and read requests and the queue state table's run feedbacks are built and
-unit-tested, and so are three units of the run slots (the chain step, the
-16-way slot ranking and the descriptor ring), which close timing alone at
-320 MHz. The rest of the run slots is not built and nothing of the runs is
-connected at the top, so no run starts. The full list of open items,
-including the parking throughput cases that miss their targets and a group
-commit that takes effect only once its group's picks stop, is in
+Not built yet: same-queue runs in the shipped builds, so a lone queue whose
+packet interval is shorter than the 16-cycle turnaround misses its rate. The
+run slot control is wired through dispatch to the top level, and the
+descriptor store returns the second link of a read, but the shipped builds
+keep the slot count at zero because the slots do not yet reach the rate
+targets and break `top_r8_one_class` when in use (`rtl/cbtm_runs.f` is the
+reduced build with them, linted and elaborated only). The full list of open
+items, including the parking throughput cases that miss their targets and a
+group commit that takes effect only once its group's picks stop, is in
 `doc/known_issues.rst`.
 
 ## Measured results
