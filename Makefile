@@ -145,8 +145,8 @@ clean:
 
 # SYNTHESIS
 # Synthesis and static timing on ASAP7 at the slow corner. Each unit, each
-# class heap and the group timer wheel is synthesized by its own Yosys
-# process, and the stitched netlist is timed as a whole.
+# class heap, the group timer wheel and the four group blocks is synthesized
+# by its own Yosys process, and the stitched netlist is timed as a whole.
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_FILELIST ?= rtl/cbtm.f
 SYNTH_JOBS ?= 4
@@ -157,7 +157,8 @@ SYNTH_LIB_FILES := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_LIBS := $(addprefix $(SYNTH_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))
-SYNTH_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'BLOCK BOUNDARIES' 'SUMMARY' 'BLOCK SUMMARY' 'END'
+SYNTH_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'BLOCK BOUNDARIES' 'SUMMARY' 'BLOCK SUMMARY' \
+	'LAYOUT BLOCK SLACK' 'END'
 
 .PHONY: synth synth-parts
 

@@ -2407,8 +2407,10 @@ sub-blocks and its remainder:
 
 - The sub-blocks are the class heaps of the scheduler (``cbtm_sched_heap``,
   one per class), the group timer wheel (the ``cbtm_wheel`` instance in
-  ``cbtm_group_timer``) and, once built, the run slot blocks of dispatch
-  (``cbtm_run_block``, two slots each).
+  ``cbtm_group_timer``), the admission, return, parked list and commit
+  blocks of the group limiter (``cbtm_group_admit``, ``cbtm_group_return``,
+  ``cbtm_group_park``, ``cbtm_group_commit``) and, once built, the run slot
+  blocks of dispatch (``cbtm_run_block``, two slots each).
 - The remainder is the rest of the unit, laid out with its sub-blocks placed
   as macros.
 
@@ -2422,8 +2424,11 @@ Unit                  Layout blocks
 ====================  ==============================================================
 ``sched``             four class heaps, and the remainder with the class select,
                       the output slot and the payload RAM
-``group``             the timer wheel, and the remainder with admission, returns,
-                      parked lists, charges, commits and the scrubber
+``group``             the timer wheel, admission (with its projection), the
+                      return walk (with its projection), the parked lists and
+                      the commit switch, and the remainder with the state and
+                      contract RAMs, the charge sums, the timer's armed flags,
+                      the insert mux and the scrubber
 ``dispatch``          eight run slot blocks (``cbtm_run_block``, planned), and the
                       remainder with the pick pipeline, stamp unit, ranking,
                       shared multipliers and read arbiter

@@ -181,6 +181,11 @@ foreach block $blocks {
     set worst INF
     set worst_pin {}
     foreach pin [get_pins -of_objects $cell -filter "direction == $direction"] {
+      # The clock pin is left out, because a register pin past it carries
+      # the slack of the paths that start at the register.
+      if {[get_full_name $pin] eq "$name/clk"} {
+        continue
+      }
       set inner [get_nets -quiet [get_full_name $pin]]
       set outer [get_nets -quiet -of_objects $pin]
       if {$direction eq "input"} {
@@ -210,6 +215,54 @@ foreach block $blocks {
   lappend boundary $row
 }
 
+# SLACK PER LAYOUT BLOCK
+# An endpoint inside a sub-block counts for that block, and every other
+# endpoint of a unit with sub-blocks for the unit's remainder.
+set prefixes {}
+foreach block $blocks {
+  lassign $block part cell
+  lappend prefixes [list block $part "[get_full_name $cell]/"]
+  set block_unit([owner "[get_full_name $cell]/"]) 1
+}
+set block_slack {}
+foreach unit [array names block_unit] {
+  foreach pin $unit_endpoints($unit) {
+    set name [get_full_name $pin]
+    set key [list remainder $unit]
+    foreach prefix $prefixes {
+      lassign $prefix kind part start
+      if {[string first $start $name] == 0} {
+        set key [list block $part]
+        break
+      }
+    }
+    set pin_slack [get_property $pin slack_max]
+    if {![dict exists $block_slack $key]} {
+      dict set block_slack $key [list INF 0 0]
+    }
+    lassign [dict get $block_slack $key] worst violations count
+    if {$pin_slack < $worst} {
+      set worst $pin_slack
+    }
+    if {$pin_slack < 0} {
+      incr violations
+    }
+    dict set block_slack $key [list $worst $violations [incr count]]
+  }
+}
+foreach prefix $prefixes {
+  lassign $prefix kind part
+  if {![dict exists $block_slack [list block $part]]} {
+    fail "no endpoints found in block $part"
+  }
+}
+set handle [open $out/block_slack.txt w]
+dict for {key row} $block_slack {
+  lassign $row worst violations count
+  puts $handle "[join $key] [ps $worst] $violations $count"
+}
+close $handle
+
 puts "==== BLOCK BOUNDARIES"
 puts "==== WORST PATH INTO A BLOCK"
 report_checks -path_delay max -through [lindex $worst_in 1] -fields {fanout} -digits 1
@@ -233,5 +286,13 @@ foreach row $boundary {
   lassign $row part name in_slack in_pin out_slack out_pin
   puts [format "%-18s %-34s %10s %10s  %s; %s" $part $name [ps $in_slack] [ps $out_slack] \
     $in_pin $out_pin]
+}
+puts "==== LAYOUT BLOCK SLACK"
+puts "worst slack of the endpoints inside each sub-block and each remainder"
+puts [format "%-10s %-18s %10s %8s %9s" kind block slack_ps failing endpoints]
+dict for {key row} $block_slack {
+  lassign $key kind name
+  lassign $row worst violations count
+  puts [format "%-10s %-18s %10s %8d %9d" $kind $name [ps $worst] $violations $count]
 }
 puts "==== END"

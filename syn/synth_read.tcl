@@ -73,6 +73,9 @@ foreach line [read_lines $out/modules.txt] {
     lappend heaps [list $module $class]
   } elseif {$module eq {cbtm_wheel$cbtm_top.u_group.u_timer.u_wheel}} {
     set timer_wheel $module
+  } elseif {[regexp {^cbtm_group_(admit|return|park|commit)\$cbtm_top\.u_group\.u_\w+$} \
+      $module -> block]} {
+    lappend group_blocks [list $module $block]
   }
 }
 if {[llength $units] == 0} {
@@ -84,10 +87,14 @@ if {[llength $heaps] == 0} {
 if {![info exists timer_wheel]} {
   error "no timer wheel found in the group limiter"
 }
+if {![info exists group_blocks] || [llength $group_blocks] != 4} {
+  error "the group limiter must hold an admission, return, park and commit block"
+}
 
 # SUB-BLOCKS
-# The class heaps and the group timer wheel are parts of their own, because
-# a unit above 60,000 cells is laid out as these blocks and its remainder.
+# The class heaps, the group timer wheel and the admission, return, park and
+# commit blocks of the group limiter are parts of their own, because a unit
+# above 60,000 cells is laid out as these blocks and its remainder.
 # Flattened, the full-size scheduler would also be one netlist of about
 # 750,000 gates, too large for abc in a practical time.
 set parts $units
@@ -100,6 +107,12 @@ foreach heap $heaps {
 yosys rename $timer_wheel cbtm_group_timer_wheel
 yosys chtype -map $timer_wheel cbtm_group_timer_wheel
 lappend parts group_timer_wheel
+foreach group_block $group_blocks {
+  lassign $group_block module block
+  yosys rename $module cbtm_group_${block}
+  yosys chtype -map $module cbtm_group_${block} cbtm_group
+  lappend parts group_${block}
+}
 yosys hierarchy -check -top $top
 puts "parts: $parts"
 

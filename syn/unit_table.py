@@ -100,28 +100,45 @@ def main():
         print(f"{name:<18} {figures['cells']:>9,} {figures['flops']:>8,} {figures['macros']:>6} "
               f"{figures['ram_bits']:>10,} {figures['area']:>10.1f} {worst:>9}")
 
+    block_slack = {}
+    for fields in read_lines(f"{folder}/block_slack.txt"):
+        if len(fields) != 5 or fields[0] not in ("block", "remainder"):
+            fail(f"block_slack.txt: cannot parse {' '.join(fields)}")
+        block_slack[(fields[0], fields[1])] = (fields[2], fields[3])
+
     # LAYOUT BLOCKS
     # A unit over the limit is laid out as the parts below it and its own
     # remainder, which holds those parts as macros. A unit with no part below
     # it stays one block whatever its size.
-    blocks = [("top", "top level", own["top"])]
+    # Slack and failing endpoints of a remainder or sub-block come from
+    # block_slack.txt, those of a whole unit from unit_slack.txt.
+    def measured(key):
+        if key not in block_slack:
+            fail(f"no worst slack for the {key[0]} {key[1]}")
+        return block_slack[key]
+
+    unit_failing = {}
+    for fields in read_lines(f"{folder}/unit_slack.txt"):
+        unit_failing[fields[0]] = fields[2]
+    blocks = [("top", "top level", own["top"], (slack.get("top", "-"), unit_failing.get("top", "-")))]
     for unit in units:
         figures = total(unit)
         if figures["cells"] < LAYOUT_LIMIT or not below[unit]:
-            blocks.append((unit, "unit", figures))
+            blocks.append((unit, "unit", figures, (slack[unit], unit_failing[unit])))
             continue
-        blocks.append((unit, "remainder", own[unit]))
+        blocks.append((unit, "remainder", own[unit], measured(("remainder", unit))))
         for child in sorted(set(below[unit])):
-            blocks.append((child, f"block of {unit}", total(child)))
+            blocks.append((child, f"block of {unit}", total(child), measured(("block", child))))
 
     print()
     print(f"layout blocks, limit {LAYOUT_LIMIT:,} cells")
     print(f"{'block':<18} {'laid out as':<18} {'cells':>9} {'flops':>8} {'macros':>6} "
-          f"{'RAM bits':>10} {'under limit':>11}")
-    for name, kind, figures in blocks:
+          f"{'RAM bits':>10} {'under limit':>11} {'slack ps':>9} {'failing':>7}")
+    for name, kind, figures, (worst, failing) in blocks:
         under = "yes" if figures["cells"] < LAYOUT_LIMIT else "NO"
         print(f"{name:<18} {kind:<18} {figures['cells']:>9,} {figures['flops']:>8,} "
-              f"{figures['macros']:>6} {figures['ram_bits']:>10,} {under:>11}")
+              f"{figures['macros']:>6} {figures['ram_bits']:>10,} {under:>11} {worst:>9} "
+              f"{failing:>7}")
 
 
 if __name__ == "__main__":
