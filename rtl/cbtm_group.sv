@@ -656,6 +656,14 @@ module cbtm_group
   logic         queued_ready;
   logic         queued_full;
 
+  // Admission takes the written E_g without the init select. An init write
+  // sets full, which zeroes the offset formed from it, and the select would
+  // put the init flag's fanout ahead of admission's 48-bit offset.
+  time_t admit_write_eligible;
+
+  assign admit_write_eligible = (commit_valid && !depart_write) ? commit_state.eligible
+      : depart_write ? grp.upd_eligible : scrub_state.eligible;
+
   cbtm_group_admit #(
       .SUM_W(SUM_W)
   ) u_admit (
@@ -674,7 +682,7 @@ module cbtm_group
       .result_entry   (activation.res.entry),
       .state_write_valid(state_we),
       .state_write_group(state_wr_group),
-      .state_write_eligible(state_wr_data.eligible),
+      .state_write_eligible(admit_write_eligible),
       .state_write_full(state_wr_data.full),
       .retired_valid  (retire_valid),
       .retired_group  (retire_group),

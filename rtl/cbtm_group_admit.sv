@@ -464,9 +464,10 @@ module cbtm_group_admit
   time_t  cur_eligible[STAGES-2:1];
   logic   cur_full    [STAGES-2:1];
   time_t  decide_now;  // now of stage 5, seen from stage 3
-  time_t  last_eligible;
-  logic   last_full;
-  time_t  last_offset;
+  time_t  held_offset;
+  time_t  write_offset;
+  time_t  held_base;
+  time_t  write_base;
   time_t  base_4;
   room_t  early_room_4;
   logic   early_over;
@@ -519,14 +520,27 @@ module cbtm_group_admit
     decide_now <= now + time_t'(3 * TICKS_PER_CYCLE);
   end
 
-  assign last_eligible = written(stage_op[STAGES-2].item.entry.group) ? state_write_eligible
-      : cur_eligible[STAGES-2];
-  assign last_full = written(stage_op[STAGES-2].item.entry.group) ? state_write_full
-      : cur_full[STAGES-2];
-  assign last_offset = last_eligible - decide_now;
+  // The offsets of the held E_g and of a write in this cycle are formed side
+  // by side, and the write's group compare picks one after the subtract,
+  // because the write port's select arrives late. The write's E_g itself
+  // arrives late too, so its subtract selects the upper half by the borrow
+  // of the lower half instead of rippling through all 48 bits.
+  localparam int LOW_W = TIME_W / 2;
+
+  logic [LOW_W:0]        write_low;  // with the borrow on top
+  logic [TIME_W-1:LOW_W] write_high;
+  logic [TIME_W-1:LOW_W] write_high_borrow;
+
+  assign held_offset = cur_eligible[STAGES-2] - decide_now;
+  assign write_low = {1'b0, state_write_eligible[LOW_W-1:0]} - {1'b0, decide_now[LOW_W-1:0]};
+  assign write_high = state_write_eligible[TIME_W-1:LOW_W] - decide_now[TIME_W-1:LOW_W];
+  assign write_high_borrow = state_write_eligible[TIME_W-1:LOW_W] + ~decide_now[TIME_W-1:LOW_W];
+  assign write_offset = {write_low[LOW_W] ? write_high_borrow : write_high, write_low[LOW_W-1:0]};
+  assign held_base    = (cur_full[STAGES-2] || held_offset >= AHEAD_WINDOW) ? '0 : held_offset;
+  assign write_base   = (state_write_full || write_offset >= AHEAD_WINDOW) ? '0 : write_offset;
 
   always_ff @(posedge clk) begin
-    base_4 <= (last_full || last_offset >= AHEAD_WINDOW) ? '0 : last_offset;
+    base_4 <= written(stage_op[STAGES-2].item.entry.group) ? write_base : held_base;
   end
 
   assign early_room_4 = room_t'(room_4) - room_t'(late_charge_4) - room_t'(base_4)
