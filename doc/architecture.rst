@@ -2466,6 +2466,15 @@ and returns released groups to its armed flags and the request set. Its
 ports are the ``ins`` and ``released`` streams of ``cbtm_wheel`` with the
 time base and configuration.
 
+The four group blocks are the instances ``u_admit``, ``u_return``, ``u_park``
+and ``u_commit`` of ``cbtm_group``, each projection inside its pipeline. The
+state and contract RAMs, the three charge units, the timer with its armed
+flags, the insert mux and the scrubber stay in the remainder. The blocks
+read the group state, the charge sums and each other's send decisions
+across their boundaries, and admission takes the state write port's
+forward in the cycle of the write. That forward is the worst boundary path
+of the reduced build (``doc/synthesis.rst``).
+
 Storage
 ~~~~~~~
 

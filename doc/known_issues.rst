@@ -129,21 +129,12 @@ Missed targets
      - -538.5 ps at 157 endpoints, all in the group limiter's projection
        (commit ``3033987``, ``doc/synthesis.rst``)
      - ``make synth``
-   * - Cells per layout block of the reduced build
-     - under 60,000
-     - the group limiter remainder is over: 89,258 cells with the timer
-       wheel apart, measured by hand on its part at ``3f94c04`` after the
-       group parking work merged (``doc/synthesis.rst``). At ``2129b43``,
-       before that work, the queue state table was 42,323, dispatch 39,928
-       and the class heaps 53,814 to 53,925. The wheel and the group timer
-       wheel (52,381) were last measured at ``7c40092``, and no single run
-       has measured every block of the present RTL
-     - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``, its ``synth-parts``
-       rule for the queue state table and dispatch
    * - Worst slack at 320 MHz, slow corner, reduced build
      - 0 ps or more
-     - -10.7 ps at 1 endpoint, ``u_return.u_project.owed`` bit 3 of the group
-       limiter, from the group commit's ready flop (commit ``7c40092``)
+     - -33.3 ps at 39 endpoints, ``u_admit.base_4`` of the group limiter,
+       from the scheduler's payload RAM through the pick lookup and the
+       commit switch
+       (commit ``2895d76``)
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Line and branch coverage
      - 90 %
@@ -552,19 +543,15 @@ Verification
 Timing
 ~~~~~~
 
-- The group limiter of the reduced build with the early compare at stage 4,
-  timed alone by hand at 3,125 ps on commit ``3f94c04`` (``doc/synthesis.rst``),
-  has no failing endpoint (+184.0 ps between registers, +199.8 ps from the
-  inputs), but the timer wheel is a black box in that run and
-  ``make synth`` has not been run on this RTL. The fast offer hold added
-  after ``3f94c04`` was not timed.
-- The same part has 89,258 cells with the timer wheel apart, above the
-  60,000-cell limit of a layout block. The 59,617 cells of ``2129b43`` were
-  measured before the group limiter work merged at ``8aec536`` and
-  ``83232e4``.
-- A full-size run of the group limiter part on ``23ef972`` was stopped after
-  98 minutes in abc without a result, so the full-size slack of the group
-  limiter is not known for the present RTL.
+- The reduced build fails timing by -33.3 ps (total -851.2 ps) at 39
+  bits of admission's ``base_4`` (``make synth
+  SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit ``2895d76``). The path runs
+  from the scheduler's payload RAM through dispatch's pick lookup and the
+  commit switch's pick cut (``commit_valid``) into the select of the written
+  *E_g*, ahead of its 48-bit offset. The fix we expect is to form the
+  offsets of the commit's *E_g* and of the other writes' *E_g* side by side,
+  so ``commit_valid`` picks a finished offset. It needs one more port on
+  ``cbtm_group_admit`` and was not made.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``3033987`` measured -538.5 ps (total -31,983.0 ps) at 157 endpoints, the
   ``owed`` registers of the admission and return projections, on a path from
@@ -573,13 +560,6 @@ Timing
   margin (+65.3 ps, from the group limiter's admission group register into a
   heap root). The group limiter was 285,570 cells at full size in the last
   run that kept the unit table (``cdf2550``).
-- The reduced build of commit ``2129b43`` has no timing figures, because
-  its ``make synth`` run was cut short (``doc/synthesis.rst``, "Reduced
-  build with the FIFOs in RAM"). The RAM-backed FIFOs add the RAM's
-  clock-to-output (218 ps in the stand-in model) ahead of their output
-  registers, and in the group limiter's remainder the margin to the
-  60,000-cell limit is 383 cells.
-
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads
   no macro black boxes and the unit flow writes no macro models.
@@ -593,6 +573,5 @@ Timing
   without placement, wire load or clock tree. Paths that start at a RAM
   read port are optimistic, because the macro stand-in has one
   clock-to-output figure for every shape.
-- The unit table of ``make synth`` reports the slack of the class heaps only
-  under ``sched``, and starts parts in order of file size, which does not
-  track synthesis time.
+- ``make synth`` starts parts in order of file size, which does not track
+  synthesis time.

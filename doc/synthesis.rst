@@ -20,8 +20,9 @@ Flow
 
 The design is cut into parts, and every part is synthesized by its own Yosys
 process. A part is a unit (an instance in ``cbtm_top``), a sub-block of a
-unit (a class heap of the scheduler or the group timer wheel), or the top
-level itself. The parts are stitched together again and timed as one
+unit (a class heap of the scheduler, the group timer wheel, or the
+admission, return, parked list or commit block of the group limiter), or the
+top level itself. The parts are stitched together again and timed as one
 netlist, so the report still holds the paths between units, between blocks
 and to the ports.
 
@@ -38,8 +39,10 @@ and to the ports.
   Liberty model for each shape used (``build/synth/cbtm_macros.lib``).
 - Each unit module is renamed after its instance (``u_calc_activate`` becomes
   ``cbtm_calc_activate``), each class heap after its class
-  (``cbtm_sched_heap0``), and the timer wheel of the group limiter becomes
-  ``cbtm_group_timer_wheel``. Every part is written as RTLIL to
+  (``cbtm_sched_heap0``), the timer wheel of the group limiter becomes
+  ``cbtm_group_timer_wheel`` and its ``u_admit``, ``u_return``, ``u_park``
+  and ``u_commit`` become ``cbtm_group_admit``, ``cbtm_group_return``,
+  ``cbtm_group_park`` and ``cbtm_group_commit``. Every part is written as RTLIL to
   ``build/synth/parts/<part>.il``, with the parts below it as black boxes.
   The flattened full-size scheduler would also be about 750,000 generic
   gates, too large for abc in a practical time, and the eight full-size heaps
@@ -87,7 +90,10 @@ the measured cells. A unit under the limit is one block. A unit over it is
 split into its own part (the remainder, with the sub-blocks as macros) and
 each part below it. A unit with no part below it stays one block whatever
 its size. Each block is marked ``yes`` when it is under 60,000 cells and
-``NO`` otherwise. Cells here are those of our synthesis with black-box RAMs,
+``NO`` otherwise. Its slack and failing endpoints are those of the register
+and macro inputs inside it in the stitched netlist, so a path that enters
+the block counts for it. A remainder takes the other endpoints of its
+unit. Cells here are those of our synthesis with black-box RAMs,
 before the layout flow's own resynthesis, buffering and tie cells.
 
 Timing report
@@ -105,7 +111,9 @@ For every sub-block, the report then gives the worst slack of the paths that
 enter it and of those that leave it. The figure is read at the first load
 pins past the boundary (inside the block for an input, outside for an
 output), because every path through such a pin crosses the boundary. The
-full path of the worst entry and of the worst exit over all blocks follows.
+clock pin is left out. The full path of the worst entry and of the worst
+exit over all blocks follows, and then the worst slack and the failing
+endpoints of every sub-block and remainder (``block_slack.txt``).
 These are the paths that a block's own layout run sees only as the port
 delays of the SDC.
 
@@ -285,132 +293,88 @@ total          1,759,078   207,593  226     38,146,288    -613.1
 In that run the group commit's ready flop drove 27 loads through its
 inverted copy (798 ps) ahead of the charge selection.
 
-Reduced build with the FIFOs in RAM
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` was started on
-commit ``2129b43`` (main at ``06607c0`` with the FIFOs of 2,048 bits or more
-in RAM), on a machine with a load average above 30. The group limiter's
-remainder and the four class heaps were synthesized by the target before
-the run was terminated from outside during the two wheel parts. We then ran
-the queue state table and dispatch parts with the target's ``synth-parts``
-rule on the same read step, and left out the wheel parts, which would not
-have finished in the time we had. The other parts, the stitched netlist and
-the timing report were not made, so this run has no slack for the whole
-design. The figures below come from the parts' statistics, counted as
-``syn/unit_table.py`` counts them.
-
-=================  ===============  ======  ======  ======  ========  ============
-Block              Laid out as      Cells   Flops   Macros  RAM bits  Under 60,000
-=================  ===============  ======  ======  ======  ========  ============
-group              remainder        59,617  10,309  42      238,452   yes
-qstate             unit             42,323  6,626   9       258,624   yes
-dispatch           unit             39,928  6,347   1       4,464     yes
-sched_heap0        block of sched   53,925  3,777   10      27,528    yes
-sched_heap1        block of sched   53,925  3,777   10      27,528    yes
-sched_heap2        block of sched   53,925  3,777   10      27,528    yes
-sched_heap3        block of sched   53,814  3,777   10      27,528    yes
-=================  ===============  ======  ======  ======  ========  ============
-
-Against the run of ``7c40092`` (which lacks the later changes of main as
-well), the group limiter's remainder went from 74,862 to 59,617 cells, 383
-under the limit, and its flops from 14,228 to 10,309. The queue state table
-went from 64,603 to 42,323 cells and its flops from 11,713 to 6,626. No flop
-array of these parts is above 4,096 bits any more. The largest are the
-admission stage operation of the group limiter (one word of 3,584 bits), the
-issue stage metadata of the queue state table (1,600 bits) and the three
-output registers of each RAM-backed FIFO, which ``flop_arrays.txt`` lists as
-four words (1,596 and 1,600 bits) because the slot index has two bits.
-
-We timed the queue state table part alone by hand with ``syn/sta_unit.tcl``
-(the libraries and macro models of the run, the SDC of ``make synth-unit``,
-so its inputs are driven by flops). It has +951.0 ps between registers, on
-a path from the feedback FIFO's ``held`` register to ``arrival_mark``,
-+1,071.3 ps from the inputs and +603.6 ps to the outputs. The stitched run
-of ``7c40092`` had +831.7 ps for the unit, on a path from the old FIFO's read
-pointer to the same flags.
-
 Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` on commit
-``7c40092`` (the RTL of main at ``3033987``, with the timer wheel split
-out and the layout block report) took about 16 minutes on a loaded machine.
-The worst slack is -10.7 ps at one endpoint, the ``owed`` register of the
-return side's group projection, on a path that starts at the group commit's
-ready flop. Every other unit meets timing.
+``2895d76`` took about 17 minutes on a shared machine. Every layout block is
+under 60,000 cells. The worst slack is -33.3 ps (total -851.2 ps) at 39
+endpoints, all of them bits of ``base_4`` in admission. Every other unit and
+block meets timing.
 
-=============  ========  ======  ======  =========  ==========
-Unit           Cells     Flops   Macros  RAM bits   Slack (ps)
-=============  ========  ======  ======  =========  ==========
-calc           28,499    5,754   0       0          617.8
-calc_activate  28,499    5,754   0       0          617.8
-desc_store     5,446     994     7       373,504    1,406.5
-dispatch       40,170    6,395   1       4,464      540.1
-group          127,243   21,822  54      431,360    -10.7
-qstate         64,603    11,713  8       253,024    831.7
-regs           7,798     1,520   5       73,088     1,194.4
-sched          217,779   15,217  41      212,000    330.5
-wheel          52,596    7,630   14      295,680    1,341.6
-wire           1,759     146     0       0          492.8
-total          574,395   76,946  130     1,643,120  -10.7
-=============  ========  ======  ======  =========  ==========
+=================  ===============  ======  ======  ======  =========  ==========  =======
+Block              Laid out as      Cells   Flops   Macros  RAM bits   Slack (ps)  Failing
+=================  ===============  ======  ======  ======  =========  ==========  =======
+calc               unit             28,460  5,754   0       0          528.2       0
+calc_activate      unit             28,460  5,754   0       0          528.2       0
+desc_store         unit             5,889   1,049   10      432,384    1,388.1     0
+dispatch           unit             39,952  6,347   1       4,464      518.5       0
+group              remainder        20,888  1,821   44      144,192    267.3       0
+group_admit        block of group   27,688  5,418   1       2,388      -33.3       39
+group_commit       block of group   6,872   950     1       11,136     551.2       0
+group_park         block of group   5,113   1,081   8       116,224    546.0       0
+group_return       block of group   26,669  3,208   1       2,388      85.7        0
+group_timer_wheel  block of group   52,382  7,594   14      197,696    1,373.8     0
+qstate             unit             42,323  6,626   9       258,624    920.2       0
+regs               unit             9,086   1,719   14      108,928    1,066.0     0
+sched              remainder        2,190   109     1       101,888    1,539.2     0
+sched_heap0        block of sched   53,925  3,777   10      27,528     468.5       0
+sched_heap1        block of sched   53,925  3,777   10      27,528     450.3       0
+sched_heap2        block of sched   53,814  3,777   10      27,528     556.9       0
+sched_heap3        block of sched   53,814  3,777   10      27,528     557.4       0
+wheel              unit             52,596  7,630   14      295,680    1,293.4     0
+wire               unit             1,912   194     0       0          221.0       0
+=================  ===============  ======  ======  ======  =========  ==========  =======
 
-The layout blocks of the same run:
-
-=================  ===============  ======  ======  ======  ========  ============
-Block              Laid out as      Cells   Flops   Macros  RAM bits  Under 60,000
-=================  ===============  ======  ======  ======  ========  ============
-calc               unit             28,499  5,754   0       0         yes
-calc_activate      unit             28,499  5,754   0       0         yes
-desc_store         unit             5,446   994     7       373,504   yes
-dispatch           unit             40,170  6,395   1       4,464     yes
-group              remainder        74,862  14,228  40      233,664   no
-group_timer_wheel  block of group   52,381  7,594   14      197,696   yes
-qstate             unit             64,603  11,713  8       253,024   no
-regs               unit             7,798   1,520   5       73,088    yes
-sched              remainder        2,190   109     1       101,888   yes
-sched_heap0        block of sched   53,925  3,777   10      27,528    yes
-sched_heap1        block of sched   53,925  3,777   10      27,528    yes
-sched_heap2        block of sched   53,925  3,777   10      27,528    yes
-sched_heap3        block of sched   53,814  3,777   10      27,528    yes
-wheel              unit             52,596  7,630   14      295,680   yes
-wire               unit             1,759   146     0       0         yes
-=================  ===============  ======  ======  ======  ========  ============
-
-Two blocks are over the limit, the group limiter's remainder (74,862) and the
-queue state table (64,603), which has no sub-block. The stitched netlist
-links and times as a whole, with the timer wheel's endpoints counted in
-``group``.
+The whole group limiter is 139,612 cells and 20,072 flops, the whole
+scheduler 217,668 cells, and the design 565,961 cells, 70,363 flops and
+1,786,104 RAM bits. A block's slack counts the paths that end in it, so the
+worst path into admission is also the worst entering path of the commit
+block's boundary below.
 
 Worst slack across the block boundaries in the stitched netlist:
 
 =================  ==============  ===============
 Block              Entering (ps)   Leaving (ps)
 =================  ==============  ===============
-sched_heap0        374.6           2,067.5
-sched_heap1        330.5           2,043.7
-sched_heap2        361.7           1,992.3
-sched_heap3        461.1           2,222.2
-group_timer_wheel  941.8           1,248.8
+sched_heap0        468.5           2,074.6
+sched_heap1        450.3           2,050.8
+sched_heap2        556.9           2,017.5
+sched_heap3        557.4           2,222.2
+group_timer_wheel  1,373.8         1,179.5
+group_admit        -33.3           85.7
+group_commit       -33.3           -33.3
+group_park         546.0           340.5
+group_return       85.7            85.7
 =================  ==============  ===============
 
-The worst entering path is the scheduler's worst path. It starts at the
-admission group register of the group limiter (``admit_rd_group``), runs
-through the group limiter's logic and the scheduler's insert mux, and ends
-at a root item of heap 1 after the insert compare, 1,378 ps of it inside the
-heap. The heap alone, with 1,250 ps of input delay on its ports, measured
-+476 ps on its inputs at ``4bf9875`` (class heap section below). Neither
-figure has the wires between the blocks, which the parent layout run must
-add. The worst leaving path runs
-from the timer wheel's release slot register through its release logic to
-the admission count of the group timer.
+The failing path starts at the scheduler's payload RAM, runs through
+dispatch's pick lookup (``grp.check_valid``) into the commit block, where a
+pick of the switched group cuts the commit's write, and from its
+``write_valid`` into the select of the written *E_g* that admission takes.
+There the 48-bit offset from ``now`` takes about 1.8 ns ahead of
+``base_4``. The worst path into
+the return walk (+85.7 ps) leaves admission. We also read two registers
+from the same netlist with OpenSTA by hand. The return walk's
+``pass_total_5``, formed from the room by one subtract (``total_4``), has
++1,006.9 ps, and the projections' ``owed_3`` registers, which failed in
+earlier runs, have +1,094.0 ps.
 
-In this run the largest arrays built from flops were the feedback FIFO of
-the queue state table (16 × 400 = 6,400 bits, above the layout flow's
-4,096-bit limit), the admission stage operation of the group limiter
-(3,584 bits) and its two output FIFOs (8 × 399 bits each). The FIFOs are in
-RAM from ``2129b43`` on.
+The changes of ``2895d76`` brought this path from -699.4 ps at 43
+endpoints (commit ``cc4069e``, same flow) to -33.3 ps:
+
+- Stage 3 of admission forms the offset of the held *E_g* and of the
+  written *E_g* side by side, and the write's group compare picks one of the
+  two finished bases. Before, the compare selected *E_g* ahead of the
+  subtract, and it came from the group commit's ready flop through a chain
+  of 14 buffers that abc built for its 478 loads.
+- Admission takes the written *E_g* without the init select, because an
+  init write sets full, which zeroes the offset. With these two changes
+  alone the run gave -133.0 ps at 43 endpoints. The written *E_g*'s subtract
+  then selects its upper half by the borrow of the lower half, which gave
+  -33.3 ps. The mapped chain is still about 1.8 ns. Our reading is that
+  abc, which sees the block alone with its inputs at time zero, undoes part
+  of the carry select.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -422,6 +386,9 @@ d979f11    full size   +405.7 ps                             before group parkin
 4bf9875    reduced     +502.9 ps                             before group parking, heap at 53,925 cells
 cdf2550    full size   -613.1 ps at 149 endpoints            all in the group projection (``owed``)
 f5fa6e0    reduced     -76.6 ps at 3 endpoints               the same projection path, group 125,206 cells
+7c40092    reduced     -10.7 ps at 1 endpoint                the return projection's ``owed``, group remainder 74,862 cells
+3f94c04    reduced     +184.0 ps                             the group limiter part alone by hand, timer wheel apart, 89,258 cells
+cc4069e    reduced     -699.4 ps at 43 endpoints             ``base_4`` of admission, first run with the four group blocks
 =========  ==========  ====================================  ===============================================
 
 Flops above the state
@@ -440,212 +407,12 @@ sits in RAM macros:
 - ``wheel`` and the group timer wheel have three occupancy bitmaps of one bit
   per slot (12,288 flops at full size, 6,144 in the reduced build), each with
   its own set and clear logic.
-- The group limiter's remainder has the three output registers of each of
-  its two output FIFOs, the stage registers of its admission and return
-  pipelines and the two projection copies.
+- The admission and return blocks of the group limiter each have the three
+  output registers of their output FIFO, the stage registers of their
+  pipeline and their projection copy.
 - ``calc`` and ``calc_activate`` keep no per-queue state. Their flops are the
   registers of the six pipeline stages, which carry the whole operation from
   stage to stage.
-
-Group limiter of the reduced build with charges at the send decision
----------------------------------------------------------------------
-
-The charge sums are now written from a register, so a reader forwards only
-flops, and the projection has a fourth stage for the sends forwarded after
-its read. We synthesized the group limiter of the reduced build as a part of
-its own, in the way described for the class heap below: the read step of
-``make synth`` on ``rtl/cbtm_reduced.f``, then ``syn/synth.tcl`` on the part
-``group``, then OpenSTA on that netlist alone with ``syn/cbtm.sdc`` on its
-ports, all run by hand. The RTL was that of commit ``b08b95d`` less the
-scrubber's cancel condition of that commit, which is on none of the paths
-below. A full-size run of the part was started and had not finished at the
-time of writing.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells, flops
-     - 136,074, 21,493
-   * - Worst slack over every register input
-     - -738.5 ps, 483 endpoints, total -196,519.0 ps
-   * - Worst slack from a register to a register
-     - -100.1 ps, 7 endpoints
-
-Every failing endpoint is in the projection. The worst paths start at the
-``class_paused`` input, which the SDC gives 1,250 ps, and run through the
-class filter of the forwarded sends into the five-operand sums of stage 3
-(``total_4`` and ``room_4``). In the whole design this input comes from a
-flop of the wire unit, so these paths are shorter there, but that has not
-been timed. The register-to-register paths end at ``owed`` and start at the
-init flop behind ``group_commit_ready``, whose inverted copy selects the
-init write in the charge forwarding (16 loads, 413 ps). The readers need no
-init forward, because no entry is read before the sweep ends, so that select
-can come from the add flops alone. Neither change has been made.
-
-Group limiter of the reduced build with the carry-save projection
------------------------------------------------------------------
-
-The projection now sums the counted classes in carry-save form modulo
-2^51, so no class difference has a carry chain of its own, and the charge
-readers forward add writes only, without the init select. The return side
-takes its stage 5 registers without the late charges, which it never has,
-so the admission decision no longer runs into its carry chains. We
-synthesized the group limiter of the reduced build as a part of its own by
-hand: the read step of ``make synth`` on ``rtl/cbtm_reduced.f``, then
-``syn/synth.tcl`` on the part ``group``, then ``syn/sta_unit.tcl`` on that
-netlist with ``syn/cbtm.sdc`` and ``syn/cbtm_unit.sdc``, with the macro
-models of the read step added to its libraries. The RTL was that of
-commit ``b116831``. The group timer wheel is a black box in that run, so
-paths through it are not timed. ``make synth`` has not been run on this
-RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path group
-     - Worst slack
-     - Path
-   * - register to register
-     - +196.0 ps
-     - ``u_commit.keep_now`` to the lookup response ``rsp_eligible``
-   * - input to register
-     - +446.9 ps
-     - ``class_paused`` to ``u_admit.room_4``
-   * - register to output
-     - +632.7 ps
-     - ``admit_rd_group`` to ``direct.ready``
-
-Before the return side dropped the late charges, the same run failed by
--137.4 ps at 15 endpoints, all in the return pass registers
-(``pass_room_5``, ``pass_total_5``, ``pass_over_5``), on paths from the
-admission decision through the forwarded send of the same cycle into a
-56-bit carry chain.
-
-Group limiter of the reduced build with early admission
---------------------------------------------------------
-
-We timed the group limiter of the reduced build after the early admission
-lane was added, in the same way as above: the read step of ``make synth`` on
-``rtl/cbtm_reduced.f``, ``syn/synth.tcl`` on the parts ``group_timer_wheel``
-and ``group``, then ``syn/sta_unit.tcl`` (the SDC of ``make synth-unit``) on
-the two netlists, all run by hand at 3,125 ps. The RTL was that of commit
-``66f498a``, the merge of the charge and return work with the early lane.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells, flops of the remainder (timer wheel apart)
-     - 96,462, 16,019
-   * - Worst slack, register to register
-     - -1,231.1 ps
-   * - Worst slack, input to register
-     - -1,161.8 ps
-   * - Total negative slack
-     - -127,431.2 ps at 275 register endpoints
-
-The early lane's own failures were 43 endpoints of ``base_5`` and 40 of the
-forwarded *E_g* registers. Their worst path started at the commit switch's
-state, ran through the combinational raise of *E_g* in
-``cbtm_group_commit``, the write port's mux and the forward into stage 4,
-and ended after the 48-bit offset from ``now``. Commit ``635b57c`` takes the
-forwarded *E_g* from flops only (the state as it stands when the entry
-leaves the calculator) and registers the raised *E_g* of the switch, which
-also starts the state RAMs' write data and the pick lookup's forwarding
-from flops. The other failing endpoints were registers named ``total_5``
-and ``over_5`` in admission (35), ``pass_room_5``, ``pass_total_5`` and
-``pass_over_5`` of the return walk (66), both projections' ``owed`` (37),
-the pick lookup's forwarded state (22) and the state RAMs' write data (32).
-We did not trace those further. The projection change of ``8b7e1f3`` came
-after this run.
-
-The same procedure on commit ``7ec74aa`` (the early decision from flops,
-the registered raise of the commit switch, and ``8b7e1f3``) gave:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells, flops of the remainder (timer wheel apart)
-     - 101,007, 16,635
-   * - Worst slack, register to register
-     - -895.2 ps
-   * - Worst slack, input to register
-     - -868.7 ps (from ``RELEASE_LEAD``)
-   * - Total negative slack
-     - -17,784.7 ps at 32 register endpoints
-
-Thirty of the 32 failing endpoints are admission's ``total_5``, one is
-admission's ``over_5`` and one the return walk's ``pass_over_5``. The worst
-path starts at ``total_5`` and ends at ``total_5``. Our reading, from the
-RTL and not traced cell by cell, is that it runs through the early
-decision's compare at stage 5 (``early_room``), the send decision, the
-projection's forward of a send decided in the same cycle
-(``fresh_charge``) and the stage 5 sum of the next entry. Before the early
-lane that decision started from the registered ``over_5``. The fix we
-expect to work is to register the early decision's compare at stage 4 as
-``over_5`` is registered: the offset of *E_g* formed in stage 3 (with a
-write of that cycle forwarded), then ``room_4`` less that offset plus the
-retired charges, compared with the late and fresh charges. The next
-section times that change.
-
-Group limiter of the reduced build with the early compare at stage 4
----------------------------------------------------------------------
-
-The early decision's compare now lies in stage 4, as ``over_5`` does for a
-merge op. Stage 3 forms the offset of *E_g* from the ``now`` of the
-decision cycle, with a state write of that cycle forwarded, and registers
-it as ``base_4``. Stage 4 registers the compare of ``room_4`` less the late
-charges and ``base_4`` plus the retired charges with the fresh charges, so
-the send decision of stage 5 starts from flops and only the fresh charge
-reaches the next entry's compare late. ``over_5`` sums ``room_4`` less the
-late charges ahead of the fresh charge in the same way.
-
-We timed the group limiter of the reduced build on commit ``3f94c04`` in
-the same way as above: the read step of ``make synth`` on
-``rtl/cbtm_reduced.f``, then ``syn/synth.tcl`` on the part ``group``, then
-``syn/sta_unit.tcl`` with the macro models of the read step added to its
-libraries, all run by hand at 3,125 ps. The timer wheel is a black box in
-this run, so paths into and out of it are not timed.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path group
-     - Worst slack
-     - Path
-   * - register to register
-     - +184.0 ps
-     - ``applied_group`` to ``u_admit.base_4``
-   * - input to register
-     - +199.8 ps
-     - ``grp.check_group`` to ``u_admit.base_4``
-   * - register to output
-     - +882.5 ps
-     - ``fast_data`` to ``direct.ready``
-
-No endpoint fails (total negative slack 0), so the -895.2 ps path into
-``total_5`` and the -868.7 ps input path from ``release_lead`` of the run
-of ``7ec74aa`` are gone. Both worst paths end at ``base_4``. They run
-through the commit switch's write condition (a pick of the switched group
-cuts the write), the state write port's select and the forward into stage 3
-ahead of the 48-bit offset. The part has 89,258 cells and 12,837 flops with
-the timer wheel apart, which is above the 60,000-cell limit of a layout
-block. The fast offer hold added after ``3f94c04`` (one flop in front of
-``merge_fast``) was not timed.
-
-A full-size run of the part ``group`` on commit ``23ef972`` (the read step
-on ``rtl/cbtm.f``, then ``syn/synth.tcl``) was stopped after 98 minutes,
-with abc still mapping about 478,000 generic cells, so that the reduced
-run above could be made. It gave no figures. Whether the path of
-``3033987`` from ``cfg.group_commit_ready`` into the projections' ``owed``
-registers remains at full size is therefore not known. Since that run the
-charge readers forward the add writes alone, without the init select, and
-the projection sums its classes in carry-save form.
 
 Class heap of the reduced build
 -------------------------------

@@ -64,7 +64,7 @@ and how the tests are scheduled are described in `doc/test_plan.rst`.
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store, and a bounded check of the timing wheel (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against the unit test named in its row (`doc/mutants.rst`) |
-| `make synth` | Yosys synthesis on ASAP7, one process per unit, class heap and group timer wheel, OpenSTA timing at 320 MHz and the cells of every layout block (outside CI) |
+| `make synth` | Yosys synthesis on ASAP7, one process per unit and per layout sub-block, OpenSTA timing at 320 MHz and the cells and slack of every layout block (outside CI) |
 | `make synth-unit UNIT=name` | one unit of `rtl/cbtm_units.f` synthesized and timed alone, with flop-driven inputs (outside CI) |
 | `make coverage` | line and branch coverage of the RTL over the reduced top-level tests and the unit tests, about 35 minutes (outside CI) |
 
@@ -76,7 +76,8 @@ elaborated and tested through their own tops).
 
 The reduced build is the one laid out. It is laid out unit by unit, and a
 unit over 60,000 cells as its sub-blocks (each class heap, the group timer
-wheel) and its remainder, from one configuration and SDC
+wheel, the group limiter's admission, return, parked list and commit blocks)
+and its remainder, from one configuration and SDC
 (`doc/architecture.rst`, "Layout blocks of the reduced build").
 
 ## Features that work today
@@ -169,8 +170,8 @@ are the requirements' figures.
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
 | Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -538.5 ps at 157 endpoints, all in the group limiter's projection, on commit 3033987 (missed) | `make synth` |
-| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -10.7 ps at 1 endpoint in the group limiter's projection before the group parking work merged (missed); the group limiter part of the present RTL, timed alone by hand, has no failing endpoint (+184.0 ps between registers, timer wheel apart, `doc/synthesis.rst`) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f`, and the part run by hand |
-| Cells per layout block of the reduced build | under 60,000 | missed: group limiter remainder 89,258 (timer wheel apart, part timed by hand as `doc/synthesis.rst` describes); before the group parking work, queue state table 42,323, dispatch 39,928, class heaps 53,814 to 53,925 | parts of `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -33.3 ps at 39 endpoints, `base_4` of the group limiter's admission, on commit 2895d76 (missed); every other unit and block meets timing | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, group timer wheel 52,382, wheel 52,596, queue state table 42,323, dispatch 39,952, group admission 27,688, group return 26,669, group remainder 20,888, group commit 6,872, group park 5,113, the rest below 30,000, on commit 2895d76 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 1,883 s with mutants and proofs; one test failed there and is now listed (`doc/test_plan.rst`) | `.ci/run` |
