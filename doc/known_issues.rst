@@ -126,8 +126,9 @@ Missed targets
      - ``make test-top_park_s3``, ``test-top_park_r2``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
-     - -538.5 ps at 157 endpoints, all in the group limiter's projection
-       (commit ``3033987``, ``doc/synthesis.rst``)
+     - -597.9 ps at 1,096 endpoints, all in the group limiter, worst in
+       the return walk's request scan (commit ``9ef0be0``,
+       ``doc/synthesis.rst``)
      - ``make synth``
    * - Worst slack at 320 MHz, slow corner, reduced build
      - 0 ps or more
@@ -553,13 +554,12 @@ Timing
   so ``commit_valid`` picks a finished offset. It needs one more port on
   ``cbtm_group_admit`` and was not made.
 - The group limiter fails timing at full size. ``make synth`` on commit
-  ``3033987`` measured -538.5 ps (total -31,983.0 ps) at 157 endpoints, the
-  ``owed`` registers of the admission and return projections, on a path from
-  the group commit's ready flop through the charge selection and adder
-  chain. Every other unit meets timing, the scheduler with the least
-  margin (+65.3 ps, from the group limiter's admission group register into a
-  heap root). The group limiter was 285,570 cells at full size in the last
-  run that kept the unit table (``cdf2550``).
+  ``9ef0be0`` (group RTL before ``2895d76``) measured -597.9 ps (total
+  -421,389.1 ps) at 1,096 endpoints. The worst run from the return walk's
+  recent departure groups through the 512-group request update into the
+  request scan's row select (``row_1``, ``request``). The full list of
+  failing endpoints was not broken down, and the admission fix of
+  ``2895d76`` has not been run at full size.
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads
   no macro black boxes and the unit flow writes no macro models.

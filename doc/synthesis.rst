@@ -234,40 +234,35 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth`` on commit ``3033987`` of the main line, with group parking
-and the run interfaces declared but not used, measured a worst slack of
--538.5 ps and a total of -31,983.0 ps, at 157 endpoints, all in the group
-limiter. Every other unit meets timing. Only the timing summary of this run
-was kept, so its cells, flops and RAM bits per unit are not known.
+``make synth`` on commit ``9ef0be0`` of the main line, whose group limiter
+RTL is that of ``cc4069e`` (before the admission changes of ``2895d76``),
+measured a worst slack of -597.9 ps and a total of -421,389.1 ps, at 1,096
+endpoints, all in the group limiter. Every other unit meets timing. The
+group limiter was one part of 320,815 cells in this run, which took about
+2.4 hours on a shared machine, two of them in abc for the group part.
 
 =============  ==========  ==========  ==============  ===============================================================
 Unit           Slack (ps)  Failing     TNS (ps)        Worst path
 =============  ==========  ==========  ==============  ===============================================================
 calc           530.5       0           0.0             inside ``calc``
 calc_activate  530.5       0           0.0             inside ``calc_activate``
-desc_store     1,137.4     0           0.0             inside ``desc_store``
-dispatch       537.2       0           0.0             inside ``dispatch``
-group          -538.5      157         -31,983.0       ``cfg.group_commit_ready`` to ``u_admit.u_project.owed[404]``
-qstate         470.0       0           0.0             inside ``qstate``
-regs           1,229.2     0           0.0             inside ``regs``
-sched          65.3        0           0.0             ``u_group/admit_rd_group[7]`` to a root item of heap 6
+desc_store     1,310.2     0           0.0             inside ``desc_store``
+dispatch       473.5       0           0.0             inside ``dispatch``
+group          -597.9      1,096       -421,389.1      ``u_return.recent_group[0]`` to ``u_return.row_1``
+qstate         683.7       0           0.0             inside ``qstate``
+regs           1,243.2     0           0.0             inside ``regs``
+sched          270.7       0           0.0             ``u_group/fast_data`` to a root item of heap 7
 wheel          1,297.5     0           0.0             inside ``wheel``
-wire           342.9       0           0.0             ``u_group/admit_rd_group[7]`` to ``u_wire/pending``
-outputs        1,554.5     0           0.0             ``desc_store`` to ``s_axis_enq_tready``
+wire           83.1        0           0.0             ``u_dispatch/next_entry`` to ``u_wire/pending``
+outputs        1,555.1     0           0.0             inside ``desc_store`` to an output
 =============  ==========  ==========  ==============  ===============================================================
 
-The failing endpoints are again the ``owed`` registers of the projection
-copies, on the path from the group commit's ready flop through the charge
-selection and adder chain. The scheduler's margin comes from a path that
-starts at the admission group register of the group limiter and crosses the
-scheduler's insert mux into a heap root, and the wire unit's from the same
-register.
-
-A full-size ``make synth`` of commit ``06607c0`` was started after that
-and was terminated from outside after about 90 minutes, while the group
-limiter, the wheel and the group timer wheel parts were still being
-synthesized. Only the eight class heaps had finished (128,693 to 130,179
-cells each), so that run gives no slack and no unit table.
+The 20 worst endpoints are registers of the return walk's request side
+(``request``, ``row_1``, ``drain_1``). The worst path runs from the recent
+departure groups through the 512-group request update and a net of 33 loads
+(834 ps) into the row select of the request scan. The reduced build, with
+64 groups, has no failing endpoint there. The run of ``3033987`` before it
+failed at 157 endpoints (-538.5 ps), the projections' ``owed`` registers.
 
 The cells, flops and RAM bits per unit at full size were last recorded by
 ``make synth`` on commit ``cdf2550``, with three parts at a time on a loaded
