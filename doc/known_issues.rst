@@ -557,8 +557,10 @@ Timing
   ``9ef0be0`` (group RTL before ``2895d76``) measured -597.9 ps (total
   -421,389.1 ps) at 1,096 endpoints. The worst run from the return walk's
   recent departure groups through the 512-group request update into the
-  request scan's row select (``row_1``, ``request``). The full list of
-  failing endpoints was not broken down, and the admission fix of
+  request scan's row select. The failing registers are the return walk's
+  ``request`` (512), ``row_1``, ``drain_1`` and ``pointer``, the
+  ``in_return`` flags (512), admission's ``base_4`` (43, -317.1 ps) and the
+  charge adders' ``sum_2`` (11, down to -330.5 ps). The admission fix of
   ``2895d76`` has not been run at full size.
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads

@@ -261,7 +261,22 @@ The 20 worst endpoints are registers of the return walk's request side
 (``request``, ``row_1``, ``drain_1``). The worst path runs from the recent
 departure groups through the 512-group request update and a net of 33 loads
 (834 ps) into the row select of the request scan. The reduced build, with
-64 groups, has no failing endpoint there. The run of ``3033987`` before it
+64 groups, has no failing endpoint there. We broke the failing endpoints
+down with OpenSTA by hand on the same netlist:
+
+==============================  =========  ==========
+Registers                       Endpoints  Worst (ps)
+==============================  =========  ==========
+``u_return.row_1``              8          -597.9
+``u_return.drain_1``            1          -597.1
+``u_return.request``            512        -566.0
+``in_return``                   512        -542.1
+``u_return.pointer``            9          -415.6
+``u_readded.sum_2``             7          -330.5
+``u_admit.base_4``              43         -317.1
+``u_added.sum_2``               3          -39.2
+``u_retired.sum_2``             1          -7.9
+==============================  =========  ========== The run of ``3033987`` before it
 failed at 157 endpoints (-538.5 ps), the projections' ``owed`` registers.
 
 The cells, flops and RAM bits per unit at full size were last recorded by
