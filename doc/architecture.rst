@@ -2468,8 +2468,10 @@ sub-blocks and its remainder:
 
 - The sub-blocks are the class heaps of the scheduler (``cbtm_sched_heap``,
   one per class), the group timer wheel (the ``cbtm_wheel`` instance in
-  ``cbtm_group_timer``) and, once built, the run slot blocks of dispatch
-  (``cbtm_run_block``, two slots each).
+  ``cbtm_group_timer``), the admission, return, parked list and commit
+  blocks of the group limiter (``cbtm_group_admit``, ``cbtm_group_return``,
+  ``cbtm_group_park``, ``cbtm_group_commit``) and, once built, the run slot
+  blocks of dispatch (``cbtm_run_block``, two slots each).
 - The remainder is the rest of the unit, laid out with its sub-blocks placed
   as macros.
 
@@ -2483,8 +2485,11 @@ Unit                  Layout blocks
 ====================  ==============================================================
 ``sched``             four class heaps, and the remainder with the class select,
                       the output slot and the payload RAM
-``group``             the timer wheel, and the remainder with admission, returns,
-                      parked lists, charges, commits and the scrubber
+``group``             the timer wheel, admission (with its projection), the
+                      return walk (with its projection), the parked lists and
+                      the commit switch, and the remainder with the state and
+                      contract RAMs, the charge sums, the timer's armed flags,
+                      the insert mux and the scrubber
 ``dispatch``          eight run slot blocks (``cbtm_run_block``, planned), and the
                       remainder with the pick pipeline, stamp unit, ranking,
                       shared multipliers and read arbiter
@@ -2521,6 +2526,15 @@ The timer wheel takes timers from the arm skid buffer of ``cbtm_group_timer``
 and returns released groups to its armed flags and the request set. Its
 ports are the ``ins`` and ``released`` streams of ``cbtm_wheel`` with the
 time base and configuration.
+
+The four group blocks are the instances ``u_admit``, ``u_return``, ``u_park``
+and ``u_commit`` of ``cbtm_group``, each projection inside its pipeline. The
+state and contract RAMs, the three charge units, the timer with its armed
+flags, the insert mux and the scrubber stay in the remainder. The blocks
+read the group state, the charge sums and each other's send decisions
+across their boundaries, and admission takes the state write port's
+forward in the cycle of the write. That forward is the worst boundary path
+of the reduced build (``doc/synthesis.rst``).
 
 Storage
 ~~~~~~~
