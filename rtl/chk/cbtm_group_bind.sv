@@ -65,6 +65,8 @@ bind cbtm_group cbtm_group_checker u_group_checker (
     .claim_class          (u_admit.class_5),
     .back_valid           (returned.valid && returned.ready),
     .back_queue           (returned.data.item.entry.queue),
+    .back_group           (returned.data.item.entry.group),
+    .back_class           (returned.data.item.entry.cls),
     .back_bounce          (returned.data.bounce),
     .emit_valid           (to_sched.valid && to_sched.ready),
     .emit_queue           (to_sched.data.entry.queue),

@@ -71,6 +71,8 @@ module cbtm_group_checker
     input class_t                                    claim_class,
     input logic                                      back_valid,  // returned pick taken
     input queue_t                                    back_queue,
+    input group_t                                    back_group,
+    input class_t                                    back_class,
     input logic                                      back_bounce,
     input logic                                      emit_valid,  // scheduler insert handshake
     input queue_t                                    emit_queue,
@@ -292,8 +294,7 @@ module cbtm_group_checker
     flight_event[2] = '{emit_fresh, emit_group, emit_class, -OWED_W'(emit_charge)};
     flight_event[3] = '0;
     arrived_event[0] = '{enter_valid, enter_group, enter_class, OWED_W'(1)};
-    arrived_event[1] = '{back_valid && back_bounce, queue_group[back_queue], queue_class[back_queue],
-                        OWED_W'(1)};
+    arrived_event[1] = '{back_valid && back_bounce, back_group, back_class, OWED_W'(1)};
     arrived_event[2] = '{emit_fresh, emit_group, emit_class, -OWED_W'(1)};
     arrived_event[3] = '{claim_valid, claim_group, claim_class, OWED_W'(1)};
   end
@@ -341,9 +342,13 @@ module cbtm_group_checker
         queue_class[claim_queue] <= claim_class;
       end
       if (back_valid) begin
+        // A bounce goes back to the list of the group and class it carries,
+        // also for a pick that never entered the limiter in a unit bench.
         if (back_bounce) begin
-          arrived[back_queue]  <= 1'b1;
-          pushing[back_queue] <= 1'b1;
+          arrived[back_queue]     <= 1'b1;
+          pushing[back_queue]     <= 1'b1;
+          queue_group[back_queue] <= back_group;
+          queue_class[back_queue] <= back_class;
         end else begin
           reheap[back_queue] <= 1'b1;
         end
