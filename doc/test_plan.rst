@@ -2043,7 +2043,13 @@ the time stamps of their logs, ``top_scale_8192_c4``, ``top_scale_8192_c8``,
 ``top_one_slot`` and ``top_r8_one_class`` took 373 to 415 s of wall time
 each, as long as ``top_park_s3``.
 
-An 8-core run of this scheme was made later on a clean clone with an empty
+The latest 8-core run on a clean clone with an empty HOME (commit
+``11a0ee0``, nothing else running) passed in 2,111 s: simulator builds
+387 s, ``make test`` 1,615 s with 79 passed and 16 listed failures, the
+proofs (now with the two group limiter tasks) and the mutants (31 killed,
+2 waived) beside. That is 11 s over the 35-minute aim.
+
+An 8-core run of this scheme was made earlier on a clean clone with an empty
 HOME (commit ``7c0f47f``, all 8 cores, one full-size synthesis process at
 nice 10 beside it). It took 1,883 s in all, 1,287 s of it in ``make test``
 with the mutants and the proofs beside, so it meets the 35-minute aim on
