@@ -37,7 +37,7 @@ Build parameters
 
 The reduced build is selected with the macro ``CBTM_REDUCED``
 (``rtl/cbtm_reduced.f``). The top-level parameter ``NOW_AT_RESET`` sets the
-value of the time base in the first cycle after reset. It is 0 in both shipped
+time base at reset (see "Time and the wire account"). It is 0 in both shipped
 builds, and testbenches set it near the end of the time range to test wrap.
 
 Ports
@@ -212,8 +212,9 @@ Time and the wire account
 
 Time is counted in ticks of 1/64 byte-time, modulo 2^48. At 200 Gb/s a cycle
 is 78.125 byte-times, so ``now`` advances by exactly 5,000 ticks per cycle.
-``now`` equals ``NOW_AT_RESET`` in the first cycle in which ``rst_n`` is
-sampled high and grows by 5,000 in each later cycle.
+``now`` equals ``NOW_AT_RESET`` from the first rising edge with ``rst_n`` low
+to the first rising edge with ``rst_n`` high, and grows by 5,000 at that edge
+and at every later one.
 
 The arrival time *A* of a descriptor is ``now`` in the cycle of its enqueue
 handshake plus 95,000 ticks (19 cycles), modulo 2^48. The offset equals the
@@ -441,9 +442,9 @@ is refused changes nothing.
 
 A commit never changes an entry that has already been formed. An entry that
 waits in the wheel or a heap, or has been picked, keeps its *E*, *D*,
-products and generation, its departure is charged under that generation, and
-the commit shapes the next entry. The wait is bounded: the *E* of an entry
-lies at most 2 *L* after its formation, where *L* is the larger of the debt
+products, generation, class and group, its departure is charged under that
+generation, and the commit shapes the next entry. The wait is bounded: the *E*
+of an entry lies at most 2 *L* after its formation, where *L* is the larger of the debt
 limits of the contract that formed it and of the contract that charged the
 queue's previous departure. A queue whose burst was cut by a commit can therefore wait up to
 about 9.8 s (2 *L* at 1 Mb/s) for its next packet even after a later commit
@@ -453,11 +454,17 @@ Release lead and lookahead
 --------------------------
 
 An entry is handed to the scheduler a release lead *R* ahead of its eligible
-time (``RELEASE_LEAD``, reset 160,000 ticks or 32 cycles). Picks are throttled
-so that the end of the wire projected from ``wire_free`` and the picks not yet
-departed stays within the lookahead Λ of ``now`` (``LOOKAHEAD``, reset
-240,000 ticks). Λ must not be set below *R*. Neither register changes a
-stamp, so no setting of them can make a departure nonconforming.
+time (``RELEASE_LEAD``, reset 160,000 ticks or 32 cycles). A pick is made
+only while the projected end of the wire lies less than the lookahead Λ
+beyond ``now`` (``LOOKAHEAD``, reset 240,000 ticks). The projection is
+``wire_free`` plus the wire times of the picks not yet departed. It leaves out
+the wait of a pick for its *E* or *E_g*, so the end of the wire can run beyond
+``now`` + Λ by the wire time of the last pick plus up to *R*, or plus up to Λ
+when a pick waits for *E_g*. Λ must not be set below *R*. Neither register
+changes a stamp, so no setting of them can make a departure nonconforming.
+The latency, rate and utilization figures hold for the reset values of *R*
+and Λ. With *R* below 120,000 ticks (24 cycles), packets can depart after
+their *E*, and a queue or group then delivers less than its rate.
 
 Scheduling
 ----------
@@ -521,12 +528,13 @@ nonconforming.
   descriptor popped at its pick, which still counts toward the limits until
   its departure. Commands behind it are not held. So no command is presented with a
   stamp beyond the lookahead because of its group.
-- A group commit is recorded at once and applied when no command of the
-  group is picked or presented. While it is pending, a command of the group
-  goes back to its parked list at the load instead of being presented, and
-  ``GROUP_STATUS`` (0x0224, [0] ``PENDING``, [15:8] contract generation)
-  reads it as pending. A commit that disables a group sends its parked
-  entries to their heaps in list order.
+- A group commit is recorded in the cycle before its write response, so a
+  ``GROUP_STATUS`` read after the response shows it pending or applied. It is
+  applied when no command of the group is picked or presented. A command of
+  the group picked before the record keeps the old generation and can still
+  be presented after the response. Every command of the group picked after
+  the record goes back to its parked list at the load. A commit that disables
+  a group sends its parked entries to their heaps in list order.
 - A pending group commit is applied within 32 cycles from the later of its
   record and the start of a stretch in which no command of its group is
   picked (a command counts from its pick to its departure update or its
@@ -613,7 +621,9 @@ Pause and stop
 ``PAUSE_MAP`` maps each of the eight pause inputs to a class. A class is
 paused while any pause input mapped to it is high. From the 16th cycle after a
 pause input rises, no command of a class it pauses is newly presented. A
-command already presented stays valid until its handshake. While
+command already presented stays valid until its handshake. After a
+``PAUSE_MAP`` write the cutoff follows the new map from the 16th cycle after
+its write response, and either map can apply before then. While
 ``global_stop`` is high, no command is newly presented from the 16th cycle
 after it rises.
 
@@ -693,7 +703,8 @@ Where requests meet
 Reset
 -----
 
-The block has one clock domain and one reset. Reset clears all control state
+The block has one clock domain and one reset. One cycle with ``rst_n`` low
+resets the block. Reset clears all control state
 and starts an init sweep over the per-queue and per-group RAMs, which takes
 ``NUM_QUEUES`` cycles plus a few. ``s_axis_enq_tready``, ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` stay low until the sweep ends and
@@ -710,9 +721,15 @@ Registers
 
 Registers are 32 bits wide at byte addresses. Writes with ``wstrb`` other
 than 0xF are answered SLVERR and change nothing. Reads and writes of
-unmapped addresses are answered SLVERR, with read data 0. Writes to read-only
-registers are ignored and answered OKAY. Reads of write-only registers return
-0. Unused bits read 0.
+unmapped addresses are answered SLVERR, with read data 0. An address that is
+not a multiple of four is answered SLVERR, with read data 0, and changes
+nothing. Writes to read-only registers are ignored and answered OKAY. Reads
+of write-only registers return 0. Unused bits read 0. Write data bits outside
+a register's fields are ignored, and every range check compares the field.
+
+Every access is answered within 64 cycles of the later of its address
+handshake (for a write, of its address and data handshakes) and the first
+cycle of the response of the transaction served before it.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -774,7 +791,9 @@ Global registers
    * - 0x0038
      - ``DESC_IN_USE``
      - RO
-     - descriptors enqueued and not yet departed
+     - descriptors enqueued and not yet departed. A read includes every
+       accepted enqueue and every departure whose handshake came at least 64
+       cycles before its address handshake, and none after its data handshake
    * - 0x0040
      - ``IRQ_STATUS``
      - RW1C
@@ -785,8 +804,10 @@ Global registers
      - RW
      - [2:0], reset 0. ``irq`` is high while any enabled status bit is set
 
-``OVERHEAD`` should only be changed while no packet is queued, because the
-wire length is fixed when an entry is formed.
+A write of a global register takes effect within four cycles after its write
+response, and ``PAUSE_MAP`` as stated under "Pause and stop". ``OVERHEAD``
+should only be changed while no packet is queued, because the wire length is
+fixed when an entry is formed.
 
 Queue window
 ~~~~~~~~~~~~
@@ -828,7 +849,8 @@ The queue window reads and writes the shadow configuration of the queue in
    * - 0x0118
      - ``QUEUE_CONTROL``
      - RW
-     - [0] enable, [6:4] class, [24:16] group
+     - [0] enable, [6:4] class, [24:16] group. A disabled queue rejects new
+       descriptors (reason 2) and still sends those it holds
    * - 0x011C
      - ``QUEUE_LIMIT``
      - RW
@@ -847,10 +869,14 @@ A queue commit is refused with SLVERR, and ``IRQ_STATUS.COMMIT_REFUSED`` is
 set, when *I_p* > *I_s*, either interval is outside 64.0 to 12,800,000.0, *B*
 is above 2^24, the class is ``NUM_CLASSES`` or more, the group is
 ``NUM_GROUPS`` or more, or the limit is above ``NUM_DESCRIPTORS``. The write
-response of an accepted queue commit returns once the commit is in effect for
-the queue's state, six cycles after it is recorded, so a packet enqueued in
-any cycle after the response is presented within the latency of an idle,
-eligible queue.
+response of an accepted queue commit comes 36 cycles after the later of its
+write handshakes, or 35 cycles after the first cycle of the response of the
+transaction served before it if that is later. An operation of the same
+queue in flight delays it by up to seven cycles, and a scrubber visit that
+has waited 256 cycles by one cycle, or by eight when it visits the same
+queue. The commit is in effect for the queue's state by its write response,
+so a packet enqueued in any cycle after the response is presented within the
+latency of an idle, eligible queue.
 
 Group window
 ~~~~~~~~~~~~
@@ -884,8 +910,11 @@ Group window
      - [0] ``PENDING`` commit recorded and not yet applied, [15:8] contract
        generation of the selected group
 
-A group commit is refused for the interval and burst reasons of a queue
-commit.
+A group commit is refused with SLVERR, and ``IRQ_STATUS.COMMIT_REFUSED`` is
+set, for the interval and burst reasons of a queue commit. The write response
+of a group commit comes 31 cycles after the later of its write handshakes, or
+30 cycles after the first cycle of the response of the transaction served
+before it if that is later.
 
 Counters
 ~~~~~~~~
@@ -966,11 +995,19 @@ from the later of two cycles: the address handshake of the read (for a clear,
 the later of its address and data handshakes), and the first cycle of the
 response (RVALID or BVALID) of the transaction served before it. Transactions
 are served one at a time, so the second cycle only matters for one that
-waited behind another. A counter access never holds the enqueue stream or
-any other port.
+waited behind another. When a read and a write both wait, the read is served
+first if the last transaction served was a write, and the write first
+otherwise. A counter access never holds the enqueue stream or any other port.
 
 Interrupt
 ---------
 
 ``irq`` is a level output, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero,
 and updated one cycle after the status changes.
+
+``REJECT`` is set no later than 64 cycles after the enqueue handshake of the
+rejected descriptor, and ``COMMIT_REFUSED`` by the first cycle of the refused
+commit's SLVERR response. ``LATE`` is set once the queue state table has
+processed the late departure, and no bound is given from the dispatch
+handshake, because the departure's update can wait in the queue state table
+(see ``doc/known_issues.rst``).

@@ -34,9 +34,10 @@ Failing tests
      - Every switch meets the specification's commit bound (6 cycles at
        most from the record and the group going quiet, against 32), but no
        bound is given from the write, and two commits miss the 99 % share.
-       A commit is recorded 30 cycles after its write handshake and switched
-       only once no command of its group is picked, and while it waits the
-       group's commands go back to their parked lists. The commit that
+       A commit is recorded in the cycle before its write response, 30
+       cycles after its write handshake, and switched only once no command
+       of its group is picked, and while it waits the group's commands
+       picked after the record go back to their parked lists. The commit that
        enables the group after a disable waits 79 cycles after its record
        for the group to go quiet, its first command under the new generation
        comes 130 cycles after the write, and the group delivers 86.02 % of
@@ -134,8 +135,9 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 2,327 s (38.8 minutes) on 6 of the 8 cores, on 2 cores unfinished after 5,651 s (94 minutes) with the proofs not yet started, no
-       8-core run (``doc/test_plan.rst``, Measured CI runs)
+     - over the 35-minute aim on 8 cores, and inside 120 minutes but short
+       of the one-hour aim on 2 cores (``doc/test_plan.rst``, "Measured CI
+       runs")
      - ``.ci/run``
 
 Not built yet
@@ -225,7 +227,8 @@ Design
 - The 64-cycle ordering rule of the counters holds for late departures only
   while the queue state table reports a late departure within 64 cycles of
   its dispatch handshake. It takes 11 cycles when nothing waits, but the
-  feedback FIFO allows longer and nothing bounds it.
+  feedback FIFO allows longer and nothing bounds it, so the specification
+  gives no bound for ``IRQ_STATUS.LATE`` either.
 - A counter clear does not cut the three counters at one common point,
   because drops and late events reach the counters later than departures, so
   the specification states the clear rule per counter.
@@ -325,7 +328,8 @@ Design
   queue whose slot becomes active in the cycle before a scrub grant is
   scrubbed as any queue with entry-out set. A commit or status read waits at
   most seven cycles for the write path, and an urgent scrub of another queue
-  in the cycle it becomes free would make it eight (not seen in a test).
+  in the cycle it becomes free would make it eight, and one of the same queue
+  15 (neither seen in a test).
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
@@ -546,10 +550,7 @@ Verification
   time). The default build still spends about 17 minutes of CPU time in its
   other generated files at ``-Os``, and which file sets that time was not
   found.
-- The CI time with the mutants beside the tests and the wrap build at
-  ``-O2`` is measured on six and on two cores of the 8-core machine, in two
-  runs that overlapped, and not on all eight (``doc/test_plan.rst``,
-  Measured CI runs). The per-cycle time of ``top_rate_slow_jumbo`` goes to the DUT logic, the
+- The per-cycle time of ``top_rate_slow_jumbo`` goes to the DUT logic, the
   class heaps and the sampled values of the bound checkers. The test
   coroutine and the model take under 1 % of it, so its run time is set by
   the DUT and its checkers over the 23.6 million cycles of its gap. A

@@ -152,6 +152,10 @@ Note the following limits of the stand-in:
 - The model gives the 1R1W shapes two ports, while the platform's fakeram
   macros have one port and its fakeregfile macros cover only small shapes.
 
+``cbtm_ram_1rw`` gives the data of a read (``en`` high, ``we`` low) in the
+next cycle and holds it until the next read. A write (``en`` and ``we`` high)
+leaves the read data as it is. No unit of the shipped builds instantiates it.
+
 FIFOs in RAM
 ~~~~~~~~~~~~
 

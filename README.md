@@ -173,8 +173,8 @@ are the requirements' figures.
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, group timer wheel 52,382, wheel 52,596, queue state table 42,323, dispatch 39,952, group admission 27,688, group return 26,669, group remainder 20,888, group commit 6,872, group park 5,113, the rest below 30,000, on commit 2895d76 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 2,111 s with mutants and proofs, passed (missed by 11 s, `doc/test_plan.rst`) | `.ci/run` |
-| `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | 5,732 s (95.5 minutes), passed, with other builds on the remaining cores (24 minutes inside the limit, short of the 60-minute aim, see `doc/test_plan.rst`) | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | passed, over the 35-minute aim (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
+| `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes, short of the one-hour aim (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames | line rate | 0.934 commands per cycle, wire 100 % busy | `make test-dispatch` |
 
