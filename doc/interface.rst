@@ -649,13 +649,19 @@ Latency and throughput
 
    * - Figure
      - Target
-   * - enqueue handshake to TVALID of an idle, eligible queue with a free wire
+   * - enqueue handshake to TVALID of an idle, eligible queue with a free
+       wire. A queue is idle from the sixth cycle after the dispatch
+       handshake of its last packet
      - 20 cycles or fewer
    * - picks
      - one per cycle sustained, 297.6 Mpps of 64-byte frames
    * - normal-path turnaround, handshake of packet *k* to the first cycle in
-       which packet *k+1* of a backlogged, eligible queue can be presented
+       which packet *k+1* of a backlogged, eligible queue can be presented,
+       for a packet enqueued two or more cycles before that handshake
      - 16 cycles or fewer
+   * - handshake of packet *k* to TVALID of packet *k+1* enqueued from one
+       cycle before to five cycles after that handshake
+     - 26 cycles or fewer
    * - pause and stop reaction
      - 16 cycles
    * - link utilization when the configured rates sum to the link rate or more
