@@ -523,7 +523,8 @@ in lockstep (pick, side, admission and return), and the contract has four
 *I_s*). The enable bits are
 also kept in flops.
 
-A group commit is recorded at once and applied later (see "Commits and
+A group commit is recorded in the cycle the register block offers it, the
+cycle before its write response, and applied later (see "Commits and
 disable" below). The switch reads the side copies, converts with the debt
 clamp, raises *E_g* and writes about five cycles later, in a cycle without a
 departure write. The side copies are shared by the commit switch, the
@@ -958,7 +959,7 @@ group limiter → scheduler → dispatch. It cannot deadlock for these reasons:
   every other cycle, and the wheel output drains through the merge.
 - No heap, wheel list or list FIFO can overflow, because each holds at most
   one entry per queue (or node).
-- A group commit is recorded at once and waits only until no pick of its
+- A group commit is recorded in the cycle before its write response and waits only until no pick of its
   group is in flight. A pick of the group made while it waits is bounced at
   its load, and every other pick departs or comes back, so the count drains
   without any further handshake of the register block.
@@ -1325,7 +1326,8 @@ Charges were added at the send decisions, so the port adds nothing.
 Commits and disable
 ~~~~~~~~~~~~~~~~~~~
 
-A group commit is recorded at once in the pending RAM and the pending flag
+A group commit is recorded in the pending RAM in the cycle the register
+block offers it (the cycle before its write response), and the pending flag
 is set, so ``group_commit_ready`` is high whenever the init sweep is done.
 A later commit of the same group replaces it, and the generation grows by one
 at the switch. The limiter counts per group the picks whose lookup was made

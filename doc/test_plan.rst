@@ -128,7 +128,7 @@ have bounced, and for an order window after a commit of the group.
 Group commits
 ~~~~~~~~~~~~~
 
-A group commit is recorded at its write handshake and applied when no
+A group commit is recorded in the cycle before its write response and applied when no
 command of the group is picked or presented. The model learns the apply
 from the group generation in TUSER, or from a ``GROUP_STATUS`` read that
 shows it. The apply cycle matters only when the debt limit clamps the

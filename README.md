@@ -98,8 +98,8 @@ and its remainder, from one configuration and SDC
   against timeliness.
 - Shadow configuration with commits: an idle queue's commit applies at once,
   a busy queue's at the processing of its packet in flight, with the debt
-  clamp and the contract generation in TUSER. A group commit is recorded at
-  once, shows as pending in `GROUP_STATUS` and applies when no pick of the
+  clamp and the contract generation in TUSER. A group commit is recorded in
+  the cycle before its write response, shows as pending in `GROUP_STATUS` and applies when no pick of the
   group is in flight, so the AXI4-Lite port never waits for TREADY.
 - A three-level timing wheel with an in-order cascade and a release lead.
 - Earliest-due-date heaps per class with FIFO ties under strict priority, one
