@@ -58,6 +58,31 @@ Failing tests
        reach 100 %. The projection lets a group hold at most *R* of charges
        in the heaps and in dispatch, also while its bucket has burst room, so
        a group that falls behind its quarter of the link cannot catch up.
+   * - ``top_group_class_share``
+     - ``cbtm_group_checker`` stops the run in the warm-up: group 7, with
+       class 1 parked behind 96 Gb/s of class 0, stays within *R* with
+       parked entries and no return pass for 192 cycles.
+   * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
+       ``top_group_util_1x200g``
+     - Enabled groups of 64-byte frames whose rates sum to the link rate
+       keep the link 37.43 % (four 50 Gb/s groups, peak 50 Gb/s), 86.02 %
+       (peak 200 Gb/s) and 80.63 % (one 200 Gb/s group) busy, against 99.5 %.
+   * - ``top_reset_readies``
+     - Every ready is high at the edge that starts a reset, so a read, a
+       write and an enqueue offered in that cycle are taken and never
+       answered, for a reset of one cycle and of four.
+   * - ``top_counter_behind_commit``
+     - ``cbtm_regs_checker`` stops the run with "response while a counter
+       read is open" when a counter read is taken while a queue commit's
+       write response waits for ``BREADY``.
+   * - ``top_reset_near_pick``
+     - ``cbtm_group_checker`` stops the run at the first reset, one cycle
+       long and one cycle after a presentation, with "group lookup does not
+       answer three cycles after the pick".
+   * - ``top_release_lead_lowered``
+     - ``cbtm_wheel_checker`` stops the run in the second lowering of
+       ``RELEASE_LEAD`` from 1,000,000 to 100,000: an entry that waited in
+       the wheel is released 845,176 ticks before *E* − *R*.
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``

@@ -641,9 +641,81 @@ Top-level tests
        from pick to departure update or return. 37,200 cycles. The commits
        that disable and enable the group miss the 99 % (listed in
        ``dv/known_failures.txt``)
+   * - ``top_group_class_share``
+     - reduced
+     - group 7 at 150 Gb/s (*B* 20,000 bytes) with 64 queues of 3 Gb/s
+       (*B* 3,000 bytes, depth limit 16), even queues in class 0 and odd ones
+       in class 1, every queue kept full with 64-byte frames by one enqueue
+       per cycle to the next queue with room. Over 12,000 cycles of
+       departure time after 6,000 of warm-up the group must deliver 99.5 %
+       of its rate, class 0 99.5 % of the 96 Gb/s of its queues, and class 1
+       the 54 Gb/s left less 0.5 % of the group rate (53.25 Gb/s), because a
+       starved lower class must not be held back by the higher one
+       (``doc/interface.rst``, "Group parking"). The 99.5 % is the link
+       utilization target applied to the group's rate
+   * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
+       ``top_group_util_1x200g``
+     - default
+     - link utilization of enabled groups of 64-byte frames whose rates sum
+       to the link rate, 99.5 % over 15,000 cycles after 5,000 of warm-up,
+       every queue kept full by one enqueue per cycle to the next queue with
+       room. Four groups 100 to 103 at 50 Gb/s (*B* 10,000 bytes) with eight
+       12 Gb/s queues each (300 to 307, 332 to 339, 364 to 371, 396 to 403,
+       *B* 5,000 bytes, classes 0 and 1 in turn), with the group peak at
+       50 Gb/s and then at 200 Gb/s, and one group 150 at 200 Gb/s with 64
+       class 0 queues 900 to 963 of 7.25 Gb/s (*B* 3,000 bytes)
+   * - ``top_reset_readies``
+     - reduced
+     - with the block ready, queue 3 configured and the streams idle,
+       ``rst_n`` goes low for four cycles, and later for one, in the cycle in
+       which a ``STATUS`` read, an ``OVERHEAD`` write of 5 and an enqueue to
+       queue 3 (handle 0xCAFE0001) are offered with every ready of the bench
+       high. No ``s_axis_enq_tready``, ``s_axil_awready``, ``s_axil_wready``
+       or ``s_axil_arready`` may be high at an edge with ``rst_n`` low, and a
+       handshake there counts as taken by the master. After the sweep the
+       read must read ``READY``, the write must be answered and read back,
+       and the enqueue must be rejected with reason 2, since reset disables
+       every queue
+   * - ``top_counter_behind_commit``
+     - reduced
+     - eight 20 Gb/s queues of 64-byte frames keep the counters moving while
+       24 queue commits are written, each with AW and W offered together.
+       A read of ``COUNTER_LATE`` or ``COUNTER_BYTES_LO`` is offered 0 to 5
+       cycles after the commit's write handshake, and ``BREADY`` rises 1, 3,
+       12 or 30 cycles after ``BVALID`` of the commit. Each value is checked
+       against the model's interval, and each counter read must be answered
+       within 16 cycles of the later of its address handshake and the first
+       ``BVALID`` cycle. At least one read address must be taken while a
+       commit response waits
+   * - ``top_reset_near_pick``
+     - reduced
+     - 32 queues of 64-byte frames keep a pick in every cycle, four of them
+       in an enabled 20 Gb/s group that never limits them. ``rst_n`` goes
+       low for 1 to 4 cycles, starting 1 to 4 cycles after the first TVALID
+       cycle of a command, 16 resets in all. After each the block is
+       configured again and must make 400 handshakes in 600 cycles. The
+       bound checkers stay on
+   * - ``top_release_lead_lowered``
+     - reduced
+     - 24 queues of 64-byte frames at 0.5 to 5 Gb/s (*B* = 0), so entries
+       wait in the wheel, with ``LOOKAHEAD`` at 2,000,000 and
+       ``RELEASE_LEAD`` written from 1,000,000 to 100,000 and back, three
+       times. The new lead is taken as in force four cycles after the write
+       response. A presentation is judged when its entry cannot have left
+       the wheel under the old lead before then (its *E* lay more than the
+       old lead ahead of ``now`` then, or the queue's previous packet
+       departed after it), and its *E* must then lie no more than the new
+       lead ahead of ``now`` (``doc/interface.rst``, "Scheduling": the wheel
+       releases no entry before *E* − *R*)
    * - ``top_turnaround``
      - default
-     - normal-path turnaround, 16 cycles or fewer
+     - normal-path turnaround, 16 cycles or fewer. The median over eight
+       25 Gb/s queues of one class sharing the link by due date, and then
+       the largest of every sample of a lone 200 Gb/s queue of 64-byte
+       frames, in class 0 and in the lowest class. A lone-queue sample runs
+       from a handshake to the first TVALID cycle of the queue's next
+       packet, and is taken when that packet was enqueued two or more cycles
+       before the handshake
    * - ``top_utilization``
      - default
      - 1,024 queues, mixed lengths, 99.5 % utilization

@@ -336,6 +336,7 @@ module cbtm_tb #(
   bit disp_hold_mode = 0;
   int disp_hold_cycles = 0;
   int watchdog_cycles = 200000;
+  bit reset_takes = 0;  // handshakes at a resetting edge count as taken, and readies are checked
   longint unsigned max_cycles = 64'd50_000_000;
 
   // STATE
@@ -594,7 +595,7 @@ module cbtm_tb #(
 
   // AXI4-LITE MASTER
   always @(negedge clk) begin
-    s_axil_bready <= 1'b1;
+    s_axil_bready <= verify_bready();
     s_axil_rready <= 1'b1;
     if (wr_pending.size() > 0 && wr_issued.size() < 8) begin
       s_axil_awvalid <= !aw_done;
@@ -657,17 +658,20 @@ module cbtm_tb #(
         if (m_axis_rej_tvalid === 1'b1) tb_error("reject TVALID during reset");
         if (dep_valid === 1'b1) tb_error("dep_valid during reset");
       end
-      enq_hs = 0;
       disp_prev_valid = 0;
       rej_prev_valid = 0;
       disp_valid_cycles = 0;
       present_queue = -1;
       wire_end_valid = 0;
       dep_expected.delete();
-      aw_done = 0;
-      w_done = 0;
-      ar_done = 0;
-      wr_issued.delete();
+      if (reset_takes) verify_reset_cycle();
+      else begin
+        enq_hs = 0;
+        aw_done = 0;
+        w_done = 0;
+        ar_done = 0;
+        wr_issued.delete();
+      end
     end else begin
       reset_cycles = 0;
       cycle = started ? cycle + 1 : 0;
@@ -781,6 +785,7 @@ module cbtm_tb #(
       end
 
       review_cycle();
+      verify_cycle();
 
       // watchdog
       if (progress || outstanding_total() == 0) last_progress = cycle;
@@ -862,6 +867,7 @@ module cbtm_tb #(
       tb_error($sformatf("queue %0d presented %0d cycles after global_stop rose", q, cycle - stop_rise));
     park_presented();
     review_presented();
+    verify_presented();
     if (q < NQ) run_presented(q);
   endfunction
 
@@ -887,6 +893,7 @@ module cbtm_tb #(
     cbtm_model_departure(q, {16'd0, dep_time}, cycle);
     park_departed(w, dep_time);
     review_departed(w, dep_time);
+    verify_departed(w, dep_time);
     total_departed++;
     if (near_stamp_now) begin
       if (disp_valid_cycles < 11)
@@ -1147,6 +1154,14 @@ module cbtm_tb #(
     @(negedge clk);
     rst_n <= 1'b0;
     repeat (cycles) @(negedge clk);
+    reset_bench();
+    wr_pending.delete();
+    if (release_reset) rst_n <= 1'b1;
+  endtask
+
+  // Model and bench state as after reset, with the requests the master has
+  // queued left alone
+  function automatic void reset_bench();
     refused_seen = 0;
     cbtm_model_init(NQ, NG, NC, ND, {16'd0, NOW_AT_RESET});
     for (int q = 0; q < NQ; q++) begin
@@ -1178,9 +1193,7 @@ module cbtm_tb #(
     overhead_tb = 0;
     lookahead_tb = 240000;
     for (int p = 0; p < 8; p++) pause_map_tb[3*p+:3] = 3'(p * NC / 8);
-    wr_pending.delete();
-    if (release_reset) rst_n <= 1'b1;
-  endtask
+  endfunction
 
   task automatic wait_ready();
     logic [31:0] data;
@@ -1407,6 +1420,7 @@ module cbtm_tb #(
 `include "cbtm_tb_latency.svh"
 `include "cbtm_tb_run.svh"
 `include "cbtm_tb_review.svh"
+`include "cbtm_tb_verify.svh"
 `include "cbtm_tb_tests.svh"
 
   // MAIN

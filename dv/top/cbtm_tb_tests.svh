@@ -448,6 +448,22 @@ task automatic test_turnaround();
     $display("MEASURE turnaround_samples %0d min %0d max %0d", sorted.size(), sorted[0], sorted[sorted.size()-1]);
     report("normal_path_turnaround_median", real'(sorted[sorted.size()/2]), "cycles", "<=", 16.0);
   end
+
+  // Every sample of a lone 200 Gb/s queue, in the highest and the lowest class
+  feed_stop = 1;
+  drain(20000);
+  feed_stop = 0;
+  lone_samples.delete();
+  lone_turnaround(60, 0, 4000);
+  lone_turnaround(61, NC - 1, 4000);
+  sorted = lone_samples;
+  sorted.sort();
+  if (sorted.size() < 200) tb_error($sformatf("only %0d lone-queue turnaround samples", sorted.size()));
+  else begin
+    $display("MEASURE turnaround_lone_samples %0d min %0d median %0d max %0d", sorted.size(), sorted[0],
+             sorted[sorted.size()/2], sorted[sorted.size()-1]);
+    report("normal_path_turnaround_lone_largest", real'(sorted[sorted.size()-1]), "cycles", "<=", 16.0);
+  end
   end_of_test();
 endtask
 
@@ -1571,6 +1587,7 @@ task automatic run_test(string name);
       run_park_test(name, found);
       if (!found) run_rate_test(name, found);
       if (!found) run_review_test(name, found);
+      if (!found) run_verify_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase

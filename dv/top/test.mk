@@ -2,7 +2,7 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB_SOURCES := dv/top/cbtm_tb.sv dv/top/cbtm_tb_tests.svh dv/top/cbtm_tb_park.svh dv/top/cbtm_tb_rate.svh \
-	dv/top/cbtm_tb_latency.svh dv/top/cbtm_tb_review.svh dv/top/cbtm_tb_run.svh
+	dv/top/cbtm_tb_latency.svh dv/top/cbtm_tb_review.svh dv/top/cbtm_tb_run.svh dv/top/cbtm_tb_verify.svh
 TOP_MODEL_SOURCES := dv/model/cbtm_model.c dv/model/cbtm_model.h dv/policer/cbtm_policer.h
 TOP_CFLAGS := -std=c11 -O2 -Wall -Wextra -Idv/policer
 
@@ -40,6 +40,7 @@ include dv/top/rate.mk
 include dv/top/latency.mk
 include dv/top/review.mk
 include dv/top/run.mk
+include dv/top/verify.mk
 
 TESTS += top_model_selftest $(TOP_TESTS_reduced) $(TOP_TESTS_wrap) $(TOP_TESTS_default)
 
