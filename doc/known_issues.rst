@@ -137,6 +137,13 @@ Missed targets
      - 98.20 % (S3, 292.63 Mpps), 97.26 % (R2) on this line, 98.81 % and
        98.77 % on the return walk alone before the merge
      - ``make test-top_park_s3``, ``test-top_park_r2``
+   * - Link utilization with enabled groups of 64-byte frames whose rates
+       sum to the link rate
+     - 99.5 %
+     - 37.43 % and 86.02 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
+       80.63 % (one 200 Gb/s group)
+     - ``make test-top_group_util_4x50g_peak50``,
+       ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
      - -597.9 ps at 1,096 endpoints, all in the group limiter, worst in
