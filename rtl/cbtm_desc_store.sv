@@ -102,7 +102,8 @@ module cbtm_desc_store
   // same forwarding.
   assign cfg.desc_commit_ready = init_done;
   assign commit_fire = cfg.desc_commit_valid && init_done;
-  assign enq.tready = cfg.sys_ready && !commit_fire && out_room;
+  // sys_ready is cleared only at the reset edge, so rst_n gates the port too
+  assign enq.tready = rst_n && cfg.sys_ready && !commit_fire && out_room;
   assign enq_fire = enq.tvalid && enq.tready;
 
   assign enq_field_queue = enq.tdata[ENQ_QUEUE_LSB+:FIELD_W];

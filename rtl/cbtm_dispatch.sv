@@ -628,7 +628,7 @@ module cbtm_dispatch
   tau_t    out_q_tau;
 
   // The handshake selects between outcomes formed from registers.
-  assign handshake = out_valid && disp.tready;
+  assign handshake = disp.tvalid && disp.tready;
   assign load_ready = presentable && !state_bounce && !(chain && chain_bounce) && !lane_wait;
   assign load_idle = presentable && !out_valid && !state_bounce;
   assign load = handshake ? load_ready : load_idle;
@@ -705,7 +705,9 @@ module cbtm_dispatch
       .written_e_offset    (written_e_offset)
   );
 
-  assign disp.tvalid = out_valid;
+  // A command taken in a reset cycle would lose its departure report, so
+  // none is offered while rst_n is low.
+  assign disp.tvalid = out_valid && rst_n;
   assign disp.tdata = {stamp, 12'd0, 4'(out_entry.cls), 16'(out_queue), 16'(out_len), out_handle};
   assign disp.tuser = {
     16'(out_entry.group), out_group_gen, out_entry.gen, out_entry.due, out_entry.eligible

@@ -143,7 +143,9 @@ module cbtm_regs
   logic  [31:0] rdata;
   logic  [ 1:0] rresp;
 
-  assign accept = cfg.sys_ready && sweep_done && counter_sweep_done;
+  // rst_n is taken straight from the port because sys_ready and the sweep
+  // flags still read 1 in the first cycle of a reset.
+  assign accept = rst_n && cfg.sys_ready && sweep_done && counter_sweep_done;
   assign axil.awready = accept && !aw_held;
   assign axil.wready = accept && !w_held;
   assign axil.arready = accept && !ar_held;

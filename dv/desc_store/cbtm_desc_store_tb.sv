@@ -837,8 +837,16 @@ module cbtm_desc_store_tb;
     end
   endtask
 
+  // No enqueue is taken in a cycle with rst_n low, sys_ready included, which
+  // the reset clears only at its edge.
+  int reset_cycles_checked = 0;
+  int reset_offers_checked = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      reset_cycles_checked++;
+      if (enq.tvalid) reset_offers_checked++;
+      if (enq.tready) fail("enqueue ready while rst_n is low");
       model_reset();
       event_balance = 0;
       rej_wait = 0;
@@ -1514,6 +1522,24 @@ module cbtm_desc_store_tb;
     drain();
   endtask
 
+  // An enqueue on offer when rst_n falls while sys_ready is still high
+  task automatic test_reset_offer();
+    int waited = 0;
+    configure(2, 2, 1'b1, 4);
+    sinks_ready();
+    plan_enq(2, 100);
+    while (!enq.tvalid && waited < 100) begin
+      tick();
+      waited++;
+    end
+    if (!enq.tvalid || !cfg.sys_ready) fail("reset offer: no enqueue on offer with sys_ready high");
+    rst_n = 1'b0;
+    tick(3);
+    rst_n = 1'b1;
+    tick(NUM_QUEUES + 64);
+    settle();
+  endtask
+
   task automatic final_checks();
     int pool_free;
     settle();
@@ -1523,6 +1549,7 @@ module cbtm_desc_store_tb;
               + int'(u_dut.u_free.reading) + int'(u_dut.u_free.spare_count);
     expect_count("free descriptors at the end", pool_free, NUM_DESCRIPTORS);
     expect_count("rejects without a reject event", event_balance, 0);
+    if (reset_offers_checked == 0) fail("no enqueue was on offer in a reset cycle");
     if (same_cycle_empty == 0 || same_cycle == 0 || enq_then_pop == 0 || pop_then_enq == 0
         || pop_then_pop == 0 || enq_then_enq == 0) begin
       fail("a same-queue ordering case was not reached");
@@ -1555,6 +1582,8 @@ module cbtm_desc_store_tb;
              act_stalls, drop_stalls);
     $display("drops %0d, departures %0d, arrivals wrapped %0d", drops, departures,
              arrivals_wrapped);
+    $display("reset cycles %0d, with an enqueue on offer %0d", reset_cycles_checked,
+             reset_offers_checked);
   endtask
 
   initial begin
@@ -1584,6 +1613,7 @@ module cbtm_desc_store_tb;
     model_reset();
 
     test_reset_and_sweep();
+    test_reset_offer();
     test_reject_reasons();
     test_limits_and_commits();
     test_stalls();

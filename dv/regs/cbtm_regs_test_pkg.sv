@@ -233,6 +233,22 @@ package cbtm_regs_test_pkg;
       end
     endtask
 
+    // Sampled at the rising edge, so that a reset driven at the falling edge
+    // has settled into the readies
+    int reset_cycles_checked = 0;
+
+    task reset_ready_monitor();
+      forever begin
+        @(posedge tb.clk);
+        if (!tb.rst_n) begin
+          reset_cycles_checked++;
+          if (axil.awready || axil.wready || axil.arready) begin
+            fail("AXI4-Lite ready while rst_n is low");
+          end
+        end
+      end
+    endtask
+
     // MASTER CHANNELS
     // Every task starts and ends at a falling edge. Ready is sampled there,
     // so valid and ready seen together mean a transfer at the next rising edge.
@@ -1461,6 +1477,184 @@ package cbtm_regs_test_pkg;
 
 
 
+    // RESET AGAINST OFFERS
+    // A read, a write and their response readies are up in the first cycle of
+    // a reset, while sys_ready, a flop in the top level, still reads 1. The
+    // master holds each request until it sees it taken, and every request
+    // must be answered after the sweep.
+    localparam int RESET_ANSWER_LIMIT = NUM_QUEUES + 2000;
+
+    task test_reset_offers();
+      logic aw_pending = 1'b1;
+      logic w_pending = 1'b1;
+      logic ar_pending = 1'b1;
+      logic b_seen = 1'b0;
+      logic r_seen = 1'b0;
+      logic [1:0] b_resp;
+      logic [1:0] r_resp;
+      logic [31:0] r_data;
+      logic aw_take;
+      logic w_take;
+      logic ar_take;
+      int waited = 0;
+      string taken;
+
+      // Driven just after a rising edge, so the block sees them in the next cycle
+      @(posedge tb.clk);
+      axil.awvalid <= 1'b1;
+      axil.awaddr <= A_OVERHEAD;
+      axil.wvalid <= 1'b1;
+      axil.wdata <= 5;
+      axil.wstrb <= 4'hF;
+      axil.arvalid <= 1'b1;
+      axil.araddr <= A_STATUS;
+      axil.bready <= 1'b1;
+      axil.rready <= 1'b1;
+      tb.rst_n <= 1'b0;
+      ready_after_reset = 20;
+      @(negedge tb.clk);
+      if (!cfg.sys_ready) begin
+        fail("reset offers: sys_ready low before the reset");
+      end
+      fork
+        begin
+          @(posedge tb.clk);
+          cfg.sys_ready <= 1'b0;
+          repeat (4) @(negedge tb.clk);
+          desc_log.delete();
+          queue_log.delete();
+          group_log.delete();
+          model_reset();
+          tb.rst_n = 1'b1;
+          reset_release_cycle = tb.cycle;
+          first_accept_cycle = -1;
+          raise_ready(ready_after_reset);
+        end
+      join_none
+
+      while (!(b_seen && r_seen) && waited < RESET_ANSWER_LIMIT) begin
+        aw_take = axil.awvalid && axil.awready;
+        w_take = axil.wvalid && axil.wready;
+        ar_take = axil.arvalid && axil.arready;
+        if (axil.bvalid && axil.bready) begin
+          b_seen = 1'b1;
+          b_resp = axil.bresp;
+        end
+        if (axil.rvalid && axil.rready) begin
+          r_seen = 1'b1;
+          r_resp = axil.rresp;
+          r_data = axil.rdata;
+        end
+        @(negedge tb.clk);
+        waited++;
+        if (aw_take) begin
+          aw_pending = 1'b0;
+          axil.awvalid = 1'b0;
+        end
+        if (w_take) begin
+          w_pending = 1'b0;
+          axil.wvalid = 1'b0;
+        end
+        if (ar_take) begin
+          ar_pending = 1'b0;
+          axil.arvalid = 1'b0;
+        end
+        if (b_seen) axil.bready = 1'b0;
+        if (r_seen) axil.rready = 1'b0;
+      end
+      axil.awvalid = 1'b0;
+      axil.wvalid = 1'b0;
+      axil.arvalid = 1'b0;
+      axil.bready = 1'b0;
+      axil.rready = 1'b0;
+
+      if (!b_seen) begin
+        taken = (aw_pending || w_pending) ? "not taken" : "taken";
+        fail($sformatf("write offered in the first reset cycle not answered after %0d cycles (%s)",
+                       waited, taken));
+      end else if (b_resp !== OKAY) begin
+        fail($sformatf("write offered in the first reset cycle answered %b", b_resp));
+      end
+      if (!r_seen) begin
+        taken = ar_pending ? "not taken" : "taken";
+        fail($sformatf("read offered in the first reset cycle not answered after %0d cycles (%s)",
+                       waited, taken));
+      end else if (r_resp !== OKAY || r_data !== 32'd1) begin
+        fail($sformatf("STATUS offered in the first reset cycle read %b 0x%08h", r_resp, r_data));
+      end
+      if (b_seen) begin
+        void'(model_write(A_OVERHEAD, 5, 4'hF));
+      end
+      repeat (ready_after_reset + 2) @(negedge tb.clk);
+      read_check(A_OVERHEAD);
+    endtask
+
+    // COUNTER READ BEHIND A COMMIT
+    // A counter read whose address is taken while a queue commit runs starts
+    // in the cycle the commit's BVALID rises, and BREADY comes later. The
+    // 16-cycle bound runs from that first response cycle.
+    task commit_then_counter(logic [15:0] read_addr, int bready_delay);
+      logic [1:0] resp;
+      logic [1:0] want;
+      longint commit_handshake = -1;
+      longint commit_valid_cycle = -1;
+      int q = int'(m_queue_select);
+      want = model_write(A_QUEUE_COMMIT, 0, 4'hF);
+      latency_checking = 1'b0;
+      fork
+        begin
+          axil.awvalid = 1'b1;
+          axil.awaddr = A_QUEUE_COMMIT;
+          axil.wvalid = 1'b1;
+          axil.wdata = 0;
+          axil.wstrb = 4'hF;
+          axil.bready = 1'b0;
+          while (!(axil.awready && axil.wready)) @(negedge tb.clk);
+          commit_handshake = tb.cycle;
+          @(negedge tb.clk);
+          axil.awvalid = 1'b0;
+          axil.wvalid = 1'b0;
+          while (!axil.bvalid) @(negedge tb.clk);
+          commit_valid_cycle = tb.cycle;
+          repeat (bready_delay) @(negedge tb.clk);
+          axil.bready = 1'b1;
+          resp = axil.bresp;
+          @(negedge tb.clk);
+          axil.bready = 1'b0;
+        end
+        begin
+          while (commit_handshake < 0) @(negedge tb.clk);
+          @(negedge tb.clk);
+          counter_read_check(read_addr);
+        end
+      join
+      latency_checking = 1'b1;
+      if (resp !== want) begin
+        fail($sformatf("commit beside a counter read answered %b, expected %b", resp, want));
+      end
+      if (want == OKAY) begin
+        check_queue_commit(q);
+      end
+      if (ar_cycle > commit_valid_cycle) begin
+        fail("counter read address taken after the commit response, so it did not wait");
+      end
+      check_access_latency(read_addr, r_valid_cycle - max_cycle(ar_cycle, commit_valid_cycle));
+      overlap_reads++;
+    endtask
+
+    int overlap_reads = 0;
+
+    task test_commit_counter_overlap();
+      int q = $urandom_range(0, NUM_QUEUES - 1);
+      set_queue(q, MIN_INTERVAL, MIN_INTERVAL, 1, 1, 0, 0, 4);
+      write_check(A_COUNTER_SELECT, $urandom_range(0, 3));
+      write_check(A_QUEUE_SELECT, q);
+      for (int i = 0; i < 8; i++) begin
+        commit_then_counter(i % 2 == 0 ? A_COUNTER_LATE : A_COUNTER_BYTES_LO, 1 + i % 3);
+      end
+      $display("regs: %0d counter reads queued behind a commit with late BREADY", overlap_reads);
+    endtask
+
     // COUNTER EVENTS
     // Events are driven at the falling edge and taken at the next rising
     // edge. Each is stamped with the cycle number before that edge, as are the
@@ -2037,6 +2231,7 @@ package cbtm_regs_test_pkg;
       fork
         responders();
         ready_monitor();
+        reset_ready_monitor();
         event_driver();
       join_none
       axil.awvalid = 1'b0;
@@ -2087,11 +2282,17 @@ package cbtm_regs_test_pkg;
       test_random(1500);
       events_off();
       test_reset_in_traffic();
+      test_reset_offers();
+      dep_percent  = 30;
+      late_percent = 10;
+      test_commit_counter_overlap();
+      events_off();
       test_random(300);
       events_off();
       hot_queues.delete();
       for (int q = 0; q < 4; q++) read_counters(q);
 
+      $display("regs: %0d reset cycles checked for readies", reset_cycles_checked);
       if (window_checks < 500 || exact_checks < 100) begin
         fail($sformatf("too few counter reads checked: %0d, %0d exact", window_checks,
                        exact_checks));
