@@ -2386,6 +2386,32 @@ module cbtm_group_tb;
     drain("after reset", 5000);
   endtask
 
+  // Resets of one to four cycles that begin zero to two cycles after a pick,
+  // so the lookup pipeline is cleared while the pick's answer is in flight.
+  task automatic phase_short_resets();
+    int resets = 0;
+    for (int length = 1; length <= 4; length++) begin
+      for (int delay = 0; delay <= 2; delay++) begin
+        for (int g = 0; g < NUM_GROUPS; g++) commit_group(group_t'(g), contract(1'b1, 30, 0, 1'b0));
+        settle_commits();
+        offer_percent = 60;
+        bounce_percent = 3;
+        repeat (300) @(posedge clk);
+        @(negedge clk);
+        while (grp.check_valid !== 1'b1) @(negedge clk);
+        repeat (delay) @(negedge clk);
+        do_reset(length);
+        resets++;
+        resets_done++;
+      end
+    end
+    offer_percent = 60;
+    repeat (400) @(posedge clk);
+    bounce_percent = 0;
+    drain("after short resets", 5000);
+    $display("short resets after a pick: %0d", resets);
+  endtask
+
   // Admission reads the charge sums of the merge register's group in every
   // cycle, also in the last cycle of the init sweep, when that group may be
   // the last one, which the sweep clears in the same cycle. The read then
@@ -2482,6 +2508,8 @@ module cbtm_group_tb;
     phase_overload();
     $display("cycle %0d: reset in traffic", cycle);
     phase_reset();
+    $display("cycle %0d: short resets after a pick", cycle);
+    phase_short_resets();
     $display("cycle %0d: back-to-back updates", cycle);
     phase_back_to_back_updates();
     $display("cycle %0d: stale full flag at admission", cycle);

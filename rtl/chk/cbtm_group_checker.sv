@@ -90,11 +90,9 @@ module cbtm_group_checker
 
   typedef logic [LIST_W-1:0] list_t;
 
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n, 3
-  ) |-> rsp_valid == $past(
-      check_valid, 3
-  ))
+  // A reset in any of the three cycles clears the pick from the pipeline
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n, 1) && $past(rst_n, 2) && $past(rst_n, 3) |-> rsp_valid == $past(check_valid, 3))
   else $error("group lookup does not answer three cycles after the pick");
 
 

@@ -306,8 +306,9 @@ module cbtm_regs_checker
   else $error("two counter banks answered at once");
   assert property (@(posedge clk) disable iff (!rst_n) (counter_results != '0) |-> counter_read_open)
   else $error("counter result without a read");
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid || rvalid |-> !counter_read_open)
-  else $error("response while a counter read is open");
+  // A write response may still wait for BREADY when a counter read starts
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> !counter_read_open)
+  else $error("read response while a counter read is open");
   assert property (@(posedge clk) disable iff (!rst_n) counter_done |=> !counter_done)
   else $error("counter access done twice");
 
