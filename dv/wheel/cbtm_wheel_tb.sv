@@ -102,6 +102,13 @@ module cbtm_wheel_tb
   longint max_delay;
   bit have_timely;
   longint unsigned last_timely_end;
+  // Largest now + R since reset. After R is lowered the wheel may release an
+  // entry whose E lies below it.
+  logic [TIME_W-1:0] horizon_reached;
+  bit horizon_known;
+  longint rule_cycle[NODES];  // first cycle the entry may leave by that horizon
+  int lead_changes;
+  int lead_lowered;
   int errors;
 
   // STIMULUS CONTROLS
@@ -222,6 +229,31 @@ module cbtm_wheel_tb
     end
   endfunction
 
+  function automatic logic [TIME_W-1:0] horizon_in_force(logic [TIME_W-1:0] now);
+    logic [TIME_W-1:0] current = now + TIME_W'(lead);
+    return (horizon_known && time_diff(horizon_reached, current) > 0) ? horizon_reached : current;
+  endfunction
+
+  function automatic longint cycle_within(logic [TIME_W-1:0] eligible, logic [TIME_W-1:0] horizon);
+    longint delta = longint'(time_diff(slot_end(eligible), horizon));
+    return (delta <= 0) ? cycle : cycle + (delta + ticks_per_cycle - 1) / ticks_per_cycle;
+  endfunction
+
+  // The bound runs from the cycle in which the slot end comes within now + R
+  // as R now stands. An entry that was already due keeps its cycle unless a
+  // lower R takes the slot out of reach again.
+  function automatic void model_lead_change(logic [TIME_W-1:0] now);
+    longint lead_cycle;
+    for (int q = 0; q < NODES; q++) begin
+      if (in_model[q]) begin
+        lead_cycle = cycle_within(stored_entry[q].eligible, now + TIME_W'(lead));
+        if (may_cycle[q] > cycle || lead_cycle > cycle) begin
+          may_cycle[q] = lead_cycle;
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_accept(entry_t e, logic [TIME_W-1:0] now);
     longint delta;
     int q = int'(e.queue);
@@ -240,6 +272,7 @@ module cbtm_wheel_tb
     end else begin
       may_cycle[q] = cycle + (delta + ticks_per_cycle - 1) / ticks_per_cycle;
     end
+    rule_cycle[q] = cycle_within(e.eligible, horizon_in_force(now));
     classify(q, e.eligible, now);
     slot_lists[slot_of(e.eligible)].push_back(q);
   endfunction
@@ -280,15 +313,17 @@ module cbtm_wheel_tb
       slot_lists.delete(slot);
     end
 
-    // Never before the slot end comes within the lead
-    if (time_diff(slot_end(e.eligible), now + TIME_W'(lead)) > 0) begin
+    // Never before the slot end comes within the largest now + R so far
+    if (time_diff(slot_end(e.eligible), horizon_in_force(now)) > 0) begin
       fail($sformatf(
-           "queue %0d released early: slot end %0h, now + lead %0h",
+           "queue %0d released early: slot end %0h, largest now + lead %0h",
            q,
            slot_end(
                e.eligible
            ),
-           now + TIME_W'(lead)
+           horizon_in_force(
+               now
+           )
            ));
     end
 
@@ -316,7 +351,7 @@ module cbtm_wheel_tb
 
     // Slot order among entries that reached level 0 in time. A coarse entry
     // may reach it late, after a busy cascade.
-    timely = !coarse[q] && (accept_cycle[q] + TIMELY_MARGIN <= may_cycle[q]);
+    timely = !coarse[q] && (accept_cycle[q] + TIMELY_MARGIN <= rule_cycle[q]);
     if (timely) begin
       if (have_timely && time_diff(slot_end(e.eligible), TIME_W'(last_timely_end)) < 0) begin
         fail($sformatf("queue %0d of slot %0h released after a later slot", q, slot));
@@ -354,9 +389,12 @@ module cbtm_wheel_tb
         absolute_now <= absolute_now + ticks_per_cycle;
       end
       released.ready <= 1'b0;
+      horizon_known = 1'b0;
     end else begin
       tm.now <= tm.now + TIME_W'(ticks_per_cycle);
       absolute_now <= absolute_now + ticks_per_cycle;
+      horizon_reached = horizon_in_force(tm.now);
+      horizon_known = 1'b1;
 
       if (released.valid && released.ready) begin
         model_release(released.data, tm.now);
@@ -735,6 +773,50 @@ module cbtm_wheel_tb
     ticks_per_cycle = TICKS_PER_CYCLE;
   endtask
 
+  // RELEASE LEAD CHANGES
+  // R is written to a random value up to 1,000,000 ticks every 100 to 800
+  // cycles while entries wait, a third of them between now + R and the
+  // largest horizon of the last 1,000,000 ticks.
+  localparam int LEAD_TOP = 1_000_000;
+
+  task automatic phase_lead_changes(int cycles);
+    int q;
+    int pick;
+    int next_change = 0;
+    logic [LEAD_W-1:0] new_lead;
+    insert_percent = 80;
+    ready_percent  = 85;
+    for (int c = 0; c < cycles; c++) begin
+      if (c == next_change) begin
+        new_lead = LEAD_W'($urandom_range(LEAD_TOP, 0));
+        if (new_lead < lead) lead_lowered++;
+        lead_changes++;
+        lead = new_lead;
+        model_lead_change(tm.now);
+        next_change = c + $urandom_range(800, 100);
+      end
+      if (send_list.size() < 2) begin
+        q = pick_free_queue();
+        if (q >= 0) begin
+          pick = int'($urandom % 10);
+          if (pick == 0) begin
+            queue_insert(q, horizon_now() - TIME_W'($urandom % (1 << 20)));
+          end else if (pick < 4) begin
+            queue_insert(q, horizon_now() + TIME_W'($urandom % (LEAD_TOP + 200_000)));
+          end else begin
+            queue_insert(q, horizon_now() + TIME_W'($urandom % (1 << 22)));
+          end
+        end
+      end
+      @(negedge clk);
+    end
+    wait_drained("release lead changes");
+    $display("release lead written %0d times, lowered %0d times", lead_changes, lead_lowered);
+    if (lead_lowered < cycles / 1000) begin
+      fail($sformatf("release lead lowered only %0d times", lead_lowered));
+    end
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -767,8 +849,18 @@ module cbtm_wheel_tb
       test = "wheel";
     end
 
+    lead_changes = 0;
+    lead_lowered = 0;
     reset_dut(TIME_W'(NEAR_WRAP));
-    if (test == "wheel_coarse") begin
+    if (test == "wheel_lead") begin
+      random_traffic(5000, 80, 75);
+      phase_lead_changes(150_000);
+      lead = RELEASE_LEAD_RESET;
+      model_lead_change(tm.now);
+      reset_dut(TIME_W'(NEAR_WRAP));
+      random_traffic(5000, 80, 75);
+      wait_drained("after lead changes");
+    end else if (test == "wheel_coarse") begin
       phase_coarse_spread();
       phase_cascade_order();
       phase_cascade_crowd();

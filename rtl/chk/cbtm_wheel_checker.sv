@@ -96,17 +96,35 @@ module cbtm_wheel_checker
   else $error("node %0d released without an entry in the wheel", released_node);
 
   // NO EARLY RELEASE
-  // Every released entry's slot ended before now + R, so its eligible time
-  // is strictly before now + R as well.
+  // Every released entry's slot ended before the largest now + R since
+  // reset, so its eligible time is strictly before it as well. The scan never
+  // moves back, so after R is lowered that horizon stays put until now + R
+  // passes it again.
+  time_t horizon_reached;
+  logic  horizon_known;
+  time_t horizon_in_force;
+
+  assign horizon_in_force = (horizon_known && time_diff(horizon_reached, horizon) > 0) ?
+      horizon_reached : horizon;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      horizon_known <= 1'b0;
+    end else begin
+      horizon_known <= 1'b1;
+    end
+    horizon_reached <= horizon_in_force;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> time_diff(
-      released_eligible, horizon
+      released_eligible, horizon_in_force
   ) < 0)
   else
     $error(
-        "node %0d released early: eligible %0d, now + lead %0d",
+        "node %0d released early: eligible %0d, largest now + lead %0d",
         released_node,
         released_eligible,
-        horizon
+        horizon_in_force
     );
 
   // ORDER WITHIN A SLOT
