@@ -466,6 +466,12 @@ pass at 32 slots per cycle against the 2.44 per cycle that the horizon gains.
 A dense word releases one slot per cycle, and a lagging scan only delays
 releases.
 
+When *R* is lowered the budget turns negative and the scan stops at its
+point until the horizon catches up. The point never moves back, because the
+level-1 and level-2 positions are kept within a lap of it, so an insert whose
+slot lies behind the point is bypassed at once. This early release is bounded
+by the previous *R* and is stated in the specification.
+
 The drain walks one list at a time through the link RAM and reads each
 entry's payload, one entry per cycle. A released slot reaches the ``released``
 port seven cycles after its release, and a bypassed insert ten cycles after
@@ -809,6 +815,12 @@ old word, and every caller that can meet this forwards the new word itself.
 No RAM content is relied on after reset. The per-queue and per-group state
 RAMs are written by init sweeps, and the rest are read only where a flop,
 count or pointer says the word is valid.
+
+``sys_ready`` and the register sweep flags are flops that the synchronous
+reset clears only at its edge, so they still read 1 in the first cycle with
+``rst_n`` low. The four input readies and the dispatch valid are therefore
+gated with the ``rst_n`` port as well, a path the SDC times as an input to an
+output.
 
 =====================  ==========================  ==========================  =====  =================================================================================
 RAM                    Module                      Depth × width               Ports  What it holds

@@ -539,6 +539,61 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``dispatch`` (check of every send of an enabled group against *R*,
        and the directed walk after a held commit, which fail on the RTL of
        the trace)
+   * - L14
+     - After bring-up, ``rst_n`` falls in the cycle in which a read of
+       ``STATUS``, a write of ``OVERHEAD`` and an enqueue are offered.
+       ``s_axil_arready``, ``s_axil_awready``, ``s_axil_wready`` and
+       ``s_axis_enq_tready`` are 1 in that cycle, because ``sys_ready`` and
+       the register sweep flags are cleared only at the reset edge, so all
+       four transfers are taken and then lost: no R or B response and no
+       command or reject follow.
+     - high
+     - The four readies are gated with the ``rst_n`` port. The dispatch
+       valid is gated too, because a command taken in a reset cycle loses
+       its departure report. A reject or a response valid in the first reset
+       cycle may still complete, since it answers a finished transfer.
+     - ``regs`` (offers in the first reset cycle, ready check in every reset
+       cycle), ``desc_store`` (enqueue on offer as ``rst_n`` falls), both
+       failing on the earlier RTL
+   * - L15
+     - A queue commit is written with BREADY held low, a read of
+       ``COUNTER_LATE`` is taken while it runs, and BREADY rises a cycle
+       after BVALID. The counter read starts in the cycle BVALID rises, and
+       ``cbtm_regs_checker`` fires "response while a counter read is open"
+       although the counter value and the 16-cycle bound are met.
+     - low
+     - The checker was wrong. It now forbids only a read response while a
+       counter read is open, and keeps the five-cycle access bound.
+     - ``regs`` (eight counter reads behind a commit with BREADY one to
+       three cycles late, each checked against the counter window and the
+       bound from the first response cycle), failing on the earlier checker
+   * - L16
+     - 32 queues of 64-byte frames keep a pick in every cycle, then
+       ``rst_n`` is low for one to four cycles. ``cbtm_group_checker`` fires
+       "group lookup does not answer three cycles after the pick" for a pick
+       whose lookup the reset cleared, because the property looked only at
+       ``rst_n`` three cycles back.
+     - low
+     - The property wants ``rst_n`` high in each of the three cycles after
+       the pick.
+     - ``group`` (resets of one to four cycles zero to two cycles after a
+       pick), failing on the earlier checker
+   * - L17
+     - With entries in the wheel, ``RELEASE_LEAD`` is written to random
+       values up to 1,000,000 ticks every 100 to 800 cycles.
+       ``cbtm_wheel_checker`` fires "released early" a few cycles after *R*
+       is lowered: the scan stays at the point the old horizon took it, so an
+       entry formed after the write whose slot lies behind that point is
+       released at once, up to the old *R* less the new one early. No
+       departure is nonconforming.
+     - low
+     - Moving the scan point back would break the lap positions of levels 1
+       and 2 on the scan's timing path, so the RTL is kept and the
+       specification states the transition ("Release lead and lookahead"):
+       the bound is the largest ``now`` + *R* since reset. The wheel checker
+       and the wheel bench check releases against it.
+     - ``wheel_lead`` (328 writes of *R*, 168 of them lower), failing on
+       the earlier checker
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

@@ -459,6 +459,11 @@ departed stays within the lookahead Λ of ``now`` (``LOOKAHEAD``, reset
 240,000 ticks). Λ must not be set below *R*. Neither register changes a
 stamp, so no setting of them can make a departure nonconforming.
 
+The wheel releases an entry only once its *E* is below the largest value of
+``now`` + *R* reached since reset, so after *R* is lowered an entry can be
+released up to the previous *R* ahead of its *E* until ``now`` + *R* passes
+that value.
+
 Scheduling
 ----------
 
@@ -466,8 +471,9 @@ Each queue has at most one entry in the block at a time. The entry of a packet
 waits in the timing wheel until its eligible time is within *R* of ``now``,
 then joins the heap of its class. An entry whose eligible time is already
 within *R* of ``now`` when it is formed does not enter the wheel. The wheel
-releases no entry before *E* − *R*, but under load it can release one later,
-and that delay is not bounded. Each class heap orders its entries by due
+releases no entry before *E* − *R*, apart from the transition after *R* is
+lowered given above, but under load it can release one later, and that delay
+is not bounded. Each class heap orders its entries by due
 date and then by insertion order. The dispatch unit picks from the heap of the
 highest-priority class (class 0 first) that is neither paused nor empty.
 
@@ -696,11 +702,18 @@ Reset
 The block has one clock domain and one reset. Reset clears all control state
 and starts an init sweep over the per-queue and per-group RAMs, which takes
 ``NUM_QUEUES`` cycles plus a few. ``s_axis_enq_tready``, ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` stay low until the sweep ends and
-``STATUS.READY`` reads 1. No output stream is valid from the first clock edge with ``rst_n`` low
-until the sweep ends.
+``s_axil_wready`` and ``s_axil_arready`` are low in every cycle in which
+``rst_n`` is low, the first one included, and stay low until the sweep ends
+and ``STATUS.READY`` reads 1. ``m_axis_disp_tvalid`` is low in every cycle in
+which ``rst_n`` is low and stays low until the sweep ends, so every command
+taken gets its departure report.
+``m_axis_rej_tvalid``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low from the
+first clock edge with ``rst_n`` low until the sweep ends. A reject or a
+response that is valid in the first cycle of a reset is taken if its ready is
+high, because it answers a transfer the block has finished.
 A reset in mid-traffic discards every descriptor and entry. The host must
-treat handles in flight at reset as lost.
+treat handles in flight at reset as lost, and an AXI4-Lite access taken
+before the reset and not yet answered gets no response.
 
 After reset every queue is disabled, has depth limit 0 and generation 0,
 every group is disabled, and every counter is zero.

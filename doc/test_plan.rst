@@ -308,7 +308,9 @@ Unit tests
        queued descriptors mixed with enqueues, ``more`` saturating at 31, and
        the second link, run number and valid bits of every read against the
        model, with a random count behind at or below the true one and
-       enqueues in the cycle of the read (R11)
+       enqueues in the cycle of the read (R11). TREADY is checked low in
+       every reset cycle, and an enqueue is on offer as ``rst_n`` falls
+       while ``sys_ready`` is still 1 (L14)
    * - ``dispatch``
      - dispatch, group limiter and wire unit with scripted picks: stamp
        floor, group recurrence, group commits under traffic (S4), one group
@@ -364,6 +366,8 @@ Unit tests
        sweep. A reset that leaves the merge register on the last group, whose
        charge words hold one tick more retired than added, must pass the
        group checker (admission reads that group in the sweep's last cycle).
+       Resets of one to four cycles start zero to two cycles after a pick, so
+       the lookup pipeline is cleared under a pick (L16).
        Reset in traffic, and returns per cycle
        with every group over its rate (printed, not judged)
    * - ``group_seeds``
@@ -416,11 +420,21 @@ Unit tests
    * - ``wheel_coarse``
      - entries past levels 0 and 1 with ``now`` accelerated, so that level-2
        slots pass (R7)
+   * - ``wheel_lead``
+     - ``RELEASE_LEAD`` written to a random value up to 1,000,000 ticks every
+       100 to 800 cycles for 150,000 cycles while entries wait, a third of
+       them between the new horizon and the old one. No release before the
+       largest ``now`` + *R* since reset, and the release bound from the
+       lead in force (L17)
    * - ``sched``, ``sched_reduced``, ``sched_rate``
      - class heaps against a reference: due-date and insertion order, reset,
        back-to-back extracts from one class (R8)
    * - ``regs``
-     - register block on both builds
+     - register block on both builds. Readies are checked low in every reset
+       cycle, and a read, a write and their response readies offered in the
+       first reset cycle are answered after the sweep (L14). Counter reads
+       wait behind a queue commit whose BREADY comes one to three cycles
+       after BVALID (L15)
    * - ``policer``
      - the policer's directed cases and a random cross-check against a
        reference on an unwrapped time line
