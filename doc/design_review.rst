@@ -576,8 +576,10 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - low
      - The property wants ``rst_n`` high in each of the three cycles after
        the pick.
-     - ``group`` (resets of one to four cycles zero to two cycles after a
-       pick), failing on the earlier checker
+     - ``group_short_resets`` (resets of one to four cycles zero to two
+       cycles after a pick), failing on the earlier checker.
+       ``group_short_resets_seeds`` fails with seed 9 on a return pass
+       property (``doc/known_issues.rst``)
    * - L17
      - With entries in the wheel, ``RELEASE_LEAD`` is written to random
        values up to 1,000,000 ticks every 100 to 800 cycles.

@@ -89,6 +89,12 @@ Failing tests
        of the group's 150 Gb/s, so the group never has to park them. The
        jumbo rounds do hold the first queue back, for 631 and 639 cycles,
        and every stamp stays within the lookahead.
+   * - ``group_short_resets_seeds``
+     - With seed 9, group 20 has parked entries of classes 1 and 3 within
+       *R* and gets no return pass for 192 cycles, 635 cycles after a
+       three-cycle reset that followed a pick, about 9,300 cycles before
+       ``now`` wraps at 2^48. Whether the limiter or the checker's pass property is at
+       fault has not been worked out. Seeds 1 to 8, 10 and 11 pass.
 
 Missed targets
 --------------

@@ -366,12 +366,14 @@ Unit tests
        sweep. A reset that leaves the merge register on the last group, whose
        charge words hold one tick more retired than added, must pass the
        group checker (admission reads that group in the sweep's last cycle).
-       Resets of one to four cycles start zero to two cycles after a pick, so
-       the lookup pipeline is cleared under a pick (L16).
        Reset in traffic, and returns per cycle
        with every group over its rate (printed, not judged)
    * - ``group_seeds``
      - the ``group`` bench with seeds 2 to 11, one log per seed
+   * - ``group_short_resets``, ``group_short_resets_seeds``
+     - the ``group`` bench on seed 1, and on seeds 2 to 11, with twelve
+       resets of one to four cycles that start zero to two cycles after a
+       pick, so the lookup pipeline is cleared under a pick (L16)
        (``GROUP_SEEDS`` in ``dv/group/test.mk``)
    * - ``group_model``
      - the ``group`` bench around a behavioural limiter in ``dv/group``,

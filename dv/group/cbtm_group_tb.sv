@@ -2508,8 +2508,10 @@ module cbtm_group_tb;
     phase_overload();
     $display("cycle %0d: reset in traffic", cycle);
     phase_reset();
-    $display("cycle %0d: short resets after a pick", cycle);
-    phase_short_resets();
+    if ($test$plusargs("short_resets")) begin
+      $display("cycle %0d: short resets after a pick", cycle);
+      phase_short_resets();
+    end
     $display("cycle %0d: back-to-back updates", cycle);
     phase_back_to_back_updates();
     $display("cycle %0d: stale full flag at admission", cycle);

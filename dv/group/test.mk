@@ -1,7 +1,7 @@
 # Group limiter alone in the reduced build, with stand-ins for the scheduler,
 # dispatch, the register block and the time base
 
-TESTS += group group_seeds group_model group_model_faults
+TESTS += group group_seeds group_model group_model_faults group_short_resets group_short_resets_seeds
 
 GROUP_BUILD := $(BUILD)/group
 GROUP_SEED ?= 1
@@ -26,7 +26,8 @@ group_run = $(1) $(GROUP_RUN_ARGS) $(3) > $(GROUP_BUILD)/$(2).log 2>&1; \
 	status=$$?; cat $(GROUP_BUILD)/$(2).log; \
 	[[ $$status -eq 0 ]] && grep -q '^PASS group:' $(GROUP_BUILD)/$(2).log
 
-.PHONY: test-group test-group_seeds test-group_model test-group_model_faults
+.PHONY: test-group test-group_seeds test-group_model test-group_model_faults \
+	test-group_short_resets test-group_short_resets_seeds
 
 test-group: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group)
@@ -48,6 +49,23 @@ test-group_seeds: $(GROUP_BUILD)/Vcbtm_group_tb
 
 test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	$(call group_run,$<,group_model)
+
+# The same bench with resets of one to four cycles just after a pick, on
+# seed 1 and on the ten seeds above
+test-group_short_resets: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group_short_resets,+short_resets)
+
+test-group_short_resets_seeds: $(GROUP_BUILD)/Vcbtm_group_tb
+	@failed=""; for seed in $(GROUP_SEEDS); do \
+	  log=$(GROUP_BUILD)/group_short_resets_seed_$$seed.log; \
+	  $< +verilator+seed+$$seed +verilator+rand+reset+2 +seed=$$seed +short_resets > $$log 2>&1; \
+	  if [[ $$? -eq 0 ]] && grep -q '^PASS group:' $$log; then \
+	    echo "seed $$seed: pass"; \
+	  else \
+	    echo "seed $$seed: fail"; grep '^errors\|^FAIL\|Assertion' $$log; failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "failing seeds:$$failed"; exit 1; fi
 
 # Deliberate test faults in the behavioural limiter, each of which the bench
 # must fail. They live in the bench's own model, never in the RTL.
