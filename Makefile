@@ -115,6 +115,18 @@ lint-unit-%:
 #   case-enum-explicit: a case over an enum may leave the remaining values to its default branch
 SLANG_WAIVERS := -Wno-unused-def -Wno-unused-package-parameter -Wno-case-enum-explicit
 
+# RTL FLOP COUNT
+# Flop bits of one unit from yosys stat before mapping, for a unit that
+# synth-unit cannot take. RAM wrappers stay memories and are not counted.
+STAT_FILELIST ?= rtl/cbtm_units.f
+
+.PHONY: stat-unit
+stat-unit:
+	@mkdir -p $(BUILD)/stat
+	$(YOSYS) -q -l $(BUILD)/stat/$(UNIT).log -c syn/stat_unit.tcl -- $(STAT_FILELIST) $(UNIT) \
+		$(BUILD)/stat/$(UNIT).stat
+	@grep '^stat:' $(BUILD)/stat/$(UNIT).log
+
 # ELABORATION
 elab: $(addprefix elab-,$(BUILDS) runs) $(addprefix elab-unit-,$(UNITS))
 

@@ -1469,9 +1469,9 @@ built"), with unit tests and synthesis figures. The descriptor store
 returns the second link, its valid bits and the run number of a read as
 described under "Reading ahead" (row R11 of ``doc/design_review.rst``). The
 slot control is built and wired to dispatch and the top level with the
-differences listed under "Slot control as built". The ring RAM with its
-window (row R12) and the slot side of the second link are planned and not
-built. A backlogged
+differences listed under "Slot control as built". The slot side of the
+second link is built (see "Ring as built"). The ring RAM with its window
+(row R12) is planned and not built. A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,
 the route FIFOs and the scheduler. The slot reads the queue's next linked
@@ -1663,30 +1663,38 @@ Ring as built
 (departed, picked, popped, written) and makes the slot's read requests.
 
 - A start takes the new head and ``more`` of the starting pick's pop
-  response. The ring then reads the descriptor it knows to be next, one
-  read at a time, while it has room and the queue holds more than the ring
-  has read and not popped. That count is the last ``more`` less the fresh
-  picks whose responses have not come back.
-- A read gets a new entry at its handshake. Its link is marked valid when
-  the count above showed a descriptor behind it at the handshake. Otherwise
-  the ring reads the same descriptor again once a later ``more`` shows one,
-  and the second response replaces the link.
+  response as the first known descriptor. The ring keeps up to two known
+  descriptors that it has not read, and reads the first of them while it
+  has room.
+- Two reads can be in flight. The store answers each two cycles after its
+  handshake, so the ring follows its own reads in a two-stage pipeline and
+  takes the response in its slot from the registers of that pipeline. A
+  response adds the descriptors named by its valid link and second link
+  that the ring does not know yet.
+- When nothing is known, the descriptor to read comes straight from the
+  response of this cycle (the second link of the read two places back, or
+  the link of the last one). The decision uses only the count behind that
+  went out with that read, so the request's valid bit comes from registers.
+  A backlogged queue is therefore read at one descriptor per cycle.
+- ``read_behind`` is the last ``more`` less the fresh picks whose responses
+  have not come back, less the entries read and not popped, less one for
+  the descriptor read. It is floored at zero and saturated at 31.
+- When the response of the last entry shows no valid link, the ring reads
+  that entry again once a later ``more`` shows a descriptor behind it. When
+  a pick pops the last entry first, the ring follows the new head named by
+  the response of the last outstanding fresh pick.
 - The head output is the entry at the picked pointer once its record and
-  products are in. It tells whether the entry was already popped (sent back)
-  and whether its link may be released. A pick of an entry with no valid
-  link must pop the head, and when the ring then holds nothing unpopped it
-  follows the new head named by that pop's response.
-- Departures move the departed pointer, and a rewind moves the picked
-  pointer back to a given entry. A finish drops the entries that were only
-  read, and the response of a read in flight is then ignored.
-- The record's length is passed out one cycle after the response for the
-  shared multipliers. Products are taken only for an entry whose record is
-  in, because the products of an entry dropped by a finish can arrive after
-  its index was handed out again.
+  products are in. A look-up port gives the products of any held entry to
+  the chain, and ``second_valid`` tells whether the entry behind the head is
+  complete.
+- A finish drops the entries that were only read and marks the reads in
+  flight, whose responses are then ignored. A response is also checked
+  against the slot and the run number (``read_run``), which steps at every
+  start. Products are taken only for an entry whose record is in, and not in
+  the cycle in which its index is handed out again.
 
-The unit keeps its entries in flops and follows one link per read. The ring
-RAM, the window and the second link above replace both, so the unit is to be
-reworked for them.
+The entries stay in flops. The ring RAM and the window of row R12 are not
+built.
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -2282,30 +2290,48 @@ The failing cases of the review, worked through the plan above:
 Slot control as built
 ~~~~~~~~~~~~~~~~~~~~~
 
-``cbtm_run_slots`` holds the slots, the seed RAM, the start test, the read
-arbiter, the shared multipliers and the ranking, with one ``cbtm_run_ring``
-and one ``cbtm_run_chain`` per slot. ``cbtm_dispatch_lane`` forms the exact
-state of a run queue at its departures. Dispatch takes the slot count as the
-parameter ``RUN_SLOT_COUNT`` (``RUN_SLOTS_BUILT`` in ``rtl/cbtm_pkg.sv``).
-The shipped builds set it to zero, so no run starts in them and the pick,
-the feedback and the pop port behave as on the normal path. Defining
-``CBTM_RUNS_ON`` sets it to ``RUN_SLOTS``. ``rtl/cbtm_runs.f`` is the
-reduced build with the slots in use, and ``make lint`` and ``make elab``
-cover it beside the shipped builds. The slots differ from the plan above
-in these places:
+``cbtm_run_slots`` holds the slots, the ranking and the slot state, with
+one ``cbtm_run_slot`` per slot. ``cbtm_run_start`` holds the seed RAM and
+the start test, and ``cbtm_run_reads`` the read arbiter and the shared
+multipliers. A ``cbtm_run_slot`` holds one ``cbtm_run_ring``, one
+``cbtm_run_chain`` and the slot's keys (``cbtm_run_keys``).
+``cbtm_dispatch_lane`` forms the exact state of a run queue at its
+departures. Dispatch takes the slot count as the parameter
+``RUN_SLOT_COUNT`` (``RUN_SLOTS_BUILT`` in ``rtl/cbtm_pkg.sv``). The shipped
+builds set it to zero, so no run starts in them and the pick, the feedback
+and the pop port behave as on the normal path. Defining ``CBTM_RUNS_ON``
+sets it to ``RUN_SLOTS``. ``rtl/cbtm_runs.f`` is the reduced build with the
+slots in use, and ``make lint`` and ``make elab`` cover it beside the
+shipped builds.
 
-- A slot is picked at most once per four cycles. The offer is registered,
-  ranked in the next cycle and picked in the one after, and the chain steps
-  with operands given two cycles ahead, so a slot offers only once its last
-  pick has stepped the chain. The window, the second link and the
-  one-step-ahead chain of rows R11 and R12 are not built, and the ring reads
-  one link at a time.
+The chain runs ahead of the picks. A step is issued two cycles before it
+is made, with the products of the entry behind the last one keyed (the
+starting packet's products for the first step, issued at the allocation).
+Steps are issued while fewer than four entries from the head on are keyed
+or on their way (``RUN_KEYS``), one per cycle at most. The due date, *Ẽ*
+and the close test of each step are kept in the slot's keys, a shift
+register of four entries held as offsets from ``now``, and the head key
+leaves at the pick. A step made ahead of the pick takes its floor at
+``now`` earlier than the plan's, which keeps every value a lower bound.
+
+An offer is formed from flops: the head key, its registered lead test, the
+group test (*E_g* within *R*, registered), the head entry and the class
+mask. The ranking takes the offers directly and registers the best slot,
+so a pick follows an offer by one cycle. A slot picked in a cycle still
+shows the key of the packet it gave in the next one, so it sits out that
+cycle and is picked at most every second cycle. The slots differ from the
+plan above in these places:
+
+- A slot is picked at most once per two cycles. The plan's substitution of
+  the second key for a slot picked in the same cycle is not built.
+- The ring keeps its entries in flops and takes no window (see "Ring as
+  built").
 - The exact lane is computed in dispatch after the handshake, from the
   stamp unit's departure time, with the calculator's rules and window
   compares. A run packet is not loaded in the cycle in which the packet
   before it departs. It takes *E* and *S* from that departure one cycle
   later, and from the slot's exact registers after that. So a run sends at
-  most one packet every two cycles, even with picks in every cycle.
+  most one packet every two cycles.
 - The chain never restarts from the exact registers. It keeps its lower
   bounds from the start of the run, so a run ends after 30 picks from its
   slot, which keeps every run packet within 31 packets of the exact state
@@ -2327,6 +2353,14 @@ in these places:
 - The start test also reads the queue's pending commit flag from the queue
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.
+
+The flops of one slot, counted by ``make stat-unit UNIT=cbtm_run_slot``
+from yosys ``stat`` of the elaborated unit before mapping, are 5,610: the
+ring 3,116, the chain 2,063 and the keys 424 (each by the same target), and
+the issue state. The 16 slots hold about 89,800. ``cbtm_run_slots`` as a
+whole cannot be counted this way, because yosys takes no unit with an
+interface port as its top. Its only RAM is the seed RAM (8,192 × 195) in
+``cbtm_run_start``, behind the RAM wrapper.
 
 Throughput
 ~~~~~~~~~~
@@ -2414,9 +2448,11 @@ Test                            Stimulus                                        
                                 τ = 0 and the largest τ, TDT at ``now`` and 2^40 behind, window
                                 edges of *S* and *E*
 ``run_rank``                    random offers, classes and due dates with frequent ties             best slot, class and *D̃* against ``dv/run/run_ref.c``
-``run_ring``                    one queue's list with enqueues at varied rates, picks, departures,  read targets still in the queue, picks in queue order,
-                                rewinds, runs that end at an empty queue or at random, stale        release links, next lengths and products against the
-                                links for descriptors with nothing behind them                      model, and the checker's pointer order
+``run_ring``                    one queue's list with enqueues at varied rates, picks, departures,  read targets still in the queue, ``read_behind`` never
+                                rewinds, runs that end at an empty queue or at random, a store      above the real count, picks in queue order, release
+                                model with links, second links, their valid bits and forwarding     links, next lengths and products (head and look-up)
+                                                                                                    against the model, direct reads and a streak of eight
+                                                                                                    reads in consecutive cycles, the checker's pointers
 ``top_run_burst``               the burst case above, then a second backlog                         policer on every departure, *E* against the model
 ``top_run_commit``              commits and ``QUEUE_STATUS`` reads of a 200 Gb/s run queue with     write response time, at most nine old-generation
                                 TREADY low for 200 cycles, and a commit as the queue drains         packets, ``PENDING`` against the model

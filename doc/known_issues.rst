@@ -166,20 +166,19 @@ Not built yet
   with the slots in use.
   On the reduced build with the slots in use, ``top_random_rejects``,
   ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
-  tests and rate tests fail only on their rates: a run slot is picked at most
-  once per four cycles and a run ends after 30 picks, so a lone 200 Gb/s
-  queue of 64-byte frames reaches 57 Mpps (−80.84 %,
-  ``top_run_line_rate``) and the 100 Gb/s queues of the run tests miss by
-  about −61.7 %. The model and the policer found no error in these runs,
-  except that ``top_run_commit`` showed one *E* early by 25,000 ticks per
-  commit, from a run-end op that read the exact registers one cycle before
-  the last departure reached them. The fix (the op waits for that write) has
-  not been run yet.
-- The run slots as built lack the window, the slot side of the second link, the chain
-  restart, rewinds at a pause and the run charges in the group limiter's
-  *E_p* of the plan, and ``rtl/cbtm_dispatch.sv`` (944 lines) and
-  ``rtl/cbtm_run_slots.sv`` (886 lines) are over the 600-line split. The
-  list is under "Slot control as built" in ``doc/architecture.rst``.
+  tests and rate tests fail only on their rates, with no model or policer
+  error. A run ends after 30 picks and the next one starts only after a
+  normal-path turnaround of about 50 cycles, so a lone 200 Gb/s queue of
+  64-byte frames reaches 85.55 Mpps (−71.26 %, ``top_run_line_rate``), the
+  100 Gb/s queues of the run tests miss by −42.3 % to −45.5 %, and
+  ``top_rate_fast_short`` meets 50 Gb/s at 64 bytes but misses 200 Gb/s at
+  256 bytes by −7.18 %. ``top_run_line_rate`` also finds no two run packets
+  presented in consecutive cycles.
+- The run slots as built lack the ring RAM and its window, picks of one slot
+  in consecutive cycles, the chain restart, rewinds at a pause and the run
+  charges in the group limiter's *E_p* of the plan, and
+  ``rtl/cbtm_dispatch.sv`` (944 lines) is over the 600-line split. The list
+  is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
   every block and the slack across every block boundary, but no layout run

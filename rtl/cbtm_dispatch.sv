@@ -117,9 +117,6 @@ module cbtm_dispatch
   assign pop.req_queue = run_select ? best_entry.queue : picked.data.entry.queue;
   assign pop.req_kind = (run_select && best_link_valid) ? POP_RELEASE : POP_HEAD;
   assign pop.req_link = best_link;
-  // The ring follows one link per read, so it gives no count and no run number
-  assign pop.read_run = '0;
-  assign pop.read_behind = '0;
   assign picked.ready = !run_select && take_ok && (carried || pop.req_ready);
   assign heap_fire = picked.valid && picked.ready;
   assign run_fire = run_select && run_ok && pop.req_ready;
@@ -926,6 +923,8 @@ module cbtm_dispatch
       .read_valid          (pop.read_valid),
       .read_slot           (pop.read_slot),
       .read_desc           (pop.read_desc),
+      .read_run            (pop.read_run),
+      .read_behind         (pop.read_behind),
       .read_ready          (pop.read_ready),
       .read_rsp_valid      (pop.read_rsp_valid),
       .read_rsp            (pop.read_rsp),

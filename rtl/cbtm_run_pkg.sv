@@ -11,4 +11,5 @@ package cbtm_run_pkg;
   localparam int RING_INDEX_W = $clog2(RING_DEPTH);
 
   typedef logic [RING_INDEX_W-1:0] ring_index_t;
+  typedef logic [RING_INDEX_W:0] ring_pointer_t;  // modulo twice the depth
 endpackage

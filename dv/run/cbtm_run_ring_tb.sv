@@ -17,6 +17,8 @@ module cbtm_run_ring_tb;
   logic finish;
   logic read_valid;
   desc_t read_desc;
+  run_number_t read_run;
+  more_t read_behind;
   logic read_ready;
   logic read_rsp_valid;
   read_rsp_t read_rsp;
@@ -37,7 +39,13 @@ module cbtm_run_ring_tb;
   len_t head_next_len;
   product_t head_sustain;
   product_t head_peak;
+  logic second_valid;
   logic pick;
+  ring_pointer_t look_pointer;
+  logic look_valid;
+  product_t look_sustain;
+  product_t look_peak;
+  ring_pointer_t picked_pointer;
   logic more_valid;
   more_t more;
   logic more_from_pop;
@@ -57,6 +65,8 @@ module cbtm_run_ring_tb;
       .finish         (finish),
       .read_valid     (read_valid),
       .read_desc      (read_desc),
+      .read_run       (read_run),
+      .read_behind    (read_behind),
       .read_ready     (read_ready),
       .read_rsp_valid (read_rsp_valid),
       .read_rsp       (read_rsp),
@@ -77,7 +87,13 @@ module cbtm_run_ring_tb;
       .head_next_len  (head_next_len),
       .head_sustain   (head_sustain),
       .head_peak      (head_peak),
+      .second_valid   (second_valid),
       .pick           (pick),
+      .look_pointer   (look_pointer),
+      .look_valid     (look_valid),
+      .look_sustain   (look_sustain),
+      .look_peak      (look_peak),
+      .picked_pointer (picked_pointer),
       .more_valid     (more_valid),
       .more           (more),
       .more_from_pop  (more_from_pop),
@@ -92,11 +108,17 @@ module cbtm_run_ring_tb;
 
   // QUEUE MODEL
   // Descriptor numbers are handed out in turn and never reused while in the
-  // queue. A link is valid only once the next descriptor is enqueued.
+  // queue. A link is valid only once the next descriptor is enqueued, and a
+  // second link once the one after it is.
   desc_t queue_list[$];
   handle_t desc_handle[desc_t];
   len_t desc_len[desc_t];
   desc_t desc_link[desc_t];  // written when the next descriptor is enqueued, kept after a pop
+  desc_t desc_second[desc_t];
+  bit link_written_now;  // an enqueue of this cycle wrote these
+  desc_t link_written_desc;
+  bit second_written_now;
+  desc_t second_written_desc;
   desc_t next_number;
   handle_t next_handle;
 
@@ -115,6 +137,11 @@ module cbtm_run_ring_tb;
     bit from_pop;
     more_t more;
     desc_t link;
+    more_t behind;
+    run_number_t run;
+    bit link_valid;
+    bit second_valid;
+    desc_t second;
   } pending_t;
 
   pending_t read_stage[2];
@@ -140,6 +167,9 @@ module cbtm_run_ring_tb;
   int enqueue_percent;
   int pick_percent;
   longint ring_full_cycles;
+  int read_streak;
+  int read_streak_max;
+  longint direct_reads;
 
   task automatic fail_at(string what);
     errors++;
@@ -158,7 +188,17 @@ module cbtm_run_ring_tb;
     d = next_number;
     next_number++;
     desc_link.delete(d);
-    if (queue_list.size() > 0) desc_link[queue_list[$]] = d;
+    desc_second.delete(d);
+    if (queue_list.size() > 0) begin
+      desc_link[queue_list[$]] = d;
+      link_written_now = 1'b1;
+      link_written_desc = queue_list[$];
+    end
+    if (queue_list.size() > 1) begin
+      desc_second[queue_list[$-1]] = d;
+      second_written_now = 1'b1;
+      second_written_desc = queue_list[$-1];
+    end
     desc_handle[d] = next_handle;
     desc_len[d] = len_t'($urandom_range(LEN_MIN + WIRE_EXTRA, LEN_MAX + WIRE_EXTRA));
     next_handle++;
@@ -187,6 +227,10 @@ module cbtm_run_ring_tb;
     enqueue_percent = 50;
     pick_percent = 75;
     ring_full_cycles = 0;
+    read_streak = 0;
+    read_streak_max = 0;
+    direct_reads = 0;
+    look_pointer = '0;
     next_number = '0;
     next_handle = 32'h1000_0000;
     start = 1'b0;
@@ -222,10 +266,16 @@ module cbtm_run_ring_tb;
       read_rsp_valid = read_stage[1].valid;
       if (read_stage[1].valid) begin
         read_rsp.slot = SLOT;
+        read_rsp.run = read_stage[1].run;
         read_rsp.handle = desc_handle[read_stage[1].desc];
         read_rsp.len = desc_len[read_stage[1].desc];
         read_rsp.link = read_stage[1].link;
         read_rsp.next_len = desc_len.exists(read_stage[1].link) ? desc_len[read_stage[1].link] : '0;
+        read_rsp.link_valid = read_stage[1].link_valid;
+        read_rsp.second_link = read_stage[1].second;
+        read_rsp.second_valid = read_stage[1].second_valid;
+      end else begin
+        read_rsp = '0;
       end
       more_valid = pop_stage[1].valid;
       more = pop_stage[1].more;
@@ -236,12 +286,16 @@ module cbtm_run_ring_tb;
       product_sustain = product_t'(64'(product_stage_len[1]) * SUSTAIN);
       product_peak = product_t'(64'(product_stage_len[1]) * PEAK);
 
+      #1;
+
       // Enqueues, with phases of a fast and a slow producer
       if (cycle % 5000 == 0) begin
         enqueue_percent = $urandom_range(5, 90);
         pick_percent = $urandom_range(0, 2) == 0 ? 5 : 75;
       end
       if (u_dut.held == (RING_INDEX_W + 1)'(RING_DEPTH)) ring_full_cycles++;
+      link_written_now   = 1'b0;
+      second_written_now = 1'b0;
       if ($urandom_range(0, 99) < enqueue_percent && queue_list.size() < 200) enqueue();
 
       // Read requests: the store takes most, and every target must be a
@@ -249,8 +303,35 @@ module cbtm_run_ring_tb;
       read_ready = $urandom_range(0, 3) != 0;
       if (read_valid && read_ready) begin
         reads++;
-        if (position(read_desc) < 0)
+        read_streak++;
+        if (read_streak > read_streak_max) read_streak_max = read_streak;
+        if (u_dut.direct_link || u_dut.direct_second) direct_reads++;
+        if (position(read_desc) < 0) begin
           fail_at($sformatf("read of descriptor %0d, not in the queue", read_desc));
+        end else if (int'(read_behind) > queue_list.size() - position(read_desc) - 1) begin
+          fail_at($sformatf(
+                  "read of descriptor %0d claims %0d behind, %0d are",
+                  read_desc,
+                  read_behind,
+                  queue_list.size() - position(
+                      read_desc
+                  ) - 1
+                  ));
+        end
+      end else begin
+        read_streak = 0;
+      end
+
+      // Products of a random held entry, against the model
+      look_pointer = ring_pointer_t'($urandom());
+      #1;
+      if (look_valid) begin
+        ring_index_t i;
+        i = ring_index_t'(look_pointer);
+        if (look_sustain != product_t'(64'(u_dut.entry_len[i]) * SUSTAIN)
+            || look_peak != product_t'(64'(u_dut.entry_len[i]) * PEAK)) begin
+          fail_at($sformatf("look-up products at index %0d", i));
+        end
       end
 
       // Picks, departures and send-backs
@@ -301,7 +382,12 @@ module cbtm_run_ring_tb;
               desc: expected,
               from_pop: !head_link_valid,
               more: depth(),
-              link: (queue_list.size() > 0) ? queue_list[0] : desc_t'($urandom())
+              link: (queue_list.size() > 0) ? queue_list[0] : desc_t'($urandom()),
+              behind: '0,
+              run: '0,
+              link_valid: 0,
+              second_valid: 0,
+              second: '0
           };
           if (head_link_valid) begin
             releases++;
@@ -345,8 +431,8 @@ module cbtm_run_ring_tb;
           if (idle_wait > IDLE_LIMIT) begin
             if (errors < 3)
               $display(
-                  "  st=%0d w=%0d p=%0d pk=%0d dep=%0d",
-                  u_dut.next_state,
+                  "  known=%0b w=%0d p=%0d pk=%0d dep=%0d",
+                  u_dut.known_valid,
                   u_dut.written,
                   u_dut.popped,
                   u_dut.picked,
@@ -371,9 +457,24 @@ module cbtm_run_ring_tb;
       // Store and multiplier pipelines
       // The link RAM is read in the cycle after the handshake, and a link
       // not yet written reads as an old word
+      // A link written by an enqueue of the access cycle is forwarded and
+      // marked valid, and a second link forwarded marks both.
       if (read_stage[0].valid) begin
-        read_stage[0].link = desc_link.exists(read_stage[0].desc) ? desc_link[read_stage[0].desc] :
+        desc_t d;
+        bit link_hit;
+        bit second_hit;
+        d = read_stage[0].desc;
+        link_hit = link_written_now && link_written_desc == d;
+        second_hit = second_written_now && second_written_desc == d;
+        read_stage[0].link_valid = read_stage[0].behind != 0 || link_hit || second_hit;
+        read_stage[0].second_valid = read_stage[0].behind > 1 || second_hit;
+        read_stage[0].link = (read_stage[0].link_valid && desc_link.exists(d)) ? desc_link[d] :
             desc_t'($urandom());
+        read_stage[0].second = (read_stage[0].second_valid && desc_second.exists(d)) ?
+            desc_second[d] : desc_t'($urandom());
+        if (read_stage[0].link_valid && !desc_link.exists(d)) fail_at("valid link never written");
+        if (read_stage[0].second_valid && !desc_second.exists(d))
+          fail_at("valid second link never written");
       end
       read_stage[1] = read_stage[0];
       read_stage[0] = '{
@@ -381,7 +482,12 @@ module cbtm_run_ring_tb;
           desc: read_desc,
           from_pop: 0,
           more: '0,
-          link: '0
+          link: '0,
+          behind: read_behind,
+          run: read_run,
+          link_valid: 0,
+          second_valid: 0,
+          second: '0
       };
       pop_stage[1] = pop_stage[0];
       pop_stage[0] = pop_new;
@@ -397,11 +503,12 @@ module cbtm_run_ring_tb;
     end
 
     $display(
-        "run_ring: %0d cycles, %0d runs, %0d reads, %0d fresh picks (%0d releases, %0d pops), %0d picks of sent-back packets, %0d rewinds, %0d cycles full, %0d errors",
-        cycles, runs, reads, picks_fresh, releases, head_pops, picks_back, rewinds,
-        ring_full_cycles, errors);
+        "run_ring: %0d cycles, %0d runs, %0d reads (%0d direct, longest streak %0d), %0d fresh picks (%0d releases, %0d pops), %0d picks of sent-back packets, %0d rewinds, %0d cycles full, %0d errors",
+        cycles, runs, reads, direct_reads, read_streak_max, picks_fresh, releases, head_pops,
+        picks_back, rewinds, ring_full_cycles, errors);
+    // A backlogged queue must be read at one descriptor per cycle
     if (errors != 0 || picks_fresh < cycles / 20 || releases == 0 || head_pops == 0 || picks_back == 0
-        || ring_full_cycles == 0) begin
+        || ring_full_cycles == 0 || direct_reads == 0 || read_streak_max < 8) begin
       $fatal(1, "run_ring: FAIL");
     end
     $display("run_ring: PASS");

@@ -16,7 +16,8 @@ module cbtm_run_ring_checker
     input logic                        rewind,
     input ring_index_t                 rewind_index,
     input logic                        read_valid,
-    input logic                        read_wait,
+    input logic                        read_append,
+    input logic                        answered,      // a read of two cycles ago
     input logic                        own_response,
     input logic                        more_valid,
     input logic        [          1:0] pops_open,
@@ -61,11 +62,15 @@ module cbtm_run_ring_checker
   else $error("run ring: rewind outside the picked entries");
 
   // READS AND RESPONSES
-  // One read at a time, because the next one needs its link
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> !read_wait)
-  else $error("run ring: read request with a read in flight");
-  assert property (@(posedge clk) disable iff (!rst_n) own_response |-> read_wait)
-  else $error("run ring: read response with no read in flight");
+  // The store answers every read two cycles after its handshake, and the
+  // direct reads rely on it.
+  assert property (@(posedge clk) disable iff (!rst_n) answered |-> own_response)
+  else $error("run ring: no response two cycles after a read");
+  assert property (@(posedge clk) disable iff (!rst_n) own_response |-> answered)
+  else $error("run ring: read response with no read two cycles before");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_append |-> written_from_departed < pointer_t'(RING_DEPTH))
+  else $error("run ring: read with the ring full");
   assert property (@(posedge clk) disable iff (!rst_n) more_valid |-> pops_open != '0)
   else $error("run ring: pop response with no pick waiting for it");
 

@@ -1,5 +1,8 @@
 // Checker bound to the run slots.
-bind cbtm_run_slots cbtm_run_slots_checker u_run_slots_checker (
+bind cbtm_run_slots cbtm_run_slots_checker #(
+    .KEYS   (RUN_KEYS),
+    .KEYED_W($bits(slot_keyed[0]))
+) u_run_slots_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .active         (run.active),
@@ -22,5 +25,6 @@ bind cbtm_run_slots cbtm_run_slots_checker u_run_slots_checker (
     .read_ready     (read_ready),
     .read_rsp_valid (read_rsp_valid),
     .pick_rsp_valid (pick_rsp_valid),
-    .pick_rsp_slot  (pick_rsp_slot)
+    .pick_rsp_slot  (pick_rsp_slot),
+    .keyed          (slot_keyed)
 );

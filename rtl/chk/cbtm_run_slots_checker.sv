@@ -2,31 +2,34 @@
 module cbtm_run_slots_checker
   import cbtm_pkg::*;
 #(
-    parameter int OUT_W = 4
+    parameter int OUT_W = 4,
+    parameter int KEYS = 4,
+    parameter int KEYED_W = 5
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic      [      RUN_SLOTS-1:0] active,
-    input logic      [      RUN_SLOTS-1:0] stopping,
-    input queue_t    [      RUN_SLOTS-1:0] queue,
-    input logic      [RUN_SLOTS*OUT_W-1:0] outstanding,
-    input logic                            alloc_valid,
-    input run_slot_t                       alloc_slot,
-    input logic                            pick,
-    input run_slot_t                       pick_slot,
-    input logic                            pick_head_valid,
-    input logic                            depart_valid,
-    input run_slot_t                       depart_slot,
-    input logic                            handback_valid,
-    input run_slot_t                       handback_slot,
-    input logic                            end_valid,
-    input logic                            end_ready,
-    input run_slot_t                       end_slot,
-    input logic                            read_valid,
-    input logic                            read_ready,
-    input logic                            read_rsp_valid,
-    input logic                            pick_rsp_valid,
-    input run_slot_t                       pick_rsp_slot
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic      [      RUN_SLOTS-1:0]              active,
+    input logic      [      RUN_SLOTS-1:0]              stopping,
+    input queue_t    [      RUN_SLOTS-1:0]              queue,
+    input logic      [RUN_SLOTS*OUT_W-1:0]              outstanding,
+    input logic                                         alloc_valid,
+    input run_slot_t                                    alloc_slot,
+    input logic                                         pick,
+    input run_slot_t                                    pick_slot,
+    input logic                                         pick_head_valid,
+    input logic                                         depart_valid,
+    input run_slot_t                                    depart_slot,
+    input logic                                         handback_valid,
+    input run_slot_t                                    handback_slot,
+    input logic                                         end_valid,
+    input logic                                         end_ready,
+    input run_slot_t                                    end_slot,
+    input logic                                         read_valid,
+    input logic                                         read_ready,
+    input logic                                         read_rsp_valid,
+    input logic                                         pick_rsp_valid,
+    input run_slot_t                                    pick_rsp_slot,
+    input logic      [      RUN_SLOTS-1:0][KEYED_W-1:0] keyed
 );
 
   localparam int MOST_OUTSTANDING = 9;  // eight picked commands and the presented one
@@ -45,6 +48,9 @@ module cbtm_run_slots_checker
         end
         assert (count_of(run_slot_t'(s)) <= OUT_W'(unsigned'(MOST_OUTSTANDING)))
         else $error("run slot %0d has %0d packets outstanding", s, count_of(run_slot_t'(s)));
+        // The key FIFO holds every entry keyed from the head on
+        assert (!active[s] || keyed[s] <= KEYED_W'(unsigned'(KEYS)))
+        else $error("run slot %0d keyed %0d entries ahead", s, keyed[s]);
       end
     end
   end

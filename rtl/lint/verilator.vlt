@@ -12,9 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_qstate.sv" -match "*'fb_head'*"
 // The enqueue and reject streams carry no TUSER. The shared stream interface
 // declares it for the dispatch stream.
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_axis_if.sv" -match "*tuser*"
-// The ring as built follows one link per read. The run number, the valid
-// bits and the second link of a read response are for its rework.
-lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_ring.sv" -match "*'read_rsp'*"
 // Run signals that only the run slots read, unused while the shipped builds
 // keep the slot count at zero
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_seed_if.sv"
@@ -26,10 +23,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'pick_rsp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'start_*'*"
 // The shipped builds elaborate the run slots with no slot, so most of their
 // inputs are unused there. With slots, the unit also leaves the chain state,
-// the ring's head index and popped flag (no rewinds yet) and the top bits of
-// the ranked due offset unread, and some signals are read only by its
-// checker.
+// the ring's head index, popped flag and second entry (no rewinds yet) and
+// the top bits of the ranked due offset unread, and some signals are read
+// only by its checker.
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_slots.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_slot.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_start.sv" -match "*'seed_*'*"
 // Run status signals for the group limiter, until it reads them
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'group'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'cls'*"

@@ -1,0 +1,89 @@
+// Due dates and gates of a run slot's next packets, as offsets from now.
+module cbtm_run_keys
+  import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
+#(
+    parameter int DEPTH = 4
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic [LEAD_W-1:0] lead,
+    input logic              clear,
+
+    input logic        push,
+    input run_offset_t push_due,
+    input run_offset_t push_eligible,
+    input logic        push_close,
+    input logic        pop,
+
+    output logic                              head_valid,
+    output run_offset_t                       head_due,
+    output logic                              head_ready,  // E~ within the lead
+    output logic                              head_close,
+    output logic        [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam run_offset_t STEP = RUN_OFFSET_W'(TICKS_PER_CYCLE);
+
+  typedef logic [$clog2(DEPTH+1)-1:0] count_t;
+  typedef logic [$clog2(DEPTH)-1:0] index_t;
+
+  run_offset_t             due                                                       [DEPTH];
+  run_offset_t             eligible                                                  [DEPTH];
+  logic        [DEPTH-1:0] close;
+  count_t                  count_q;
+  logic                    ready_q;
+
+  // NEXT CONTENTS
+  // Every held offset loses one cycle, the head leaves at a pop and a push
+  // goes behind the last entry left.
+  run_offset_t             due_next                                                  [DEPTH];
+  run_offset_t             eligible_next                                             [DEPTH];
+  logic        [DEPTH-1:0] close_next;
+  count_t                  count_next;
+  index_t                  push_place;  // never DEPTH, the caller keys fewer entries
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (pop && i + 1 < DEPTH) begin
+        due_next[i]      = due[i+1] - STEP;
+        eligible_next[i] = eligible[i+1] - STEP;
+        close_next[i]    = close[i+1];
+      end else begin
+        due_next[i]      = due[i] - STEP;
+        eligible_next[i] = eligible[i] - STEP;
+        close_next[i]    = close[i];
+      end
+    end
+    push_place = index_t'(count_q - count_t'(pop));
+    if (push) begin
+      due_next[push_place]      = push_due - STEP;
+      eligible_next[push_place] = push_eligible - STEP;
+      close_next[push_place]    = push_close;
+    end
+    count_next = clear ? '0 : count_q - count_t'(pop) + count_t'(push);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      count_q <= count_next;
+      ready_q <= eligible_next[0] <= $signed(RUN_OFFSET_W'(lead));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    due      <= due_next;
+    eligible <= eligible_next;
+    close    <= close_next;
+  end
+
+  assign head_valid = count_q != '0;
+  assign head_due = due[0];
+  assign head_ready = ready_q;
+  assign head_close = close[0];
+  assign count = count_q;
+
+endmodule

@@ -1,0 +1,260 @@
+// One run slot: its ring, its chain and the due dates formed ahead.
+module cbtm_run_slot
+  import cbtm_pkg::*;
+  import cbtm_run_pkg::*;
+#(
+    parameter int KEYS = 4  // due dates formed ahead of the picks
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input time_t             now,
+    input logic [LEAD_W-1:0] lead,
+    input run_slot_t         slot,
+
+    // Allocation, with the starting pick's state
+    input logic      start,
+    input desc_t     start_link,
+    input more_t     start_more,
+    input entry_t    start_entry,
+    input run_seed_t start_seed,
+    input run_point_t start_point,  // seed S as an offset from now
+    input logic      start_group_enable,
+    input time_t     start_group_eligible,
+    input logic      finish,
+    input logic      active,
+    input logic      free,
+    input tau_t      tau,
+    input logic      grouped,
+    input time_t     group_eligible,
+
+    // Read-ahead
+    output logic        read_valid,
+    output desc_t       read_desc,
+    output run_number_t read_run,
+    output more_t       read_behind,
+    input  logic        read_ready,
+    input  logic        read_rsp_valid,
+    input  read_rsp_t   read_rsp,
+
+    // New records and their products
+    output logic        written_valid,
+    output ring_index_t written_index,
+    output len_t        written_len,
+    input  logic        product_valid,
+    input  ring_index_t product_index,
+    input  product_t    product_sustain,
+    input  product_t    product_peak,
+
+    // Next packet and its key
+    output logic        head_valid,
+    output handle_t     head_handle,
+    output len_t        head_len,
+    output logic        head_link_valid,
+    output desc_t       head_link,
+    output len_t        head_next_len,
+    output product_t    head_sustain,
+    output product_t    head_peak,
+    output logic        key_valid,
+    output run_offset_t key_due,
+    output logic        key_ready,
+    output logic        key_close,
+    input  logic        pick,
+
+    // Pop and release responses, departures
+    input logic  more_valid,
+    input more_t more,
+    input logic  more_from_pop,
+    input desc_t more_link,
+    input logic  depart,
+
+    output logic          idle,
+    output ring_pointer_t keyed  // entries from the head on keyed or on their way
+);
+
+  localparam int KEY_COUNT_W = $clog2(KEYS + 1);
+  localparam run_offset_t STEP = RUN_OFFSET_W'(TICKS_PER_CYCLE);
+
+  function automatic run_offset_t to_offset(time_t x);
+    return run_offset_t'($signed(x));
+  endfunction
+
+  // STEP ISSUE
+  // The chain runs ahead of the picks. A step is issued two cycles before
+  // it is made, with the products of the entry behind the last one keyed,
+  // while fewer than KEYS entries from the head on are keyed or on their
+  // way. Its due date and gates are kept until the entry is picked.
+
+  ring_pointer_t issue_pointer;  // ring entry keyed by the next step
+  ring_pointer_t picked_pointer;
+  logic          look_valid;
+  product_t      look_sustain;
+  product_t      look_peak;
+  logic          issue;
+  logic    [1:0] issue_pipe;  // step in two cycles, in one cycle
+  logic    [1:0] key_pipe;  // key in two cycles, in one cycle
+  run_offset_t   key_eligible;
+  logic          chain_due_valid;
+  run_offset_t   chain_due;
+  run_offset_t   chain_eligible;
+  logic          chain_close;
+  product_t      op_sustain;
+  product_t      op_peak;
+  run_offset_t   op_group;
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+  logic [KEY_COUNT_W-1:0] key_count;  // for the checker
+  logic          head_popped;  // no rewinds yet
+  ring_index_t   head_index;
+  logic          second_valid;
+  logic          chain_valid;  // chain state below is not read here
+  logic          chain_stepped;
+  run_point_t    chain_point;
+  run_offset_t   chain_eligible_tau;
+  run_offset_t   chain_bound;
+  logic          chain_eligible_ready;
+  logic          chain_group_ready;
+`pragma diagnostic pop
+
+  cbtm_run_ring u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .slot           (slot),
+      .start          (start),
+      .start_link     (start_link),
+      .start_more     (start_more),
+      .finish         (finish),
+      .read_valid     (read_valid),
+      .read_desc      (read_desc),
+      .read_run       (read_run),
+      .read_behind    (read_behind),
+      .read_ready     (read_ready),
+      .read_rsp_valid (read_rsp_valid),
+      .read_rsp       (read_rsp),
+      .written_valid  (written_valid),
+      .written_index  (written_index),
+      .written_len    (written_len),
+      .product_valid  (product_valid),
+      .product_index  (product_index),
+      .product_sustain(product_sustain),
+      .product_peak   (product_peak),
+      .head_valid     (head_valid),
+      .head_popped    (head_popped),
+      .head_index     (head_index),
+      .head_handle    (head_handle),
+      .head_len       (head_len),
+      .head_link_valid(head_link_valid),
+      .head_link      (head_link),
+      .head_next_len  (head_next_len),
+      .head_sustain   (head_sustain),
+      .head_peak      (head_peak),
+      .second_valid   (second_valid),
+      .pick           (pick),
+      .look_pointer   (issue_pointer - 1'b1),
+      .look_valid     (look_valid),
+      .look_sustain   (look_sustain),
+      .look_peak      (look_peak),
+      .picked_pointer (picked_pointer),
+      .more_valid     (more_valid),
+      .more           (more),
+      .more_from_pop  (more_from_pop),
+      .more_link      (more_link),
+      .depart         (depart),
+      .rewind         (1'b0),
+      .rewind_index   ('0),
+      .idle           (idle)
+  );
+
+  // Step issue
+  // The first step, with the starting packet's products, is issued at
+  // the allocation and keys ring entry 0.
+  assign issue = start || (active && look_valid
+      && (issue_pointer - picked_pointer) < ring_pointer_t'(KEYS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_pointer <= '0;
+      issue_pipe    <= '0;
+      key_pipe      <= '0;
+    end else begin
+      issue_pipe <= {issue_pipe[0], issue};
+      key_pipe   <= {key_pipe[0], issue_pipe[1]};
+      if (start) begin
+        issue_pointer <= ring_pointer_t'(1);
+      end else if (issue) begin
+        issue_pointer <= issue_pointer + 1'b1;
+      end
+      if (start || free) begin
+        issue_pipe <= {1'b0, start};
+        key_pipe   <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (start) begin
+      op_sustain = start_entry.prod_sustain;
+      op_peak    = start_entry.prod_peak;
+      op_group   = to_offset(start_group_eligible - now);
+    end else begin
+      op_sustain = look_sustain;
+      op_peak    = look_peak;
+      op_group   = to_offset(group_eligible - now);
+    end
+  end
+
+  cbtm_run_chain u_chain (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tau             (start ? start_seed.tau : tau),
+      .lead            (lead),
+      .load            (start),
+      .load_point      (start_point),
+      .load_full       (start_seed.full),
+      .load_eligible   (to_offset(start_entry.eligible - now)),
+      .step            (issue_pipe[1]),
+      .next_sustain    (op_sustain),
+      .next_peak       (op_peak),
+      .next_group_valid(start ? start_group_enable : grouped),
+      .next_group      (op_group),
+      .valid           (chain_valid),
+      .stepped         (chain_stepped),
+      .point           (chain_point),
+      .eligible        (chain_eligible),
+      .eligible_tau    (chain_eligible_tau),
+      .departure_bound (chain_bound),
+      .due_valid       (chain_due_valid),
+      .due             (chain_due),
+      .eligible_ready  (chain_eligible_ready),
+      .group_ready     (chain_group_ready),
+      .close           (chain_close)
+  );
+
+  // The due stage is one cycle behind the chain registers and already
+  // counts that cycle. E~ is taken one cycle after the step to stand
+  // beside it, and loses that cycle at the push.
+  always_ff @(posedge clk) begin
+    key_eligible <= chain_eligible;
+  end
+
+  assign keyed = issue_pointer - picked_pointer;
+
+  cbtm_run_keys #(
+      .DEPTH(KEYS)
+  ) u_keys (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lead         (lead),
+      .clear        (start || free),
+      .push         (key_pipe[1] && chain_due_valid),
+      .push_due     (chain_due),
+      .push_eligible(key_eligible - STEP),
+      .push_close   (chain_close),
+      .pop          (pick),
+      .head_valid   (key_valid),
+      .head_due     (key_due),
+      .head_ready   (key_ready),
+      .head_close   (key_close),
+      .count        (key_count)
+  );
+
+endmodule
