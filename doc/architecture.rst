@@ -2354,13 +2354,8 @@ plan above in these places:
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.
 
-The flops of one slot, counted by ``make stat-unit UNIT=cbtm_run_slot``
-from yosys ``stat`` of the elaborated unit before mapping, are 5,610: the
-ring 3,116, the chain 2,063 and the keys 424 (each by the same target), and
-the issue state. The 16 slots hold about 89,800. ``cbtm_run_slots`` as a
-whole cannot be counted this way, because yosys takes no unit with an
-interface port as its top. Its only RAM is the seed RAM (8,192 × 195) in
-``cbtm_run_start``, behind the RAM wrapper.
+The flops of the slot as built are given in ``doc/synthesis.rst``, "Run
+slot flops".
 
 Throughput
 ~~~~~~~~~~
@@ -2434,8 +2429,8 @@ Tests
 ~~~~~
 
 ``qstate_run_back_to_back`` covers the queue state table side, and
-``run_chain``, ``run_rank`` and ``run_ring`` cover the chain step, the
-ranking and the ring as units.
+``run_chain``, ``run_rank``, ``run_ring`` and ``run_keys`` cover the chain
+step, the ranking, the ring and a slot's keys as units.
 The top-level tests are planned.
 
 ==============================  ==================================================================  ======================================================

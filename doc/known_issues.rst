@@ -535,9 +535,10 @@ Verification
 - ``run_ring`` drives one ring with a model of one queue and a store that
   answers every read in exactly two cycles. The pick side follows dispatch's
   limit of nine popped commands, but no real dispatch or descriptor store is
-  attached. The ring withdraws a second read of its last entry that was not
-  taken when that entry is picked, which a store that holds requests until
-  they are taken must allow.
+  attached, and its second links follow the rules of ``doc/architecture.rst``
+  ("Reading ahead"), not the store's RTL. The ring withdraws a second read
+  of its last entry that was not taken when that entry is picked, which a
+  store that holds requests until they are taken must allow.
 - Verilator inlines every testbench task into one coroutine of about 22 MB
   of C++. That file is now compiled at ``-O0`` (``dv/top/coroutine.mk``),
   which takes the reduced and wrap builds from over 15 minutes of CPU time

@@ -684,3 +684,14 @@ not tried it. The rings stay at 16 entries (``doc/architecture.rst``, "Ring
 depth") and are 58 % of the total. The ring's outputs to the read port and
 the pick are combinational from its registers and leave +1,161.4 ps against
 the 1,250 ps output delay of ``syn/cbtm.sdc``.
+
+The slot as built (``cbtm_run_slot``: ring, chain, four keys and the step
+issue, no restart file and no exact or group registers) holds 5,610 flops,
+89,760 for the 16 slots. The ring holds 3,116 of them, the chain 2,063 and
+the keys 424. These counts come from ``make stat-unit UNIT=...``, which
+sums the flop bits of yosys ``stat`` on the elaborated unit before
+mapping, so they run above the mapped counts (2,063 against 1,851 for the
+chain). ``cbtm_run_slots`` as a whole is not counted, because yosys takes
+no top with an interface port, and ``make synth-unit`` takes no unit with a
+RAM wrapper. Its one RAM is the seed RAM (8,192 × 195, 1,597,440 bits),
+and the rings are not in RAM yet.

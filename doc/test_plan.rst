@@ -404,12 +404,22 @@ Unit tests
        ``dv/run/run_ref.c``, lower slot first on a tie
    * - ``run_ring``
      - run slot ring alone, 400,000 cycles against a model of one queue's
-       list, with enqueue and pick rates that change every 5,000 cycles,
+       list and of the store's reads (links and second links with their
+       valid bits from ``read_behind`` and from enqueues in the access
+       cycle), with enqueue and pick rates that change every 5,000 cycles,
        departures, rewinds, runs that end at an empty queue or at random, and
        stale links for descriptors with nothing behind them: every read
-       target still in the queue, picks in queue order with sent-back ones
-       first, release links, next lengths and products against the model,
-       the ring full for part of the run, and the checker's pointer order
+       target still in the queue, ``read_behind`` never above the
+       descriptors behind it, picks in queue order with sent-back ones first,
+       release links, next lengths and products (head and look-up port)
+       against the model, reads taken straight from a response, a streak of
+       at least eight reads in consecutive cycles, the ring full for part of
+       the run, and the checker's pointer order
+   * - ``run_keys``
+     - a run slot's keys alone, 200,000 cycles of pushes, pops and clears
+       within the depth, with eligible times around the lead: head due date,
+       close flag, lead test and count against a queue of the pushed keys in
+       every cycle
    * - ``wheel``, ``wheel_reduced``
      - timing wheel: entries due on arrival and at the edge of the lead,
        several entries per slot, reset with an entry on offer
