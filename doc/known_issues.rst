@@ -158,22 +158,22 @@ Not built yet
   packet is not loaded in the cycle in which the packet of its queue before
   it departs, which leaves the output empty for a cycle. ``top_latency``
   (19 cycles), ``top_turnaround`` (16 cycles) and ``top_utilization`` pass
-  with the slots in use. ``top_rate_r2`` misses by −37.05 % (−77.92 %
-  without runs). ``top_rate_s2`` misses by −63.25 % and the model reports 5
+  with the slots in use. ``top_rate_r2`` misses by −7.18 % (−77.92 %
+  without runs). ``top_rate_s2`` misses by −51.66 % and the model reports 4
   EDD errors, each a slow queue presented while the run queue 1000 with an
-  earlier due date had waited too long, because a slot is offered at most
-  once per four cycles. ``top_r6_empty`` and ``top_random_default`` pass
+  earlier due date had waited too long. Their cause has not been traced. ``top_r6_empty`` and ``top_random_default`` pass
   with the slots in use.
   On the reduced build with the slots in use, ``top_random_rejects``,
   ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
   tests and rate tests fail only on their rates, with no model or policer
   error. A run ends after 30 picks and the next one starts only after a
   normal-path turnaround of about 50 cycles, so a lone 200 Gb/s queue of
-  64-byte frames reaches 85.55 Mpps (−71.26 %, ``top_run_line_rate``), the
-  100 Gb/s queues of the run tests miss by −42.3 % to −45.5 %, and
-  ``top_rate_fast_short`` meets 50 Gb/s at 64 bytes but misses 200 Gb/s at
-  256 bytes by −7.18 %. ``top_run_line_rate`` also finds no two run packets
-  presented in consecutive cycles.
+  64-byte frames reaches 85.55 Mpps (−71.26 %, ``top_run_line_rate``) and
+  the 100 Gb/s queues of 64-byte frames of the run tests and ``top_r1_rate``
+  miss by −42.3 % to −49.5 %. ``top_rate_fast_short`` meets both 50 Gb/s
+  cases and 100 Gb/s at 256 bytes, and misses 200 Gb/s at 256 bytes by
+  −7.18 %. ``top_run_line_rate`` also finds no two run packets presented in
+  consecutive cycles.
 - The run slots as built lack the ring RAM and its window, picks of one slot
   in consecutive cycles, the chain restart, rewinds at a pause and the run
   charges in the group limiter's *E_p* of the plan, and
