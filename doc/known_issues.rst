@@ -198,28 +198,27 @@ Not built yet
   packet is not loaded in the cycle in which the packet of its queue before
   it departs, which leaves the output empty for a cycle. ``top_latency``
   (19 cycles), ``top_turnaround`` (16 cycles) and ``top_utilization`` pass
-  with the slots in use. ``top_rate_r2`` misses by −37.05 % (−77.92 %
-  without runs). ``top_rate_s2`` misses by −63.25 % and the model reports 5
+  with the slots in use. ``top_rate_r2`` misses by −7.18 % (−77.92 %
+  without runs). ``top_rate_s2`` misses by −51.66 % and the model reports 4
   EDD errors, each a slow queue presented while the run queue 1000 with an
-  earlier due date had waited too long, because a slot is offered at most
-  once per four cycles. ``top_r6_empty`` and ``top_random_default`` pass
+  earlier due date had waited too long. Their cause has not been traced. ``top_r6_empty`` and ``top_random_default`` pass
   with the slots in use.
   On the reduced build with the slots in use, ``top_random_rejects``,
   ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
-  tests and rate tests fail only on their rates: a run slot is picked at most
-  once per four cycles and a run ends after 30 picks, so a lone 200 Gb/s
-  queue of 64-byte frames reaches 57 Mpps (−80.84 %,
-  ``top_run_line_rate``) and the 100 Gb/s queues of the run tests miss by
-  about −61.7 %. The model and the policer found no error in these runs,
-  except that ``top_run_commit`` showed one *E* early by 25,000 ticks per
-  commit, from a run-end op that read the exact registers one cycle before
-  the last departure reached them. The fix (the op waits for that write) has
-  not been run yet.
-- The run slots as built lack the window, the slot side of the second link, the chain
-  restart, rewinds at a pause and the run charges in the group limiter's
-  *E_p* of the plan, and ``rtl/cbtm_dispatch.sv`` (944 lines) and
-  ``rtl/cbtm_run_slots.sv`` (886 lines) are over the 600-line split. The
-  list is under "Slot control as built" in ``doc/architecture.rst``.
+  tests and rate tests fail only on their rates, with no model or policer
+  error. A run ends after 30 picks and the next one starts only after a
+  normal-path turnaround of about 50 cycles, so a lone 200 Gb/s queue of
+  64-byte frames reaches 85.55 Mpps (−71.26 %, ``top_run_line_rate``) and
+  the 100 Gb/s queues of 64-byte frames of the run tests and ``top_r1_rate``
+  miss by −42.3 % to −49.5 %. ``top_rate_fast_short`` meets both 50 Gb/s
+  cases and 100 Gb/s at 256 bytes, and misses 200 Gb/s at 256 bytes by
+  −7.18 %. ``top_run_line_rate`` also finds no two run packets presented in
+  consecutive cycles.
+- The run slots as built lack the ring RAM and its window, picks of one slot
+  in consecutive cycles, the chain restart, rewinds at a pause and the run
+  charges in the group limiter's *E_p* of the plan, and
+  ``rtl/cbtm_dispatch.sv`` (944 lines) is over the 600-line split. The list
+  is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
   every block and the slack across every block boundary, but no layout run
@@ -578,9 +577,10 @@ Verification
 - ``run_ring`` drives one ring with a model of one queue and a store that
   answers every read in exactly two cycles. The pick side follows dispatch's
   limit of nine popped commands, but no real dispatch or descriptor store is
-  attached. The ring withdraws a second read of its last entry that was not
-  taken when that entry is picked, which a store that holds requests until
-  they are taken must allow.
+  attached, and its second links follow the rules of ``doc/architecture.rst``
+  ("Reading ahead"), not the store's RTL. The ring withdraws a second read
+  of its last entry that was not taken when that entry is picked, which a
+  store that holds requests until they are taken must allow.
 - Verilator inlines every testbench task into one coroutine of about 22 MB
   of C++. That file is now compiled at ``-O0`` (``dv/top/coroutine.mk``),
   which takes the reduced and wrap builds from over 15 minutes of CPU time
