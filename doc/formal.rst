@@ -22,7 +22,13 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   chosen by a free ``mark`` input and the second is the next push after it.
   The harness counts the entries ahead of each token and checks that the token
   leaves exactly at the pop where that count reaches zero, never at any other
-  pop, and after the token before it.
+  pop, and after the token before it. The tasks ``fiforam4``, ``fiforam5``
+  and ``fiforam6`` build the FIFO in its RAM form (``RAM_MIN_BITS`` of 0),
+  which puts two, three and four words in the RAM.
+- ``cbtm_fifo_equiv_formal`` drives a FIFO in flops and one in the RAM form
+  from the same inputs and checks that ``in_ready``, ``out_valid``, the count
+  and, while an entry is presented, ``out_data`` agree in every cycle (tasks
+  ``equiv4``, ``equiv5`` and ``equiv6``, by depth).
 - ``cbtm_desc_store_formal`` wraps ``cbtm_desc_store`` with its free list. Its
   reference lists come from ``cbtm_desc_store_shadow`` (in ``rtl/chk/``), the
   module that the simulation checker also uses. The shadow is fed from the
@@ -162,6 +168,21 @@ All results were measured by ``make formal``.
    * - A token leaves within DEPTH cycles of out_ready
      - cbtm_fifo
      - DEPTH 4 and 3, WIDTH 2
+     - abc pdr
+     - unbounded
+     - pass
+   * - Count follows handshakes, occupancy rules, output held, tokens
+       exactly once, at their slot, in order, token leaves within DEPTH
+       cycles of out_ready
+     - cbtm_fifo_ram in cbtm_fifo
+     - DEPTH 4, 5 and 6, WIDTH 2
+     - abc pdr
+     - unbounded
+     - pass
+   * - RAM form equals flop form in ``in_ready``, ``out_valid``, count and
+       presented data
+     - cbtm_fifo_ram against cbtm_fifo
+     - DEPTH 4, 5 and 6, WIDTH 1
      - abc pdr
      - unbounded
      - pass
@@ -438,6 +459,12 @@ also run in the Verilator testbench, where the concurrent checker must fire.
    * - ``cbtm_fifo`` in_ready tied high
      - stream fifo3
      - engine FAIL, see below
+   * - ``cbtm_fifo_ram`` bypasses a push while the RAM holds words
+     - stream fiforam4
+     - ap_first_data
+   * - ``cbtm_fifo_ram`` judges room without the read in flight
+     - stream equiv4
+     - ap_out_valid
    * - ``cbtm_skid`` loses the spare entry
      - stream skid
      - ap_first_data
