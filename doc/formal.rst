@@ -5,11 +5,46 @@ We prove the shared stream primitives, the descriptor store, the timing
 wheel and the group limiter at small sizes with SymbiYosys. The harnesses
 and task files are in ``syn/formal/``, and ``make formal`` runs every task
 and fails unless each one ends in PASS. An undecided, timed-out or erroring
-task fails the target. The whole target took 172 seconds on a shared
-eight-core machine, 150 of them in the wheel task, before the two group
-tasks were added. The group tasks took 254 and 383 seconds of wall-clock
-time on their own (below), and the whole target has not been timed with
-them.
+task fails the target. ``make JOBS=2 formal`` took 12 minutes 40 seconds
+of wall-clock time on a shared eight-core machine at a load average of
+about 19, with these task times (seconds, from each task's status):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Time
+     - Task
+     - Time
+   * - group_return_pass
+     - 493
+     - stream_fiforam6
+     - 87
+   * - group_return_proj
+     - 375
+     - stream_equiv6
+     - 49
+   * - group_enabled
+     - 327
+     - stream_equiv5
+     - 37
+   * - wheel_bmc
+     - 187
+     - desc_store_second
+     - 36
+   * - group_bmc
+     - 159
+     - desc_store_bmc
+     - 32
+   * - group_return_lists
+     - 106
+     - stream_equiv4, fiforam5, fiforam4, fifo3, skid, fifo4
+     - 29, 26, 15, 10, 10, 8
+
+Each task runs on one core. The longest, group_return_pass, took 8.2
+minutes against the 900-second time-out of its task file. The stream
+tasks have a time-out of 300 seconds, because fiforam6 took 87 seconds
+under this load against 35 seconds on a quiet machine.
 
 Harnesses
 ---------
@@ -110,6 +145,52 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     cycles, with a timer wheel that releases within ``TIMER_BOUND`` (2)
     cycles. The wheel itself is held to 12 cycles for a lone entry, so with
     it the bound would be about ten cycles longer.
+
+- ``cbtm_group_return_formal`` wraps the return side of the group limiter:
+  ``cbtm_group_return`` with its projection, the parked lists
+  (``cbtm_group_park``), the three charge banks (``cbtm_group_charge``) and
+  the timers (``cbtm_group_timer``, with the wheel cut out as in the
+  limiter harness and held to the same release rule). Admission, the group
+  state, departures and the scheduler port are free inputs that keep their
+  rules:
+
+  - Admission reads a list and decides two cycles later, as stages 3 and 5
+    do. It parks in any cycle from the first one after reset, and it sends
+    a charged entry to its heap only after the init sweep, while the group
+    is not busy on the return side and the list is empty. A park asks for a
+    pass unless the group has a timer armed, where the request is free. Its
+    charged sends leave its output FIFO in order, and the FIFO never waits
+    two cycles in a row for a pop.
+  - Every group is enabled at 20.25 ticks per byte, so an entry of 64,
+    333, 1,024 or 1,518 bytes carries 1,296, 6,744, 20,736 or 30,740
+    ticks. No commit and no bounce occur, so ``pending`` and ``locked``
+    stay low.
+  - *E_g* and the full flag are held by the harness as the state RAM holds
+    them. The init sweep writes a full group. A departure of a charged entry
+    in a heap retires its charge and writes one of the four *E_g* offsets of
+    the limiter harness, with the same rule that *E_g* never moves back while
+    it is ahead. A read shows the state at the end of the cycle before it.
+  - The port takes an offered head after at most ``PORT_GAP`` (2) refusals
+    in a row. The pause mask is free.
+
+  The harness checks the following:
+
+  - Lists. A park is the queue's only one and goes on its own list, and a
+    removal takes the head stamp of its own list. A head leaves the return
+    FIFO with its group, class and the charge of its wire length, which
+    the harness takes from its own table, not from the multiplier.
+  - Projection. At every send decision of a pass or a walk step, *E_p* −
+    ``now`` is at most *R*, with *E_p* as in the limiter harness: *E_g*,
+    the full flag and the retired charges as they stood at the end of the
+    cycle before the take, ``now`` of the cycle after it, and every send
+    decided before the decision, in the unpaused classes at and above the
+    head's class. A decision within six cycles of a change of the pause mask
+    is not checked.
+  - Return pass. While a group has a parked entry in an unpaused class
+    whose *E_p* − ``now`` is at most *R*, a pass of the group starts at least
+    once every ``PASS_BOUND`` (12) cycles. The cycles in which its timer is
+    due and not yet released count, up to the ``TIMER_BOUND`` (2) of the
+    cut wheel.
 
 The group harness is built with ``CBTM_FORMAL`` and ``CBTM_FORMAL_GROUP``,
 which gives the formal size two classes instead of four. ``now`` steps by
@@ -305,6 +386,26 @@ All results were measured by ``make formal``.
      - abc bmc3
      - 16 cycles
      - pass, not reached (below)
+   * - Each parked queue is removed once, from the head of its own list,
+       and leaves the return FIFO with its group, class and charge
+     - cbtm_group_return with its lists, charge banks and timers
+     - CBTM_FORMAL, two classes, task group_return lists
+     - abc bmc3
+     - 19 cycles
+     - pass
+   * - No return send, of a pass or of a walk step, with *E_p* − ``now``
+       beyond *R*
+     - cbtm_group_return with its lists, charge banks and timers
+     - CBTM_FORMAL, two classes, task group_return proj
+     - abc bmc3
+     - 16 cycles
+     - pass
+   * - A group within *R* with parked entries starts a pass every 12 cycles
+     - cbtm_group_return with its lists, charge banks and timers
+     - CBTM_FORMAL, two classes, task group_return pass
+     - abc bmc3
+     - 22 cycles
+     - pass
 
 The descriptor store proof is bounded. Its properties run as two tasks of
 one harness, ``bmc`` and ``second`` (the second link, its valid bits and
@@ -397,6 +498,44 @@ cycles cannot be exceeded within 16 cycles in either task, so it is not
 proved. The group timer wheel is cut, so the proofs hold for any wheel that
 keeps the release rule above. No property failed.
 
+The return-side proofs are bounded at 19 cycles (``lists``), 16 cycles
+(``proj``) and 22 cycles (``pass``), with reset in cycle 0 and the init
+sweep in cycles 1 and 2. Without the admission pipeline an entry parks in
+cycle 3, so the bound reaches far more of the return side than the limiter
+harness does. Each step costs two to three times the one before, and step
+15 of ``proj`` alone took about five minutes on the loaded machine, so 16
+cycles is the deepest ``proj`` that fits the time limit. A comparison of
+the return reader's charge sums with the harness was tried in the same
+harness and left out, because step 9 alone took a minute. What
+the bound reaches was measured by one-off runs with the properties off and
+the negation of one event asserted (not part of the target):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - First cycle
+   * - timer released by the cut wheel
+     - 8
+   * - send decision of a pass, and of a walk step
+     - 9 and 10
+   * - removal during a steady pause of one class
+     - 9
+   * - a group within *R* with parked entries and no pass for 8 cycles
+     - 13
+   * - decision of a pass that a timer started
+     - 16
+
+So ``proj`` checks the projection of passes started by admission,
+departure, pause and repeated requests and of their walk steps, but not of
+a pass that a timer started, which ``pass`` reaches. With ``PASS_BOUND``
+set to 6 the return-pass property fails at step 14, and with 9 it held
+up to step 19, where the trial run was stopped. A pass of a group cannot
+start while the group is in the pipeline, while one of its heads waits in
+the return FIFO or while admission holds a charged send of it, so the wait
+is made of a pass of the group, the port's refusals, the timer's release
+and the turn of the other group.
+
 Concurrent forms
 ----------------
 
@@ -422,7 +561,10 @@ dispatch, and early ops are left to the projection check of
 ``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
 cycles, because every group can wait its turn in the round-robin with a full
 return FIFO, and cycles in which the group's timer is due but still in the
-wheel are not counted. The checker runs in the ``group`` unit bench and in
+wheel are not counted. It is not the proved bound of 12 cycles, which holds
+for two groups with a port that refuses a head at most twice in a row and a
+timer released within two cycles of coming due, none of which the checker
+can assume in a top-level test. The checker runs in the ``group`` unit bench and in
 every top-level test. As a one-off by hand, a copy of the sources whose
 return side sends a head with the charge stored at admission instead of the
 one added at its send, a deliberate test bug, was run in the ``group``
@@ -513,6 +655,15 @@ also run in the Verilator testbench, where the concurrent checker must fire.
    * - ``cbtm_group_admit`` reads and parks on the class 0 list of the group
      - group bmc
      - ap_park_list
+   * - ``cbtm_group_return`` sends a head without the room test
+     - group_return proj
+     - ap_return_within
+   * - ``cbtm_group_project`` counts only the entry's own class
+     - group_return proj
+     - ap_return_within
+   * - ``cbtm_group_return`` asks for no pass at a timer's release
+     - group_return pass
+     - ap_pass_started
 
 On the DEPTH 3 FIFO, abc pdr returns FAIL but the trace converter then stops
 with an error on the unreachable read port bits of the three-entry memory,
@@ -549,8 +700,20 @@ Not covered
   alone.
 - The group proofs are bounded at 16 cycles. A list removal and a return send
   are reached only in the last cycle of ``enabled``, and by reasoning no
-  timer can fire, so the removal order and the return-side projection are
-  checked on very few paths, and the return-pass bound is not proved. The
-  group harness does not drive the early lane, holds *R* fixed, assumes that
-  a departure never moves *E_g* back while it is ahead of ``now``, and does
-  not check a decision within six cycles of a change of the pause mask.
+  timer can fire there. The group harness does not drive the early lane,
+  holds *R* fixed, assumes that a departure never moves *E_g* back while it
+  is ahead of ``now``, and does not check a decision within six cycles of a
+  change of the pause mask.
+- Three further return-side faults were tried and are not caught within
+  23 cycles in trial runs of ``pass``, so they are not in the table. With
+  the tight flag never set, a departure of a group whose timer was set from the
+  charges does not ask for a pass, and no such case arises in time. With
+  the request at the end of a walk that left room removed, the list is
+  empty or a later park asks instead. With the request of a departure
+  removed, the request that a departure keeps for eight cycles still asks
+  one cycle later.
+- The return-side proofs take admission, departures and the port as free
+  inputs with the rules above, so they hold only as far as those units keep
+  them. They run without commits, bounces, drains and disabled groups, with
+  one contract, and ``proj`` does not reach the decision of a pass that a
+  timer started. The return reader's charge sums are not compared.

@@ -517,11 +517,12 @@ Verification
   (the release forward removed, every drained list ended at its head) are
   not caught within 20 cycles, and the payload check and progress bound have
   no concurrent form in the simulation checker.
-- The group limiter proofs are bounded at 16 cycles. A list removal and a
-  return send fall only in the last cycle, no group timer can fire, and the
-  return-pass bound cannot be exceeded within the bound, so it is checked
-  only by the simulation checker. The harness leaves the early lane idle
-  and holds *R*.
+- The group limiter proofs reach a return send only in their last cycle.
+  The return-side proofs take admission, departures and the port as free
+  inputs, and run without commits, bounces or drains.
+- The return-pass bound is proved as 12 cycles for two groups with a port
+  that refuses at most twice in a row, while the group checker allows
+  2 · ``NUM_GROUPS`` + 64 cycles, so the two figures do not agree.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero.

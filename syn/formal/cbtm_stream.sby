@@ -11,7 +11,7 @@ equiv6 equivalence
 
 [options]
 mode prove
-timeout 120
+timeout 300
 
 [engines]
 abc pdr

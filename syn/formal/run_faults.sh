@@ -27,6 +27,9 @@ faults=(
   "wheel_late_ignored|rtl/cbtm_wheel.sv|assign stage0_late = stage0_offset[POINT_W-1];|assign stage0_late = 1'b0;|syn/formal/cbtm_wheel.sby|bmc"
   "group_charge_extra|rtl/cbtm_group_charge.sv|sum_2        <= old_1 + SUM_W'(add_charge_1);|sum_2        <= old_1 + SUM_W'(add_charge_1) + 1'b1;|syn/formal/cbtm_group.sby|bmc"
   "group_park_class_lost|rtl/cbtm_group_admit.sv|assign list_read_list  = {stage_op[3].item.entry.group, stage_op[3].item.entry.cls};|assign list_read_list  = {stage_op[3].item.entry.group, class_t'(0)};|syn/formal/cbtm_group.sby|bmc"
+  "return_send_over_room|rtl/cbtm_group_return.sv|&& !held_5 && (pass_5.drain|&& !held_5 && (1'b1|syn/formal/cbtm_group_return.sby|proj"
+  "project_own_class_only|rtl/cbtm_group_project.sv|counted[c] = !paused[c] && class_t'(c) <= cls;|counted[c] = !paused[c] && class_t'(c) == cls;|syn/formal/cbtm_group_return.sby|proj"
+  "return_timer_silent|rtl/cbtm_group_return.sv|request[timer_group] <= 1'b1;|request[timer_group] <= 1'b0;|syn/formal/cbtm_group_return.sby|pass"
 )
 
 for entry in "${faults[@]}"; do
