@@ -372,6 +372,7 @@ module cbtm_tb #(
   write_t wr_pending[$];
   write_t wr_issued[$];
   bit aw_done = 0;
+  bit b_noted = 0;  // the write response in BVALID has been taken into the model
   bit w_done = 0;
   bit rd_busy = 0;
   bit rd_done = 0;
@@ -664,6 +665,7 @@ module cbtm_tb #(
       present_queue = -1;
       wire_end_valid = 0;
       dep_expected.delete();
+      b_noted = 0;
       if (reset_takes) verify_reset_cycle();
       else begin
         enq_hs = 0;
@@ -761,9 +763,16 @@ module cbtm_tb #(
       // AXI4-Lite
       if (s_axil_awvalid && s_axil_awready) aw_done = 1;
       if (s_axil_wvalid && s_axil_wready) w_done = 1;
-      if (s_axil_bvalid && s_axil_bready) begin
+      // A write is in effect by the first cycle of its response, which comes
+      // before the handshake when BREADY is held low.
+      if (s_axil_bvalid && !b_noted) begin
         if (wr_issued.size() == 0) tb_error("write response without a write");
-        else write_response(wr_issued.pop_front(), s_axil_bresp);
+        else write_response(wr_issued[0], s_axil_bresp);
+        b_noted = 1;
+      end
+      if (s_axil_bvalid && s_axil_bready) begin
+        if (wr_issued.size() != 0) void'(wr_issued.pop_front());
+        b_noted = 0;
       end
       if (aw_done && w_done) begin
         wr_pending[0].issued = cycle;

@@ -420,8 +420,10 @@ endtask
 // write response. An entry is judged at its presentation when it cannot have
 // left the wheel under the old lead before then: its E lay more than the old
 // lead ahead of now in that cycle, or its queue's previous packet departed
-// after it, so the entry was formed under the new lead. Such an entry must be
-// presented no more than the new lead ahead of its E.
+// after it, so the entry was formed under the new lead. The wheel releases an
+// entry only once its E is below the largest now + R reached so far, so after
+// a lowering such an entry may be presented up to the old horizon ahead of
+// its E, and no more than the new lead once now + R has passed that horizon.
 localparam int LEAD_QUEUES = 24;
 localparam longint unsigned LEAD_HIGH = 1000000;
 localparam longint unsigned LEAD_LOW = 100000;
@@ -442,6 +444,8 @@ function automatic void lead_presented();
   logic [47:0] eligible = m_axis_disp_tuser[47:0];
   longint signed ahead = time_diff(eligible, 48'(cbtm_model_now(cycle)));
   bit judged;
+  longint signed allowed;
+  longint signed horizon_left;
   if (!lead_on || q >= NQ) return;
   judged = (dep_count[q] > 0 && last_hs_cycle[q] > lead_change_cycle) ||
       time_diff(eligible, 48'(cbtm_model_now(lead_change_cycle))) > longint'(lead_old);
@@ -450,12 +454,19 @@ function automatic void lead_presented();
     return;
   end
   lead_judged++;
+  allowed = longint'(lead_new);
+  if (lead_old > lead_new) begin
+    horizon_left = longint'(lead_old);
+    if (cycle > lead_change_cycle)
+      horizon_left -= longint'(cycle - lead_change_cycle) * longint'(TICKS_PER_CYCLE);
+    if (horizon_left > allowed) allowed = horizon_left;
+  end
   if (ahead > lead_largest) lead_largest = ahead;
-  if (ahead > longint'(lead_new)) begin
+  if (ahead > allowed) begin
     lead_errors++;
     if (lead_errors <= 5)
-      tb_error($sformatf("queue %0d presented with E %0d ticks ahead of now, release lead %0d in force since cycle %0d",
-                         q, ahead, lead_new, lead_change_cycle));
+      tb_error($sformatf("queue %0d presented with E %0d ticks ahead of now, allowed %0d: release lead %0d in force since cycle %0d after %0d",
+                         q, ahead, allowed, lead_new, lead_change_cycle, lead_old));
     else tb_errors++;
   end
 endfunction
@@ -495,7 +506,7 @@ task automatic test_release_lead_lowered();
     wait_cycles(1500);
   end
   lead_on = 0;
-  $display("MEASURE release_lead_lowered judged %0d, exempt %0d, presented more than the lead ahead of E %0d",
+  $display("MEASURE release_lead_lowered judged %0d, exempt %0d, presented beyond the release rule %0d",
            lead_judged, lead_exempt, lead_errors);
   if (lead_judged < 1000) tb_error($sformatf("release_lead: only %0d presentations judged", lead_judged));
   end_of_test();
