@@ -242,10 +242,22 @@ Design
 - The reduced heap RAMs (2 to 32 × 222 bits, 10 per heap) match no ASAP7
   macro shape, so the layout flow would need five 32 × 46 macros for each.
 - The group projection ignores the burst tolerance, so a group never has
-  more than *R* of charges in heaps and in flight. A group that has fallen
-  behind its contract, with burst room, cannot send faster than that to
-  catch up. This was found by reasoning while the return walk was tried and
-  may explain part of the ``top_park_r2`` gap. It has not been measured.
+  more than *R* of charges (at *I_s*) in heaps and in flight, and a group
+  with burst room cannot catch up. Four 50 Gb/s groups with *I_p* = 64.0
+  and 64-byte frames deliver exactly 0.8 commands per cycle (86.02 %), by
+  a reproduction, not a committed test. That this is the cause is not traced.
+- Picks follow due dates whatever the time at which each entry's group can
+  send, so four 50 Gb/s groups with *I_s* = *I_p* and 64-byte frames keep
+  the wire 37.5 % busy (reproduction): a group's entries leave back to back,
+  each stamped at its *E_g*, and the gaps push the wire ahead and shrink
+  every group's room under *R*. Bouncing such a command reached 41.2 %, and
+  sending it back to its heap 58.9 %. Neither was kept.
+- One group at the link rate with 64 queues of 64-byte frames delivers
+  80.7 % (reproduction). A return walk keeps the room of its read and stops
+  after about 21 heads, and the next pass sends about eight cycles later,
+  with the heaps empty. A walk that counted time and its group's departures
+  reached 93.6 % (98.27 % in ``top_park_r2``) but drew model EDD and
+  priority errors in ``top_park_r2``, so it was not kept.
 - A group timer set from the charges (*E_g* within *R* of ``now`` and
   charges of at most *R*) cannot be moved. A departure or bounce retire that
   brings the projection forward without bringing it within *R* leaves the
