@@ -998,6 +998,7 @@ charges added by returns       8 × 512 × 51, 3 copies      RAM    as above, fo
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
 timer armed, tight             512 bits each               flops  a timer is in the skid buffer or the timer wheel, the timer was set from the charges
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
+start classes                  512 × 3                     flops  class at which the next return pass of a group starts
 returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
 in-flight picks                512 × 4                     flops  picks looked up and not yet departed or returned
@@ -1199,12 +1200,12 @@ A group is put on the return request set by:
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row
-1      choose the highest unpaused class with a non-empty list (any class when draining), read its head, head select and tail, class differences
+0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row and the start class
+1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one, read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
 4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step, start ⌈\ *w* · *I_s*\ ⌉
-5      decide, write the new head (or clear non-empty), or arm the timer
+5      decide, write the new head (or clear non-empty), arm the timer, move the start class
 6      charge the head under the contract in force, add the charge, write the return FIFO
 =====  ==============================================================================
 
@@ -1241,10 +1242,24 @@ every head admitted under the contract in force.
 The last element of a walk decides what follows:
 
 - sent with *E_p* plus its charge still within *R*, or draining: a return
-  request
-- sent without room, or not sent because *E_p* lies beyond *R*: a timer,
-  when none is armed, by the rule below
+  request, and the start class moves to the class after the walk's own
+- sent without room, or not sent because *E_p* lies beyond *R*: a return
+  request when a class above the walk's own had a non-empty unpaused list
+  at stage 1, otherwise a timer, when none is armed, by the rule below. The
+  start class goes back to class 0.
 - not sent because of a pending commit or a paused class: a return request
+
+A pass serves one class, and the start class of its group keeps one busy
+class from taking every pass. Every entry of a busy group parks, so a class
+with steady traffic finds its list non-empty at nearly every pass, and if
+passes always took the highest class the classes below it would never be
+read, even with the group able to send them within *R*. With the start
+class the next pass goes to the next non-empty class after a walk that
+ended with room left. A walk that ends without room leaves every lower
+class over as well, so the next pass starts again from class 0. It asks at
+once when a higher class is waiting, because that class's projection
+leaves out the walk's charges. The timer is therefore armed only from the
+highest waiting class, whose *E_p* is the earliest of the group.
 
 A timer that fires later than the time at which the group can send holds
 its parked heads, and a wheel entry cannot be moved, so the timer is set to

@@ -539,6 +539,25 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``dispatch`` (check of every send of an enabled group against *R*,
        and the directed walk after a held commit, which fail on the RTL of
        the trace)
+   * - L14
+     - A 150 Gb/s group with 32 backlogged 3 Gb/s queues of 64-byte frames
+       in class 0 and 32 in class 1 sends no class 1 packet. Class 0 asks
+       for 96 Gb/s, and the projection of a class 1 head lies within *R*.
+       Every entry of a busy group parks, so the class 0 list was never
+       empty when a return pass read it, and stage 1 always took the highest
+       unpaused class with a non-empty list. In the default build the group
+       checker found the group within *R* with parked entries and no return
+       pass for 1,088 cycles.
+     - high
+     - A start class per group. A pass serves the first non-empty unpaused
+       class at or below it, or the highest one. A walk that ends with room
+       left moves it to the next class, and one that ends without room sets
+       it back to class 0 and asks again when a class above its own was
+       waiting, so the timer is armed only from the highest waiting class.
+     - directed case "class share" of ``group`` (class 1 at 55.50 and
+       59.66 Gb/s beside class 0 at 96 and 91.2 Gb/s), ``top_park_classes``
+       (class 1 at 50.68 Gb/s, group 99.82 %). Both fail on the earlier
+       RTL (class 1 at 0 Gb/s, and 0.68 Gb/s with the group at 64.66 %)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

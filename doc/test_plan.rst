@@ -338,7 +338,10 @@ Unit tests
        returns an entry within 64 + 8 · ``NUM_GROUPS`` cycles. Parked entries
        of a paused class stay parked, a resumed class gets its head back with
        dispatch frozen (S5), and class 0 is sent while a starved class 1
-       holds charges beyond *R*. Directed cases offer an entry from eight
+       holds charges beyond *R*. In a 150 Gb/s group whose class 0 asks for
+       96 Gb/s, and then 91.2 Gb/s, of 64-byte frames while class 1 stays
+       backlogged, class 0 must get 99 % of its demand and both classes
+       together 99 % of the group's rate over 12,000 cycles. Directed cases offer an entry from eight
        cycles before to four cycles after, or resume a class with a parked
        head from eight cycles before to six cycles after, a departure update
        that raises *E_g* as it retires the departed
@@ -684,6 +687,13 @@ Top-level tests
      - a 20 Gb/s group of 1,000 queues of 1 Gb/s in all classes. Delivered
        group rate 99 % or more, and at least 100 presentations checked
        under the group list rule
+   * - ``top_park_classes``
+     - reduced
+     - a 150 Gb/s group (*B* = 20,000 bytes) of 64 backlogged 3 Gb/s queues
+       with 64-byte frames, even queues in class 0 and odd ones in class 1.
+       Over 12,000 cycles after 6,000 of warm-up the group delivers 99 % of
+       its rate and class 0 99 % of its 96 Gb/s, so class 1 gets the rest,
+       with every checker on
    * - ``top_park_events``
      - reduced
      - a 5 Gb/s group of sixteen 2 Gb/s queues beside a disabled group, with

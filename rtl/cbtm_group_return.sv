@@ -105,6 +105,7 @@ module cbtm_group_return
     logic   drain;   // the group is disabled, so its lists go out without the test
     logic   found;
     logic   step;    // follows the element one stage ahead in the same list
+    logic   higher;  // a class above cls was a candidate at stage 1
   } pass_t;
 
   // REQUEST SET
@@ -414,14 +415,39 @@ module cbtm_group_return
   end
 
   // STAGE 1: CLASS CHOICE
-  // Class 0 has the highest priority. A paused class is skipped unless the
-  // group drains.
+  // A pass serves the first candidate class at or below its group's start
+  // class, or the highest candidate when there is none. A paused class is
+  // skipped unless the group drains.
   logic [NUM_CLASSES-1:0] row_1;
   logic [NUM_CLASSES-1:0] candidates;
+  logic [NUM_CLASSES-1:0] from_start;  // classes at or below the start class
   logic                   drain_1;
   logic                   found_1;
   class_t                 class_1;
+  logic                   found_from;
+  class_t                 class_from;
+  logic                   higher_1;
+  class_t                 start_1;
   logic                   spawn;
+
+  // The start class of a group moves to the class after the one served when
+  // a walk ends with room left, so a class that keeps parking behind its own
+  // older entries cannot keep the classes below it out of the pipeline. It
+  // goes back to class 0 when a walk ends without room, because every lower
+  // class is then over as well.
+  class_t start_class[NUM_GROUPS];
+  logic   rotate_valid;
+  class_t rotate_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        start_class[g] <= '0;
+      end
+    end else if (rotate_valid) begin
+      start_class[pass_5.group] <= rotate_class;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -438,20 +464,38 @@ module cbtm_group_return
   always_ff @(posedge clk) begin
     row_1   <= nonempty[take_group];
     drain_1 <= !enabled[take_group];
+    start_1 <= start_class[take_group];
   end
 
   assign candidates = row_1 & (drain_1 ? '1 : ~class_paused);
 
   always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      from_start[c] = class_t'(c) >= start_1;
+    end
+  end
+
+  always_comb begin
     found_1 = 1'b0;
     class_1 = '0;
+    found_from = 1'b0;
+    class_from = '0;
     for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
       if (candidates[c]) begin
         found_1 = 1'b1;
         class_1 = class_t'(c);
       end
+      if (candidates[c] && from_start[c]) begin
+        found_from = 1'b1;
+        class_from = class_t'(c);
+      end
+    end
+    if (found_from) begin
+      class_1 = class_from;
     end
   end
+
+  assign higher_1 = found_from && (candidates & ~from_start) != '0;
 
   assign list_read_valid = stage_valid[1] && found_1;
   assign list_read_list  = {stage_pass[1].group, class_1};
@@ -498,13 +542,21 @@ module cbtm_group_return
   assign kill_group = stage_pass[3].group;
 
   always_ff @(posedge clk) begin
-    stage_pass[1] <= '{group: take_group, cls: '0, drain: 1'b0, found: 1'b0, step: 1'b0};
+    stage_pass[1] <= '{
+        group: take_group,
+        cls: '0,
+        drain: 1'b0,
+        found: 1'b0,
+        step: 1'b0,
+        higher: 1'b0
+    };
     stage_pass[2] <= '{
         group: stage_pass[1].group,
         cls: class_1,
         drain: drain_1,
         found: found_1,
-        step: 1'b0
+        step: 1'b0,
+        higher: higher_1
     };
     stage_pass[3] <= stage_pass[2];
     if (spawn) begin
@@ -513,7 +565,8 @@ module cbtm_group_return
           cls: pass_4.cls,
           drain: pass_4.drain,
           found: 1'b1,
-          step: 1'b1
+          step: 1'b1,
+          higher: pass_4.higher
       };
     end else begin
       stage_pass[4] <= stage_pass[3];
@@ -677,6 +730,9 @@ module cbtm_group_return
 
   assign timer_wanted = (send_5 && last_5) || (live_5 && !send_5);
 
+  // A walk that ends without room below a non-empty class asks again
+  // instead of arming, because the class above leaves out its charges and
+  // may still send.
   always_comb begin
     again_valid = 1'b0;
     again_group = pass_5.group;
@@ -685,11 +741,17 @@ module cbtm_group_return
       again_valid = 1'b1;
     end else if (stop_5 || held_5) begin
       again_valid = 1'b1;
+    end else if (timer_wanted && pass_5.higher) begin
+      again_valid = 1'b1;
     end else if (timer_wanted && reachable_5 && !armed[pass_5.group]) begin
       pass_arm    = arm_space;
       again_valid = !arm_space;
     end
   end
+
+  // CLASS ROTATION
+  assign rotate_valid = (send_5 && last_5) || (live_5 && !send_5 && !stop_5 && !held_5);
+  assign rotate_class = (send_5 && (pass_5.drain || !after_over_5)) ? pass_5.cls + 1'b1 : '0;
 
   // The pass goes first, and a departure that finds the port taken asks
   // for a pass instead.

@@ -159,6 +159,11 @@ module cbtm_group_tb;
   int offer_percent = 0;
   int long_frame_percent = 10;
   int frame_override = 0;
+  // A paced class takes the direct input alone, at paced_rate entries per
+  // cycle, and the released input offers the other classes.
+  int paced_class = -1;
+  real paced_rate = 0.0;
+  real paced_credit = 0.0;
 
   // reference of entries held the limiter
   held_t held[NUM_QUEUES];
@@ -277,6 +282,7 @@ module cbtm_group_tb;
   int lookups = 0;
   int status_reads = 0;
   int leaves_gc[NUM_GROUPS][NUM_CLASSES];
+  int departs_gc[NUM_GROUPS][NUM_CLASSES];
   charge_t last_charge_gc[NUM_GROUPS][NUM_CLASSES];
   int parked_returns = 0;
   int live_wait_max = 0;
@@ -532,9 +538,14 @@ module cbtm_group_tb;
     return e;
   endfunction
 
-  function automatic int free_queue();
+  function automatic int free_queue(int only_class = -1, int skip_class = -1);
     int candidates[$];
-    for (int q = 0; q < NUM_QUEUES; q++) if (queue_active[q] && !queue_busy[q]) candidates.push_back(q);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!queue_active[q] || queue_busy[q]) continue;
+      if (only_class >= 0 && int'(queue_class[q]) != only_class) continue;
+      if (skip_class >= 0 && int'(queue_class[q]) == skip_class) continue;
+      candidates.push_back(q);
+    end
     if (candidates.size() == 0) return -1;
     return candidates[$urandom_range(0, candidates.size() - 1)];
   endfunction
@@ -1349,6 +1360,7 @@ module cbtm_group_tb;
         upd_line.push_back(u);
         stage_valid = 1'b0;
         departures++;
+        departs_gc[g][stage.item.entry.cls]++;
         queue_busy[stage.item.entry.queue] = 1'b0;
         last_progress = cycle;
       end
@@ -1498,6 +1510,27 @@ module cbtm_group_tb;
         direct.valid <= 1'b1;
         direct.data <= make_entry(queue_t'(inject_queue), now);
         inject_cycle = -1;
+      end else if (sys_ready && paced_class >= 0) begin
+        if (paced_credit < 1.0) paced_credit += paced_rate;
+        if (!(direct.valid && !direct.ready) && paced_credit >= 1.0) begin
+          int q;
+          q = free_queue(paced_class, -1);
+          if (q >= 0) begin
+            queue_busy[q] = 1'b1;
+            direct.valid <= 1'b1;
+            direct.data <= make_entry(queue_t'(q), now);
+            paced_credit -= 1.0;
+          end
+        end
+        if (!(released.valid && !released.ready) && $urandom_range(0, 99) < offer_percent) begin
+          int q;
+          q = free_queue(-1, paced_class);
+          if (q >= 0) begin
+            queue_busy[q] = 1'b1;
+            released.valid <= 1'b1;
+            released.data <= make_entry(queue_t'(q), now);
+          end
+        end
       end else if (sys_ready) begin
         if (!(direct.valid && !direct.ready) && $urandom_range(0, 99) < offer_percent) begin
           int q;
@@ -1958,6 +1991,76 @@ module cbtm_group_tb;
     starve_classes = '0;
     frame_override = 0;
     drain("starved class", 20_000);
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
+  // Class 0 of a 150 Gb/s group asks for part of its rate in 64-byte frames
+  // and keeps parking behind its own older entries, while class 1 stays
+  // backlogged. Class 1 must get the rest of the group's rate, because its
+  // projection counts only the class 0 charges in flight.
+  task automatic phase_class_share(real class0_gbps);
+    localparam real GBPS_PER_BYTE_TICK = 12_800.0;  // 8 bits a byte, 0.625 ps a tick
+    localparam real WIRE_BYTES = 84.0;
+    localparam int WARMUP = 6000;
+    localparam int WINDOW = 12_000;
+    group_t g;
+    group_cfg_t c;
+    int first[2];
+    real rate[2];
+    real group_rate;
+    g = group_t'(6 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 64; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k % 2);
+    end
+    c.enable = 1'b1;
+    c.sustain = interval_t'(longint'(GBPS_PER_BYTE_TICK / 150.0 * 65536.0));
+    c.peak = INTERVAL_MIN;
+    c.burst = burst_t'(20_000);
+    group_rate = 65536.0 / real'(c.sustain) * GBPS_PER_BYTE_TICK;
+    commit_group(g, c);
+    settle_commits();
+    wait_group_eligible(g);
+
+    // class 0 paced on the direct input, class 1 offered whenever a queue is free
+    frame_override = int'(WIRE_BYTES);
+    sched_ready_percent = 100;
+    void'($value$plusargs("share_ready=%d", sched_ready_percent));  // a slower scheduler port
+    depart_percent = 100;
+    pick_percent = 100;
+    for (int k = 0; k < 64; k++) queue_active[k] = 1'b1;
+    paced_class = 0;
+    paced_rate = class0_gbps / GBPS_PER_BYTE_TICK / WIRE_BYTES * real'(CYCLE_TICKS);
+    paced_credit = 0.0;
+    offer_percent = 100;
+    repeat (WARMUP) @(posedge clk);
+    for (int k = 0; k < 2; k++) first[k] = departs_gc[g][k];
+    repeat (WINDOW) @(posedge clk);
+    for (int k = 0; k < 2; k++) begin
+      rate[k] = real'(departs_gc[g][k] - first[k]) * WIRE_BYTES / real'(WINDOW * CYCLE_TICKS) *
+          GBPS_PER_BYTE_TICK;
+    end
+    $display("class share: group %0d at %0.3f Gb/s, class 0 offered %0.3f Gb/s, class 0 %0.3f Gb/s, class 1 %0.3f Gb/s over %0d cycles",
+             g, group_rate, class0_gbps, rate[0], rate[1], WINDOW);
+
+    // 99 % of a rate is the share used by the parking tests
+    if (rate[0] < 0.99 * class0_gbps)
+      fail($sformatf("class share: class 0 of group %0d got %0.3f Gb/s of the %0.3f Gb/s it asked for",
+                     g, rate[0], class0_gbps));
+    if (rate[0] + rate[1] < 0.99 * group_rate)
+      fail($sformatf("class share: class 1 of group %0d got %0.3f Gb/s beside %0.3f Gb/s of class 0, so the group delivered %0.3f of its %0.3f Gb/s",
+                     g, rate[1], rate[0], rate[0] + rate[1], group_rate));
+
+    paced_class = -1;
+    offer_percent = 0;
+    frame_override = 0;
+    sched_ready_percent = 75;
+    depart_percent = 80;
+    pick_percent = 90;
+    drain("class share", 20_000);
     commit_group(g, '0);
     settle_commits();
     set_map_default();
@@ -2448,13 +2551,7 @@ module cbtm_group_tb;
     repeat (20) @(posedge clk);
   endtask
 
-  initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    $display("group: seed %0d, %0d groups, %0d classes, %0d queues, live bound %0d cycles", seed,
-             NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
-    repeat (4) @(posedge clk);
-    do_reset(4);
+  task automatic run_phases();
     phase_first_access();
     $display("cycle %0d: disabled groups", cycle);
     phase_disabled();
@@ -2468,6 +2565,10 @@ module cbtm_group_tb;
     phase_bounce();
     $display("cycle %0d: starved class", cycle);
     phase_starved_class();
+    $display("cycle %0d: class share at 96 Gb/s of class 0", cycle);
+    phase_class_share(96.0);
+    $display("cycle %0d: class share at 91.2 Gb/s of class 0", cycle);
+    phase_class_share(91.2);
     $display("cycle %0d: stale admission read", cycle);
     phase_stale_admission();
     $display("cycle %0d: stale return read", cycle);
@@ -2492,6 +2593,24 @@ module cbtm_group_tb;
     phase_burst_return();
     $display("cycle %0d: sweep read of the merge register's group", cycle);
     phase_sweep_read();
+  endtask
+
+  initial begin
+    int seed;
+    string only_phase;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    $display("group: seed %0d, %0d groups, %0d classes, %0d queues, live bound %0d cycles", seed,
+             NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
+    repeat (4) @(posedge clk);
+    do_reset(4);
+    // +phase=class_share runs that phase alone
+    if ($value$plusargs("phase=%s", only_phase)) begin
+      if (only_phase != "class_share") fail($sformatf("unknown phase %s", only_phase));
+      phase_class_share(96.0);
+      phase_class_share(91.2);
+    end else begin
+      run_phases();
+    end
 
     $display(
         "SUMMARY cycles %0d admitted %0d to_sched %0d departures %0d bounces %0d paused returns %0d lookups %0d status reads %0d commits applied %0d longest eligible wait %0d",

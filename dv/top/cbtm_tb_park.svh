@@ -340,6 +340,46 @@ task automatic test_park_over(int run_cycles);
   park_lead_on = 0;
 endtask
 
+// CLASS SHARE OF ONE GROUP
+// Group 6 runs at 150 Gb/s with 64 backlogged 3 Gb/s queues of 64-byte
+// frames, even queues in class 0 and odd ones in class 1. Class 0 asks for
+// 96 Gb/s and its entries keep parking behind older ones of their class, so
+// class 1 must get the rest of the group's rate through its own passes.
+task automatic test_park_classes();
+  localparam int G = 6;
+  localparam int WINDOW = 12000;
+  localparam real GBPS_PER_BYTE_CYCLE = 2.56;  // 8 bits a byte, 3.125 ns a cycle
+  longint unsigned group_rate = interval_for_mbps(150000.0);
+  longint unsigned stop_at;
+  longint unsigned counted[2];
+  real class_gbps[2];
+  real share;
+  bring_up();
+  park_reset_counts();
+  commit_group(G, group_rate, RATE_FASTEST, 20000, 1'b1);
+  park_queues(0, 64, G, interval_for_mbps(3000.0), RATE_FASTEST, 3000, 0, 2, 16);
+  park_lead_on = 1;
+  stop_at = cycle + 6000 + WINDOW + 500;
+  fork
+    feed_backlog(0, 64, 16, 0, stop_at);
+  join_none
+  wait_cycles(6000);
+  for (int c = 0; c < 2; c++) counted[c] = class_departures[c];
+  park_rate_start(G);
+  wait_cycles(WINDOW);
+  share = park_rate_share(G, group_rate);
+  for (int c = 0; c < 2; c++)
+    class_gbps[c] = real'(class_departures[c] - counted[c]) * 84.0 * GBPS_PER_BYTE_CYCLE / real'(WINDOW);
+  $display("INFO park_classes: class 0 %0.3f Gb/s, class 1 %0.3f Gb/s over %0d cycles", class_gbps[0],
+           class_gbps[1], WINDOW);
+  report("park_classes_group_rate_share", share, "", ">=", 0.99);
+  report("park_classes_class0_share", class_gbps[0] / 96.0, "", ">=", 0.99);
+  while (cycle < stop_at) @(posedge clk);
+  park_summary("park_classes");
+  end_of_test();
+  park_lead_on = 0;
+endtask
+
 // PARKING UNDER PAUSE, STOP, A GROUP COMMIT AND RESET
 // Group 2 runs at 5 Gb/s with sixteen 2 Gb/s queues in every class, beside
 // sixteen queues of the disabled group 0.
@@ -471,6 +511,7 @@ task automatic run_park_test(string name, output bit found);
     "top_park_s5": test_park_s5();
     "top_park_over": test_park_over(40000);
     "top_park_events": test_park_events();
+    "top_park_classes": test_park_classes();
     default: found = 1'b0;
   endcase
 endtask
