@@ -1185,8 +1185,9 @@ A group is put on the return request set by:
 - the resume of a class, for every group with a non-empty list of that class
 - an applied commit
 - an admission that parked behind older entries
-- the end of a walk that left *E_p* within *R*, or that was stopped by a
-  pending commit or a paused class
+- the end of a walk that left *E_p* within *R*, that was stopped by a
+  pending commit or a paused class, or that ended without room while a
+  higher class of the group was waiting
 - a pass that lost its stage 3 slot to a walk step
 - a timer that could not be armed because its skid buffer was full
 - a bounce retire, because the retired charge can open the group without a

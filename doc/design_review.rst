@@ -554,6 +554,9 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        left moves it to the next class, and one that ends without room sets
        it back to class 0 and asks again when a class above its own was
        waiting, so the timer is armed only from the highest waiting class.
+       When every class of a group keeps parking, the classes take turns, and
+       ``top_park_r2`` then meets its utilization but shows order errors
+       (``doc/known_issues.rst``).
      - directed case "class share" of ``group`` (class 1 at 55.50 and
        59.66 Gb/s beside class 0 at 96 and 91.2 Gb/s), ``top_park_classes``
        (class 1 at 50.68 Gb/s, group 99.82 %). Both fail on the earlier

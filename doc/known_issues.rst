@@ -53,11 +53,13 @@ Failing tests
        98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
    * - ``top_park_r2``
-     - Four 50 Gb/s groups of 64-byte frames reach 97.26 % utilization and
-       289.55 Mpps (target 99.5 %). The model reports no error. Mixed lengths
-       reach 100 %. The projection lets a group hold at most *R* of charges
-       in the heaps and in dispatch, also while its bucket has burst room, so
-       a group that falls behind its quarter of the link cannot catch up.
+     - Four 50 Gb/s groups with 64-byte frames in all eight classes reach
+       99.57 % utilization and 296.18 Mpps (target 99.5 %), and mixed
+       lengths 100 %, but the model reports 20 order errors (6 priority, 14
+       EDD). Every class of a group keeps parking, the classes take turns
+       at the group's return passes, and a parked head of an open group can
+       then wait longer than the model's order window (about 100 cycles)
+       while a later entry is presented.
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -256,6 +258,16 @@ Design
   timer set from the charges, starts a return pass, and most of them fail.
   Under heavy parking these passes take return pipeline slots from passes
   that would send. Not measured on its own.
+- A group timer set from the charges of one class also holds an entry of a
+  higher class that parks over *R* while it is armed, because that entry
+  leaves no return request. The entry can wait up to the charges of the
+  classes between them (at most *R*) past its own *E_p* − *R*, unless a
+  departure asks for a pass first. Found by reasoning, not seen in a test.
+- Classes of a group whose lists both stay non-empty take turns at the
+  group's return passes, and a group is taken again only after its heads
+  have left the return FIFO. With the scheduler port ready in 75 % of cycles
+  the "class share" case of ``group`` (``+share_ready=75``) gives class 0
+  67.6 of its 96 Gb/s and the group 118.2 of 150 Gb/s. Found by a probe.
 - A heap entry that EDD keeps from being picked holds back its group's parked
   entries, including ones with earlier due dates, until it departs, because
   its charge stays in the projection.
