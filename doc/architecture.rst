@@ -2300,12 +2300,20 @@ in these places:
   pick has stepped the chain. The window, the second link and the
   one-step-ahead chain of rows R11 and R12 are not built, and the ring reads
   one link at a time.
-- The exact lane is computed in dispatch after the handshake, from the
-  stamp unit's departure time, with the calculator's rules and window
-  compares. A run packet is not loaded in the cycle in which the packet
-  before it departs. It takes *E* and *S* from that departure one cycle
-  later, and from the slot's exact registers after that. So a run sends at
-  most one packet every two cycles, even with picks in every cycle.
+- The exact lane (``cbtm_dispatch_lane``) works on the presented run
+  packet, from the stamp unit's departure time, with the calculator's rules
+  and window compares. A run packet that waits behind the presented packet
+  of its queue is loaded in the cycle of that departure, so a run can be
+  presented in consecutive cycles. The stamp unit then takes the queue's
+  next *E* as two terms of its maximum, *a* + max(⌈\ *P_p*\ ⌉,
+  ⌈\ *P_s*\ ⌉ − τ) and ⌈\ *S* + *P_s*\ ⌉ (the second only for a bucket
+  that is not full), formed at the load as the group's terms are. The
+  output takes the exact *E* (TUSER) and *S* of the loaded packet from the
+  lane in the same cycle. This puts the lane's adders and compares in front
+  of the output registers, a path that no synthesis run has timed, because
+  the shipped builds keep the slots at zero. A run packet that reaches the
+  next stage after its predecessor departed takes *E* and *S* from that
+  departure one cycle back, or from the slot's exact registers.
 - The chain never restarts from the exact registers. It keeps its lower
   bounds from the start of the run, so a run ends after 30 picks from its
   slot, which keeps every run packet within 31 packets of the exact state
@@ -2323,7 +2331,13 @@ in these places:
   to *E_p*.
 - One feedback credit is kept back from picks while any slot is in use, so
   a run-end op always finds one. A run-end op takes a cycle without a
-  handshake.
+  handshake, which at the line rate of 64-byte frames is about one cycle in
+  14. No run starts while a run-end op waits. A run whose packets lose
+  every pick (an oversubscribed class, where waiting heap entries have the
+  earlier due dates) ends with a run-end op, so its packet costs the write
+  path of the queue state table two ops, and without this rule such runs
+  took up to 42 % of that path and their end ops waited thousands of cycles
+  for a free cycle.
 - The start test also reads the queue's pending commit flag from the queue
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.

@@ -517,13 +517,17 @@ module cbtm_dispatch
 
   // RUN LANE OF THE NEXT COMMAND
   // A run queue's packet takes its E and bucket state from the departure of
-  // the packet before it, one cycle back or from the slot. It is not loaded
-  // in the cycle of that departure. It can go back only as the last packet of
+  // the packet before it. When that packet is presented, the next one loads
+  // only in the cycle of its departure and takes the lane's results of that
+  // departure. Otherwise they come from one cycle back or from the slot. It
+  // can go back only as the last packet of
   // a stopped slot, which then hands the queue's entry back to the group
   // limiter. Otherwise it waits, and a pending group commit does not send it
   // back, because packets of its queue may be behind it.
   logic                        lane_1_valid;
   run_slot_t                   lane_1_slot;
+  queue_times_t                lane_times;
+  time_t                       lane_eligible;
   queue_times_t                lane_1_times;
   time_t                       lane_1_eligible;
   spoint_t                     lane_slot_point;
@@ -629,7 +633,7 @@ module cbtm_dispatch
 
   // The handshake selects between outcomes formed from registers.
   assign handshake = out_valid && disp.tready;
-  assign load_ready = presentable && !state_bounce && !(chain && chain_bounce) && !lane_wait;
+  assign load_ready = presentable && !state_bounce && !(chain && chain_bounce);
   assign load_idle = presentable && !out_valid && !state_bounce;
   assign load = handshake ? load_ready : load_idle;
 
@@ -656,11 +660,11 @@ module cbtm_dispatch
       out_lane      <= next_lane;
       out_ring      <= next_ring;
       out_slot      <= next_slot;
-      out_q_point   <= next_q_point;
-      out_q_full    <= next_q_full;
+      out_q_point   <= lane_wait ? lane_times.s_point : next_q_point;
+      out_q_full    <= lane_wait ? lane_times.full : next_q_full;
       out_q_tau     <= lane_slot_tau;
       if (next_lane) begin
-        out_entry.eligible <= next_q_eligible;
+        out_entry.eligible <= lane_wait ? lane_eligible : next_q_eligible;
       end
     end
   end
@@ -690,6 +694,12 @@ module cbtm_dispatch
       .next_tail_ceil_step (next_tail_ceil_step),
       .next_sustain_step   (next_sustain_step),
       .next_sustain_up_step(next_sustain_up_step),
+      .next_q_chain        (lane_wait),
+      .next_q_point        (next_q_point),
+      .next_q_full         (next_q_full),
+      .next_q_tau          (lane_slot_tau),
+      .next_q_sustain      (next_entry.prod_sustain),
+      .next_q_peak         (next_entry.prod_peak),
       .stamp               (stamp),
       .departure           (departure),
       .launch_ahead        (launch_ahead),
@@ -732,8 +742,6 @@ module cbtm_dispatch
   assign grp.upd_charge = update_charge;
 
   // EXACT STATE OF A RUN QUEUE
-  queue_times_t lane_times;
-  time_t        lane_eligible;
   logic         lane_late;
   logic         depart_final;
 
@@ -839,7 +847,10 @@ module cbtm_dispatch
   logic      handback_valid;
   logic      end_ready;
 
-  assign start_pick = heap_fire && !carried;
+  // No run starts while a run-end op waits. A run that ends without a run
+  // pick costs the queue state table's write path a second op for its
+  // packet, and an end op takes only a cycle without a handshake.
+  assign start_pick = heap_fire && !carried && !end_valid;
   assign seed.pending_queue = picked.data.entry.queue;
   assign start_group_ready = grp.rsp_full
       || time_diff(grp.rsp_eligible, tm.now) <= $signed(TIME_W'(cfg.global_cfg.release_lead));

@@ -30,6 +30,14 @@ module cbtm_dispatch_stamp
     input spoint_t next_sustain_step,  // w I_s less one cycle
     input spoint_t next_sustain_up_step,  // w I_s + 0xFFFF less one cycle, for the ceiling
 
+    // Queue lane of a run packet
+    input logic     next_q_chain,  // the next command is the run packet behind the presented one
+    input spoint_t  next_q_point,  // S of its queue, absolute
+    input logic     next_q_full,
+    input tau_t     next_q_tau,
+    input product_t next_q_sustain,
+    input product_t next_q_peak,
+
     output time_t stamp,
     output time_t departure,
     output time_t launch_ahead,  // end of the departing frame, from the next cycle's now
@@ -51,7 +59,8 @@ module cbtm_dispatch_stamp
 
   localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
   localparam spoint_t STEP_POINT = {STEP, FRAC_W'(0)};
-  localparam int CANDIDATES = 4;
+  localparam spoint_t ROUND_UP = SPOINT_W'((1 << FRAC_W) - 1);
+  localparam int CANDIDATES = 5;
   localparam int OUTCOMES = 2;
   localparam int IDLE = 0;  // no departure this cycle
   localparam int AFTER = 1;  // the presented command departs this cycle
@@ -92,6 +101,15 @@ module cbtm_dispatch_stamp
     spoint_t s_sum;  // S_g + w I_s
     time_t   s_sum_ceil;
     time_t   stamp_abs;
+    // queue lane, used when the next command is the same run queue's
+    logic    q_full;
+    logic    q_far;  // tau of 2^48 or more, so a - tau + P_s is never the later bucket point
+    time_t   q_front_end;  // a + max(ceil(P_p), ceil(P_s) - tau)
+    time_t   q_front;
+    spoint_t q_tail_end;  // a - tau + P_s
+    spoint_t q_tail;
+    spoint_t q_s_sum;  // S + P_s
+    time_t   q_s_sum_ceil;
   } presented_t;
 
   presented_t cur;
@@ -115,6 +133,39 @@ module cbtm_dispatch_stamp
   assign s_new = take_tail ? tail_point : cur.s_sum;
   assign s_new_ceil = take_tail ? tail_ceil : cur.s_sum_ceil;
   assign e_new = not_before(peak_end, s_new_ceil) ? peak_end : s_new_ceil;
+
+  // QUEUE LANE
+  // The run queue's next E is max(a + max(ceil(P_p), ceil(P_s) - tau),
+  // ceil(S + P_s)), the last term only for a bucket that is not full. A run
+  // packet loaded behind its queue's departure takes these two terms into
+  // the stamp maximum, as the group's terms are taken in a chain.
+  time_t   q_front_dep;
+  spoint_t q_tail_point;
+  logic    q_take_tail;
+  time_t   q_peak_ceil;
+  time_t   q_sustain_ceil;
+  time_t   q_tail_ceil;
+  logic    q_far;
+  time_t   q_front_own;
+  time_t   q_front_chain;
+  spoint_t q_tail;
+  spoint_t q_point;
+
+  assign q_front_dep = cur_at_stamp ? cur.q_front_end : cur.q_front;
+  assign q_tail_point = cur_at_stamp ? cur.q_tail_end : cur.q_tail;
+  assign q_take_tail = cur.q_full || (!cur.q_far && point_not_before(q_tail_point, cur.q_s_sum));
+
+  assign q_peak_ceil = TIME_W'(next_q_peak[PROD_W-1:FRAC_W]) + TIME_W'(|next_q_peak[FRAC_W-1:0]);
+  assign q_sustain_ceil = TIME_W'(next_q_sustain[PROD_W-1:FRAC_W])
+      + TIME_W'(|next_q_sustain[FRAC_W-1:0]);
+  assign q_tail_ceil = q_sustain_ceil - next_q_tau[TIME_W-1:0];
+  assign q_far = |next_q_tau[TAU_W-1:TIME_W];
+  assign q_front_chain = (!q_far && ahead(q_tail_ceil) && q_tail_ceil > q_peak_ceil) ? q_tail_ceil
+      : q_peak_ceil;
+  assign q_front_own = ((!q_far || next_q_full) && ahead(q_tail_ceil) && q_tail_ceil > q_peak_ceil)
+      ? q_tail_ceil : q_peak_ceil;
+  assign q_tail = SPOINT_W'(next_q_sustain) - {next_q_tau[TIME_W-1:0], FRAC_W'(0)};
+  assign q_point = next_q_point - {now, FRAC_W'(0)};
 
   // GROUP STATE OF THE NEXT COMMAND
   logic    dep_1_valid;
@@ -186,6 +237,8 @@ module cbtm_dispatch_stamp
     candidate_valid[IDLE][2] = 1'b1;
     candidate[IDLE][3] = next_eligible;
     candidate_valid[IDLE][3] = 1'b1;
+    candidate[IDLE][4] = '0;
+    candidate_valid[IDLE][4] = 1'b0;
 
     // The peak term covers the wire end in a chain, because I_p is at least
     // 64 ticks per byte. Outside a chain one cycle from now stays a
@@ -197,8 +250,10 @@ module cbtm_dispatch_stamp
     candidate_valid[AFTER][1] = chain || (next_enable && !group_full);
     candidate[AFTER][2] = chain ? cur.s_sum_ceil : STEP;
     candidate_valid[AFTER][2] = !chain || !cur.full;
-    candidate[AFTER][3] = next_eligible;
-    candidate_valid[AFTER][3] = 1'b1;
+    candidate[AFTER][3] = next_q_chain ? cur.q_s_sum_ceil : next_eligible;
+    candidate_valid[AFTER][3] = !next_q_chain || !cur.q_full;
+    candidate[AFTER][4] = q_front_dep;
+    candidate_valid[AFTER][4] = next_q_chain;
   end
 
   // Ties go to the lowest index, so exactly one candidate wins.
@@ -240,6 +295,30 @@ module cbtm_dispatch_stamp
   assign chain_s_sum = ({SPOINT_W{take_tail}} & tail_s_sum) | ({SPOINT_W{!take_tail}} & kept_s_sum);
   assign chain_s_up = ({TIME_W{take_tail}} & tail_s_up) | ({TIME_W{!take_tail}} & kept_s_up);
 
+  spoint_t q_sustain_step;
+  time_t   q_front_end_chain;
+  spoint_t q_sustain_up_step;
+  spoint_t q_own_sum;
+  time_t   q_own_up;
+  spoint_t q_tail_sum;
+  time_t   q_tail_up;
+  spoint_t q_kept_sum;
+  time_t   q_kept_up;
+  spoint_t q_chain_sum;
+  time_t   q_chain_up;
+
+  assign q_sustain_step = SPOINT_W'(next_q_sustain) - STEP_POINT;
+  assign q_sustain_up_step = SPOINT_W'(next_q_sustain) + ROUND_UP - STEP_POINT;
+  assign q_own_sum = q_point + q_sustain_step;
+  assign q_own_up = TIME_W'((q_point + q_sustain_up_step) >> FRAC_W);
+  assign q_tail_sum = q_tail_point + q_sustain_step;
+  assign q_tail_up = TIME_W'((q_tail_point + q_sustain_up_step) >> FRAC_W);
+  assign q_kept_sum = cur.q_s_sum + q_sustain_step;
+  assign q_kept_up = TIME_W'((cur.q_s_sum + q_sustain_up_step) >> FRAC_W);
+  assign q_chain_sum = ({SPOINT_W{q_take_tail}} & q_tail_sum)
+      | ({SPOINT_W{!q_take_tail}} & q_kept_sum);
+  assign q_chain_up = ({TIME_W{q_take_tail}} & q_tail_up) | ({TIME_W{!q_take_tail}} & q_kept_up);
+
   presented_t held;
   presented_t loaded       [OUTCOMES];
   presented_t cur_next     [OUTCOMES];
@@ -258,6 +337,10 @@ module cbtm_dispatch_stamp
     held.tail_ceil_end = cur.tail_ceil_end - STEP;
     held.s_sum         = cur.s_sum - STEP_POINT;
     held.s_sum_ceil    = cur.s_sum_ceil - STEP;
+    held.q_front_end   = cur.q_front_end - STEP;
+    held.q_tail_end    = cur.q_tail_end - STEP_POINT;
+    held.q_s_sum       = cur.q_s_sum - STEP_POINT;
+    held.q_s_sum_ceil  = cur.q_s_sum_ceil - STEP;
 
     for (int o = 0; o < OUTCOMES; o++) begin
       loaded[o] = '{
@@ -275,7 +358,15 @@ module cbtm_dispatch_stamp
           tail_ceil: next_tail_ceil,
           s_sum: group_s_sum,
           s_sum_ceil: group_s_up,
-          stamp_abs: '0
+          stamp_abs: '0,
+          q_full: next_q_full,
+          q_far: q_far,
+          q_front_end: '0,
+          q_front: q_front_own,
+          q_tail_end: '0,
+          q_tail: q_tail,
+          q_s_sum: q_own_sum,
+          q_s_sum_ceil: q_own_up
       };
       for (int i = 0; i < CANDIDATES; i++) begin
         if (win[o][i]) begin
@@ -285,13 +376,28 @@ module cbtm_dispatch_stamp
           loaded[o].tail_end |= {candidate[o][i], FRAC_W'(0)} + next_tail_step;
           loaded[o].tail_ceil_end |= candidate[o][i] + next_tail_ceil_step;
           loaded[o].stamp_abs |= candidate[o][i] + now;
+          loaded[o].q_front_end |= candidate[o][i] + q_front_own - STEP;
+          loaded[o].q_tail_end |= {candidate[o][i], FRAC_W'(0)} + q_tail - STEP_POINT;
         end
+      end
+    end
+    q_front_end_chain = '0;
+    for (int i = 0; i < CANDIDATES; i++) begin
+      if (win[AFTER][i]) begin
+        q_front_end_chain |= candidate[AFTER][i] + q_front_chain - STEP;
       end
     end
     if (chain) begin
       loaded[AFTER].full       = 1'b0;
       loaded[AFTER].s_sum      = chain_s_sum;
       loaded[AFTER].s_sum_ceil = chain_s_up;
+    end
+    if (next_q_chain) begin
+      loaded[AFTER].q_full       = 1'b0;
+      loaded[AFTER].q_front      = q_front_chain;
+      loaded[AFTER].q_front_end  = q_front_end_chain;
+      loaded[AFTER].q_s_sum      = q_chain_sum;
+      loaded[AFTER].q_s_sum_ceil = q_chain_up;
     end
 
     for (int o = 0; o < OUTCOMES; o++) begin
