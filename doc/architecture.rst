@@ -2332,12 +2332,12 @@ in these places:
 - One feedback credit is kept back from picks while any slot is in use, so
   a run-end op always finds one. A run-end op takes a cycle without a
   handshake, which at the line rate of 64-byte frames is about one cycle in
-  14. No run starts while a run-end op waits. A run whose packets lose
-  every pick (an oversubscribed class, where waiting heap entries have the
-  earlier due dates) ends with a run-end op, so its packet costs the write
-  path of the queue state table two ops, and without this rule such runs
-  took up to 42 % of that path and their end ops waited thousands of cycles
-  for a free cycle.
+  14. No run starts while a run-end op waits. In an oversubscribed class
+  the waiting heap entries have the earlier due dates, so a run started
+  there loses every pick and ends with a run-end op, and its packet costs
+  the write path of the queue state table two ops. With a run started at
+  every pick, these ops would take the write path from the departures and
+  wait many cycles for a cycle without a handshake.
 - The start test also reads the queue's pending commit flag from the queue
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.

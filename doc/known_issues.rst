@@ -150,34 +150,24 @@ Not built yet
   The plan has been reviewed three times (rows U1 to U5, R11, R12 and W1 to
   W4 of ``doc/design_review.rst``), and the descriptor store returns the
   second link of a read.
-  With the slots in use (``CBTM_RUNS_ON``) ``top_r8_one_class`` fails on the
-  default build (seed 37): 191.29 Mpps and 64.39 % utilization against
-  297.6 Mpps and 99.5 %, and 12 EDD errors from the model, all in one cycle
-  (queue 16 presented while queues 4 to 15 with earlier due dates had waited
-  too long). The cause has not been traced. One candidate is that a run
-  packet is not loaded in the cycle in which the packet of its queue before
-  it departs, which leaves the output empty for a cycle. ``top_latency``
-  (19 cycles), ``top_turnaround`` (16 cycles) and ``top_utilization`` pass
-  with the slots in use. ``top_rate_r2`` misses by −37.05 % (−77.92 %
-  without runs). ``top_rate_s2`` misses by −63.25 % and the model reports 5
+  With the slots in use (``CBTM_RUNS_ON``) ``top_r8_one_class``,
+  ``top_latency``, ``top_turnaround`` and ``top_utilization`` pass on the
+  default build. ``top_rate_s2`` misses by −63.25 % and the model reports 5
   EDD errors, each a slow queue presented while the run queue 1000 with an
-  earlier due date had waited too long, because a slot is offered at most
-  once per four cycles. ``top_r6_empty`` and ``top_random_default`` pass
-  with the slots in use.
-  On the reduced build with the slots in use, ``top_random_rejects``,
-  ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
-  tests and rate tests fail only on their rates: a run slot is picked at most
-  once per four cycles and a run ends after 30 picks, so a lone 200 Gb/s
-  queue of 64-byte frames reaches 57 Mpps (−80.84 %,
-  ``top_run_line_rate``) and the 100 Gb/s queues of the run tests miss by
-  about −61.7 %. The model and the policer found no error in these runs,
-  except that ``top_run_commit`` showed one *E* early by 25,000 ticks per
-  commit, from a run-end op that read the exact registers one cycle before
-  the last departure reached them. The fix (the op waits for that write) has
-  not been run yet.
+  earlier due date had waited too long, because its slot offers at most once
+  per four cycles and its run ends after 30 picks, so the queue (one packet
+  per 2.15 cycles) falls behind its due dates and slow queues take the picks
+  that its slot cannot.
+  On the reduced build with the slots in use, ``top_run_commit``,
+  ``top_run_stop`` and ``top_rate_fast_short`` fail only on their rates, and
+  the model and the policer find no error. A lone 200 Gb/s queue of 64-byte
+  frames reaches 57 Mpps (−80.84 %, ``top_run_line_rate``), the 100 Gb/s
+  queues of the run tests miss by about −61.7 %, and in
+  ``top_rate_fast_short`` the 100 and 50 Gb/s queues of 256-byte frames meet
+  their rates.
 - The run slots as built lack the window, the slot side of the second link, the chain
   restart, rewinds at a pause and the run charges in the group limiter's
-  *E_p* of the plan, and ``rtl/cbtm_dispatch.sv`` (944 lines) and
+  *E_p* of the plan, and ``rtl/cbtm_dispatch.sv`` (958 lines) and
   ``rtl/cbtm_run_slots.sv`` (886 lines) are over the 600-line split. The
   list is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
@@ -335,6 +325,10 @@ Design
   107.5 Gb/s with 64-byte frames, below the lone queue at the line rate
   that "Throughput" of the run plan counts on (``doc/architecture.rst``,
   "Ring depth").
+- A run packet loaded in the cycle of its predecessor's departure takes
+  *E* and *S* from the exact lane of that departure, and the stamp maximum
+  has a fifth candidate for it. Neither path has been synthesized, because
+  the shipped builds keep the run slots at zero.
 - The run chain registers its inputs, so a restart from the exact
   registers takes one cycle more than "The short recurrence" of
   ``doc/architecture.rst`` counts. The bound of the specification on the run
