@@ -159,8 +159,9 @@ Not built yet
   per 2.15 cycles) falls behind its due dates and slow queues take the picks
   that its slot cannot.
   On the reduced build with the slots in use, ``top_run_commit``,
-  ``top_run_stop`` and ``top_rate_fast_short`` fail only on their rates, and
-  the model and the policer find no error. A lone 200 Gb/s queue of 64-byte
+  ``top_run_stop``, ``top_run_line_rate`` and ``top_rate_fast_short`` fail
+  only on their rates (``top_run_line_rate`` also on its check of
+  consecutive presentations), and the model and the policer find no error. A lone 200 Gb/s queue of 64-byte
   frames reaches 57 Mpps (−80.84 %, ``top_run_line_rate``), the 100 Gb/s
   queues of the run tests miss by about −61.7 %, and in
   ``top_rate_fast_short`` the 100 and 50 Gb/s queues of 256-byte frames meet
@@ -327,8 +328,9 @@ Design
   "Ring depth").
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
-  has a fifth candidate for it. Neither path has been synthesized, because
-  the shipped builds keep the run slots at zero.
+  has a fifth candidate for it. No test has loaded one yet, because a slot
+  picks at most once per four cycles, and neither path has been synthesized,
+  because the shipped builds keep the run slots at zero.
 - The run chain registers its inputs, so a restart from the exact
   registers takes one cycle more than "The short recurrence" of
   ``doc/architecture.rst`` counts. The bound of the specification on the run
