@@ -176,34 +176,25 @@ Not built yet
   The plan has been reviewed three times (rows U1 to U5, R11, R12 and W1 to
   W4 of ``doc/design_review.rst``), and the descriptor store returns the
   second link of a read.
-  With the slots in use (``CBTM_RUNS_ON``) ``top_r8_one_class`` fails on the
-  default build (seed 37): 191.29 Mpps and 64.39 % utilization against
-  297.6 Mpps and 99.5 %, and 12 EDD errors from the model, all in one cycle
-  (queue 16 presented while queues 4 to 15 with earlier due dates had waited
-  too long). The cause has not been traced. One candidate is that a run
-  packet is not loaded in the cycle in which the packet of its queue before
-  it departs, which leaves the output empty for a cycle. ``top_latency``
-  (19 cycles), ``top_turnaround`` (16 cycles) and ``top_utilization`` pass
-  with the slots in use. ``top_rate_r2`` misses by −7.18 % (−77.92 %
-  without runs). ``top_rate_s2`` misses by −51.66 % and the model reports 4
-  EDD errors, each a slow queue presented while the run queue 1000 with an
-  earlier due date had waited too long. Their cause has not been traced. ``top_r6_empty`` and ``top_random_default`` pass
-  with the slots in use.
-  On the reduced build with the slots in use, ``top_random_rejects``,
-  ``top_random_reduced``, ``top_smoke`` and ``top_reset`` pass, and the run
-  tests and rate tests fail only on their rates, with no model or policer
-  error. A run ends after 30 picks and the next one starts only after a
-  normal-path turnaround of about 50 cycles, so a lone 200 Gb/s queue of
-  64-byte frames reaches 85.55 Mpps (−71.26 %, ``top_run_line_rate``) and
-  the 100 Gb/s queues of 64-byte frames of the run tests and ``top_r1_rate``
-  miss by −42.3 % to −49.5 %. ``top_rate_fast_short`` meets both 50 Gb/s
-  cases and 100 Gb/s at 256 bytes, and misses 200 Gb/s at 256 bytes by
-  −7.18 %. ``top_run_line_rate`` also finds no two run packets presented in
-  consecutive cycles.
+  With the slots in use (``CBTM_RUNS_ON``), the slot side and the dispatch
+  side were measured apart, each beside the other's earlier half. On the
+  dispatch side ``top_r8_one_class`` (297.63 Mpps, no model error),
+  ``top_latency``, ``top_turnaround`` and ``top_utilization`` pass on the
+  default build. On the slot side ``top_smoke``, ``top_random_reduced``,
+  ``top_reset``, ``top_random_rejects`` and ``top_random_default`` pass, and
+  the run and rate tests fail on their rates only: a run ends after 30 picks
+  and the next starts after a normal-path turnaround, so a lone 200 Gb/s
+  queue of 64-byte frames reaches 85.55 Mpps (−71.26 %,
+  ``top_run_line_rate``), the 100 Gb/s queues of the run tests and
+  ``top_r1_rate`` miss by −42.3 % to −49.5 %, and ``top_rate_s2`` misses by
+  −51.66 % with 4 EDD errors (queue 1000 left behind its due dates, not
+  traced). The merged tree has been run with the slots in use only as far as
+  "Runs on the merged tree" of ``doc/test_plan.rst`` says.
 - The run slots as built lack the ring RAM and its window, picks of one slot
   in consecutive cycles, the chain restart, rewinds at a pause and the run
-  charges in the group limiter's *E_p* of the plan, and
-  ``rtl/cbtm_dispatch.sv`` (944 lines) is over the 600-line split. The list
+  charges in the group limiter's *E_p* of the plan. No test reaches the
+  same-cycle load of a run packet, and no synthesis run has timed it.
+  ``rtl/cbtm_dispatch.sv`` (958 lines) is over the 600-line split. The list
   is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
@@ -384,6 +375,11 @@ Design
   107.5 Gb/s with 64-byte frames, below the lone queue at the line rate
   that "Throughput" of the run plan counts on (``doc/architecture.rst``,
   "Ring depth").
+- A run packet loaded in the cycle of its predecessor's departure takes
+  *E* and *S* from the exact lane of that departure, and the stamp maximum
+  has a fifth candidate for it. No test has loaded one yet, because a slot
+  picks at most once per four cycles, and neither path has been synthesized,
+  because the shipped builds keep the run slots at zero.
 - The run chain registers its inputs, so a restart from the exact
   registers takes one cycle more than "The short recurrence" of
   ``doc/architecture.rst`` counts. The bound of the specification on the run
