@@ -160,7 +160,8 @@ are the requirements' figures.
 | Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
 | Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
 | 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.20 %, 292.63 Mpps (missed) | `make test-top_park_s3` |
-| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 97.26 % (missed), mixed 100 % | `make test-top_park_r2` |
+| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.57 %, mixed 100 %, but the test fails on 20 order errors of the model (`doc/known_issues.rst`) | `make test-top_park_r2` |
+| Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 99.82 % of the group rate, class 1 at 50.68 Gb/s | `make test-top_park_classes` |
 | Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 37.43 % and 86.02 % (missed) | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
 | One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 80.63 % (missed) | `make test-top_group_util_1x200g` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles, every sample of a lone queue and the median of eight sharing a class | `make test-top_turnaround` |
@@ -170,7 +171,7 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -597.9 ps at 1,096 endpoints, all in the group limiter, worst in the return walk's request scan, on commit 9ef0be0 (missed) | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -770.5 ps at 1,613 endpoints, all in the group limiter, worst from admission's busy groups through the return walk's group choice into its request set, on commit 09e06f4 (missed) | `make synth` |
 | Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -33.3 ps at 39 endpoints, `base_4` of the group limiter's admission, on commit 2895d76 (missed); every other unit and block meets timing | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, group timer wheel 52,382, wheel 52,596, queue state table 42,323, dispatch 39,952, group admission 27,688, group return 26,669, group remainder 20,888, group commit 6,872, group park 5,113, the rest below 30,000, on commit 2895d76 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
@@ -178,7 +179,7 @@ are the requirements' figures.
 | `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | passed, over the 35-minute aim (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes, short of the one-hour aim (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
-| One group limited to the link rate, 64-byte frames | line rate | 0.934 commands per cycle, wire 100 % busy | `make test-dispatch` |
+| One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 80.63 %, above) | `make test-dispatch` |
 
 Every departure of every test is checked by the C policer against its queue
 and group contracts. Timing results are in `doc/synthesis.rst`.
