@@ -662,13 +662,15 @@ module cbtm_group
   logic         queued_ready;
   logic         queued_full;
 
-  // Admission takes the written E_g without the init select. An init write
-  // sets full, which zeroes the offset formed from it, and the select would
-  // put the init flag's fanout ahead of admission's 48-bit offset.
-  time_t admit_write_eligible;
+  // Admission is given the commit's write and the other writes apart, with
+  // the commit's write select, so that the select picks among finished
+  // offsets. The select comes late because a pick of the switched group cuts
+  // the commit. An init write sets full, which zeroes the offset.
+  time_t admit_other_eligible;
+  logic  admit_other_full;
 
-  assign admit_write_eligible = (commit_valid && !depart_write) ? commit_state.eligible
-      : depart_write ? grp.upd_eligible : scrub_state.eligible;
+  assign admit_other_eligible = depart_write ? grp.upd_eligible : scrub_state.eligible;
+  assign admit_other_full = !init_done || (!depart_write && scrub_state.full);
 
   cbtm_group_admit #(
       .SUM_W(SUM_W)
@@ -688,8 +690,11 @@ module cbtm_group
       .result_entry   (activation.res.entry),
       .state_write_valid(state_we),
       .state_write_group(state_wr_group),
-      .state_write_eligible(admit_write_eligible),
-      .state_write_full(state_wr_data.full),
+      .state_write_commit(commit_write),
+      .commit_write_eligible(commit_state.eligible),
+      .commit_write_full(commit_state.full),
+      .other_write_eligible(admit_other_eligible),
+      .other_write_full(admit_other_full),
       .retired_valid  (retire_valid),
       .retired_group  (retire_group),
       .retired_class  (retire_class),

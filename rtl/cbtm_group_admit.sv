@@ -25,8 +25,11 @@ module cbtm_group_admit
     // State writes and retired charges, forwarded into early reads
     input  logic                                      state_write_valid,
     input  group_t                                    state_write_group,
-    input  time_t                                     state_write_eligible,
-    input  logic                                      state_write_full,
+    input  logic                                      state_write_commit,  // the write is a commit switch
+    input  time_t                                     commit_write_eligible,
+    input  logic                                      commit_write_full,
+    input  time_t                                     other_write_eligible,  // init, departure or scrub
+    input  logic                                      other_write_full,
     input  logic                                      retired_valid,
     input  group_t                                    retired_group,
     input  class_t                                    retired_class,
@@ -465,12 +468,17 @@ module cbtm_group_admit
   logic   cur_full    [STAGES-2:1];
   time_t  decide_now;  // now of stage 5, seen from stage 3
   time_t  held_offset;
-  time_t  write_offset;
   time_t  held_base;
   time_t  write_base;
   time_t  base_4;
   room_t  early_room_4;
   logic   early_over;
+
+  time_t  state_write_eligible;
+  logic   state_write_full;
+
+  assign state_write_eligible = state_write_commit ? commit_write_eligible : other_write_eligible;
+  assign state_write_full = state_write_commit ? commit_write_full : other_write_full;
 
   function automatic logic written(group_t g);
     return state_write_valid && state_write_group == g;
@@ -520,24 +528,34 @@ module cbtm_group_admit
     decide_now <= now + time_t'(3 * TICKS_PER_CYCLE);
   end
 
-  // The offsets of the held E_g and of a write in this cycle are formed side
-  // by side, and the write's group compare picks one after the subtract,
-  // because the write port's select arrives late. The write's E_g itself
-  // arrives late too, so its subtract selects the upper half by the borrow
-  // of the lower half instead of rippling through all 48 bits.
+  // The offsets of the held E_g and of both writes that can come in this
+  // cycle are formed side by side, and the write's source and group compare
+  // pick one of the finished bases. Whether the commit writes is known late,
+  // because a pick of its group in the same cycle cuts it. The written E_g
+  // of a departure arrives late too, so its subtract selects the upper half
+  // by the borrow of the lower half instead of rippling through all 48 bits.
   localparam int LOW_W = TIME_W / 2;
 
-  logic [LOW_W:0]        write_low;  // with the borrow on top
-  logic [TIME_W-1:LOW_W] write_high;
-  logic [TIME_W-1:LOW_W] write_high_borrow;
+  function automatic time_t written_base(time_t eligible, logic full, time_t reference);
+    logic [LOW_W:0]        low;  // with the borrow on top
+    logic [TIME_W-1:LOW_W] high;
+    logic [TIME_W-1:LOW_W] high_borrow;
+    time_t                 offset;
+    low = {1'b0, eligible[LOW_W-1:0]} - {1'b0, reference[LOW_W-1:0]};
+    high = eligible[TIME_W-1:LOW_W] - reference[TIME_W-1:LOW_W];
+    high_borrow = eligible[TIME_W-1:LOW_W] + ~reference[TIME_W-1:LOW_W];
+    offset = {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+    return (full || offset >= AHEAD_WINDOW) ? '0 : offset;
+  endfunction
+
+  time_t commit_base;
+  time_t other_base;
 
   assign held_offset = cur_eligible[STAGES-2] - decide_now;
-  assign write_low = {1'b0, state_write_eligible[LOW_W-1:0]} - {1'b0, decide_now[LOW_W-1:0]};
-  assign write_high = state_write_eligible[TIME_W-1:LOW_W] - decide_now[TIME_W-1:LOW_W];
-  assign write_high_borrow = state_write_eligible[TIME_W-1:LOW_W] + ~decide_now[TIME_W-1:LOW_W];
-  assign write_offset = {write_low[LOW_W] ? write_high_borrow : write_high, write_low[LOW_W-1:0]};
-  assign held_base    = (cur_full[STAGES-2] || held_offset >= AHEAD_WINDOW) ? '0 : held_offset;
-  assign write_base   = (state_write_full || write_offset >= AHEAD_WINDOW) ? '0 : write_offset;
+  assign held_base   = (cur_full[STAGES-2] || held_offset >= AHEAD_WINDOW) ? '0 : held_offset;
+  assign commit_base = written_base(commit_write_eligible, commit_write_full, decide_now);
+  assign other_base  = written_base(other_write_eligible, other_write_full, decide_now);
+  assign write_base  = state_write_commit ? commit_base : other_base;
 
   always_ff @(posedge clk) begin
     base_4 <= written(stage_op[STAGES-2].item.entry.group) ? write_base : held_base;
