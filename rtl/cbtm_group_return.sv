@@ -115,7 +115,6 @@ module cbtm_group_return
   logic [NUM_CLASSES-1:0] newly_paused;
   logic                  take;
   group_t                take_group;
-  logic [NUM_GROUPS-1:0] take_clear;  // request cleared and pass started
   logic                  again_valid;
   group_t                again_group;
   logic                  done_valid;
@@ -195,11 +194,9 @@ module cbtm_group_return
           request[g] <= 1'b1;
         end
       end
-      for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (take_clear[g]) begin
-          request[g] <= 1'b0;
-          in_pass[g] <= 1'b1;
-        end
+      if (take) begin
+        request[take_group] <= 1'b0;
+        in_pass[take_group] <= 1'b1;
       end
       if (done_valid) begin
         in_pass[done_group] <= 1'b0;
@@ -352,36 +349,21 @@ module cbtm_group_return
         admit_set[admit_group[f]] = 1'b1;
       end
     end
+    if (admit_send_valid) begin
+      admit_set[admit_send_group] = 1'b1;
+    end
   end
 
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
-  // within one round. The scan runs over the groups at or above the pointer
-  // followed by every group, and gives the group found as a one-hot vector.
-  // That vector selects the group's flags, clears its request and is
-  // encoded into its index, so no index is decoded again behind the scan.
-  //
-  // A send decided by admission in this cycle masks its group, but it comes
-  // at the end of admission's decision. Two scans therefore run side by
-  // side, one over the set as it is and one with the group of admission's
-  // stage 5 masked, and the send's valid picks one of the two results.
-  localparam int SCAN_W = 2 * NUM_GROUPS;
-  localparam int LANES = 2;  // without and with admission's send
-
-  logic [NUM_GROUPS-1:0]          ready_set;
-  logic [NUM_GROUPS-1:0]          upper_set;
-  logic [NUM_GROUPS-1:0]          send_onehot;
-  group_t                         pointer;
-  logic [LANES-1:0]               lane_found;
-  group_t                         lane_group [LANES];
-  logic [NUM_GROUPS-1:0]          lane_onehot[LANES];
-  logic [NUM_CLASSES-1:0]         lane_row   [LANES];
-  logic [LANES-1:0]               lane_drain;
-  logic                           any_found;
-  logic [NUM_GROUPS-1:0]          take_onehot;
-  logic [NUM_CLASSES-1:0]         take_row;
-  logic                           take_drain;
-  logic                           take_room;
+  // within one round.
+  logic [NUM_GROUPS-1:0] ready_set;
+  logic [NUM_GROUPS-1:0] upper_set;
+  group_t                pointer;
+  logic                  upper_found;
+  group_t                upper_group;
+  logic                  any_found;
+  group_t                any_group;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] in_flight;
   logic [STAGES:1] stage_valid;
@@ -392,59 +374,24 @@ module cbtm_group_return
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
-      send_onehot[g] = admit_send_group == group_t'(g);
     end
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [NUM_GROUPS-1:0] mask;
-    logic [SCAN_W-1:0]     bits;
-    logic [SCAN_W-1:0]     first;
-    logic [NUM_GROUPS-1:0] column[NUM_CLASSES];
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_upper_first (
+      .bits (upper_set),
+      .found(upper_found),
+      .index(upper_group)
+  );
 
-    assign mask = (lane == 0) ? '1 : ~send_onehot;
-    assign bits = {ready_set & mask, upper_set & mask};
-
-    cbtm_first_onehot #(
-        .WIDTH(SCAN_W)
-    ) u_first (
-        .bits (bits),
-        .found(lane_found[lane]),
-        .first(first)
-    );
-
-    assign lane_onehot[lane] = first[NUM_GROUPS-1:0] | first[SCAN_W-1:NUM_GROUPS];
-
-    // Index of the group found, all ones when none is found
-    for (genvar b = 0; b < GROUP_W; b++) begin : g_index
-      logic [NUM_GROUPS-1:0] with_bit;
-
-      for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-        assign with_bit[g] = ((g >> b) & 1) == 1;
-      end
-
-      assign lane_group[lane][b] = !lane_found[lane] || |(lane_onehot[lane] & with_bit);
-    end
-
-    // The row and drain flag of the group found. With no group found they
-    // are those of the last group, as an index select would give them.
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-      for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-        assign column[c][g] = nonempty[g][c];
-      end
-      assign lane_row[lane][c] = lane_found[lane] ? |(column[c] & lane_onehot[lane])
-          : nonempty[NUM_GROUPS-1][c];
-    end
-
-    assign lane_drain[lane] = lane_found[lane] ? !(|(enabled & lane_onehot[lane]))
-        : !enabled[NUM_GROUPS-1];
-  end
-
-  assign any_found   = lane_found[admit_send_valid];
-  assign take_group  = lane_group[admit_send_valid];
-  assign take_onehot = lane_onehot[admit_send_valid];
-  assign take_row    = lane_row[admit_send_valid];
-  assign take_drain  = lane_drain[admit_send_valid];
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_any_first (
+      .bits (ready_set),
+      .found(any_found),
+      .index(any_group)
+  );
 
   always_comb begin
     in_flight = $bits(in_flight)'(send_6);
@@ -453,9 +400,8 @@ module cbtm_group_return
     end
   end
 
-  assign take_room = init_done && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
-  assign take = take_room && any_found;
-  assign take_clear = take_onehot & {NUM_GROUPS{take_room}};
+  assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
+  assign take_group = upper_found ? upper_group : any_group;
   assign read_valid = take;
   assign read_group = take_group;
 
@@ -490,8 +436,8 @@ module cbtm_group_return
   end
 
   always_ff @(posedge clk) begin
-    row_1   <= take_row;
-    drain_1 <= take_drain;
+    row_1   <= nonempty[take_group];
+    drain_1 <= !enabled[take_group];
   end
 
   assign candidates = row_1 & (drain_1 ? '1 : ~class_paused);

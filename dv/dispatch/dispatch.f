@@ -28,7 +28,6 @@ rtl/cbtm_group_timer.sv
 rtl/cbtm_group_commit.sv
 rtl/cbtm_group_admit.sv
 rtl/cbtm_first_set.sv
-rtl/cbtm_first_onehot.sv
 rtl/cbtm_group_return.sv
 rtl/cbtm_group_insert.sv
 rtl/cbtm_group_scrub.sv
