@@ -566,24 +566,15 @@ Verification
 Timing
 ~~~~~~
 
-- The reduced build fails timing by -33.3 ps (total -851.2 ps) at 39
-  bits of admission's ``base_4`` (``make synth
-  SYNTH_FILELIST=rtl/cbtm_reduced.f``, commit ``2895d76``). The path runs
-  from the scheduler's payload RAM through dispatch's pick lookup and the
-  commit switch's pick cut (``commit_valid``) into the select of the written
-  *E_g*, ahead of its 48-bit offset. The fix we expect is to form the
-  offsets of the commit's *E_g* and of the other writes' *E_g* side by side,
-  so ``commit_valid`` picks a finished offset. It needs one more port on
-  ``cbtm_group_admit`` and was not made.
 - The group limiter fails timing at full size. ``make synth`` on commit
-  ``9ef0be0`` (group RTL before ``2895d76``) measured -597.9 ps (total
-  -421,389.1 ps) at 1,096 endpoints. The worst run from the return walk's
-  recent departure groups through the 512-group request update into the
-  request scan's row select. The failing registers are the return walk's
-  ``request`` (512), ``row_1``, ``drain_1`` and ``pointer``, the
-  ``in_return`` flags (512), admission's ``base_4`` (43, -317.1 ps) and the
-  charge adders' ``sum_2`` (11, down to -330.5 ps). The admission fix of
-  ``2895d76`` has not been run at full size.
+  ``09e06f4`` measured -770.5 ps (total -554,677.1 ps) at 1,613 endpoints,
+  all in the group limiter: the return walk's request scan (1,043), the
+  return read addresses, arm skid buffer and timer flags in the remainder
+  (527) and admission's ``base_4`` (43). With ``b2f742f`` admission meets
+  timing when the limiter's parts are timed alone by hand (+64.4 ps). The
+  request scan is not fixed: admission's send of the same cycle masks it,
+  and the group found is decoded again into 512 request and ``in_return``
+  flags.
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads
   no macro black boxes and the unit flow writes no macro models.

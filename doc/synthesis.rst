@@ -238,83 +238,97 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth`` on commit ``9ef0be0`` of the main line, whose group limiter
-RTL is that of ``cc4069e`` (before the admission changes of ``2895d76``),
-measured a worst slack of -597.9 ps and a total of -421,389.1 ps, at 1,096
-endpoints, all in the group limiter. Every other unit meets timing. The
-group limiter was one part of 320,815 cells in this run, which took about
-2.4 hours on a shared machine, two of them in abc for the group part.
+``make synth`` on commit ``09e06f4`` of the main line took about 76 minutes
+on a loaded shared machine. Its group limiter is the one before the
+admission offsets of ``b2f742f``. The run measured a worst slack of -770.5 ps and a total
+of -554,677.1 ps, at 1,613 endpoints, all in the group limiter. Every other
+unit meets timing.
 
-=============  ==========  ==========  ==============  ===============================================================
-Unit           Slack (ps)  Failing     TNS (ps)        Worst path
-=============  ==========  ==========  ==============  ===============================================================
-calc           530.5       0           0.0             inside ``calc``
-calc_activate  530.5       0           0.0             inside ``calc_activate``
-desc_store     1,310.2     0           0.0             inside ``desc_store``
-dispatch       473.5       0           0.0             inside ``dispatch``
-group          -597.9      1,096       -421,389.1      ``u_return.recent_group[0]`` to ``u_return.row_1``
-qstate         683.7       0           0.0             inside ``qstate``
-regs           1,243.2     0           0.0             inside ``regs``
-sched          270.7       0           0.0             ``u_group/fast_data`` to a root item of heap 7
-wheel          1,297.5     0           0.0             inside ``wheel``
-wire           83.1        0           0.0             ``u_dispatch/next_entry`` to ``u_wire/pending``
-outputs        1,555.1     0           0.0             inside ``desc_store`` to an output
-=============  ==========  ==========  ==============  ===============================================================
+=============  =========  =======  ============  ==========  =======
+Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
+=============  =========  =======  ============  ==========  =======
+calc           28,606     5,808    0             530.5       0
+calc_activate  28,606     5,808    0             530.5       0
+desc_store     7,042      1,217    8,724,480     1,256.6     0
+dispatch       41,076     6,541    4,576         499.2       0
+group          415,394    47,103   6,730,064     -770.5      1,613
+qstate         236,268    30,651   7,841,078     617.3       0
+regs           9,679      1,840    3,355,648     1,092.8     0
+sched          1,036,689  99,619   11,243,008    398.7       0
+wheel          93,613     13,905   3,510,272     1,251.0     0
+wire           2,022      198      0             332.1       0
+total          1,898,998  212,691  41,409,126    -770.5      1,613
+=============  =========  =======  ============  ==========  =======
 
-The 20 worst endpoints are registers of the return walk's request side
-(``request``, ``row_1``, ``drain_1``). The worst path runs from the recent
-departure groups through the 512-group request update and a net of 33 loads
-(834 ps) into the row select of the request scan. The reduced build, with
-64 groups, has no failing endpoint there. We broke the failing endpoints
-down with OpenSTA by hand on the same netlist:
+The failing endpoints are 1,043 in the return block, 527 in the group
+remainder (down to -176.7 ps) and 43 in admission (``base_4``, -188.7 ps).
+The worst path is the loop of the reduced build below at 512 groups. It
+starts at the return walk's ring of heads in flight, enters admission as
+the busy flags, leaves it as the send decided in stage 5, masks the request
+scan of the return walk, and ends at the request flags that the group found
+clears. The two 512-wide scans and the decode of the group found take about
+1.5 ns of it, and abc drives the decoded group with a chain of weak gates
+(a net of 31 loads takes 828 ps). We broke the failing registers down with
+OpenSTA by hand, on the group limiter's part netlists of that run stitched
+together and timed with ``syn/cbtm_unit.sdc``. That gives the same worst
+path, and the remainder's figures, but it takes the limiter's inputs from
+flops, so it misses the late pick of dispatch that admission's ``base_4``
+waits for:
 
-==============================  =========  ==========
-Registers                       Endpoints  Worst (ps)
-==============================  =========  ==========
-``u_return.row_1``              8          -597.9
-``u_return.drain_1``            1          -597.1
-``u_return.request``            512        -566.0
-``in_return``                   512        -542.1
-``u_return.pointer``            9          -415.6
-``u_readded.sum_2``             7          -330.5
-``u_admit.base_4``              43         -317.1
-``u_added.sum_2``               3          -39.2
-``u_retired.sum_2``             1          -7.9
-==============================  =========  ========== The run of ``3033987`` before it
-failed at 157 endpoints (-538.5 ps), the projections' ``owed`` registers.
+====================================================  =========  ==========
+Registers                                             Endpoints  Worst (ps)
+====================================================  =========  ==========
+``u_return.request``                                  512        -770.5
+``u_return.in_return``                                512        -762.9
+``u_return.drain_1``                                  1          -755.0
+``u_return.row_1``                                    8          -745.6
+``u_return.pointer``                                  8          -428.9
+``u_return.list_read_list``                           2          -176.7
+return read addresses of the charge banks and state   27         -176.7
+``u_timer.u_arm_skid.spare_data``                     30         -44.6
+``armed``                                             470        -29.6
+``u_admit.base_4``                                    43         -75.7
+====================================================  =========  ==========
 
-The cells, flops and RAM bits per unit at full size were last recorded by
-``make synth`` on commit ``cdf2550``, with three parts at a time on a loaded
-machine (about 100 minutes). That run measured -613.1 ps at 149 endpoints,
-all in the group limiter's projection.
+The read addresses are the group taken by the scan, at the charge banks'
+``second_group_1`` and at the read ports of their macros and of the return
+copy of the state. The timer flags (``armed``) and the arm skid buffer are
+set by the return walk's stage 5 decision.
 
-=============  ==========  =======  ======  ============  ==========
-Unit           Cells       Flops    Macros  RAM bits      Slack (ps)
-=============  ==========  =======  ======  ============  ==========
-calc           28,623      5,802    0       0             563.5
-calc_activate  28,623      5,802    0       0             563.5
-desc_store     5,807       1,048    7       7,266,304     1,267.4
-dispatch       40,940      6,589    1       4,576         505.4
-group          285,570     40,090   78      6,077,952     -613.1
-qstate         229,079     32,985   8       7,835,408     535.8
-regs           8,177       1,602    5       2,208,768     1,225.4
-sched          1,036,871   99,619   113     11,243,008    135.8
-wheel          93,613      13,905   14      3,510,272     1,297.5
-wire           1,772       150      0       0             171.4
-total          1,759,078   207,593  226     38,146,288    -613.1
-=============  ==========  =======  ======  ============  ==========
+Group limiter alone at full size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In that run the group commit's ready flop drove 27 loads through its
-inverted copy (798 ps) ahead of the charge selection.
+We timed the group limiter's own parts at full size by hand. The read step
+of ``make synth`` (``syn/synth_read.tcl`` on ``rtl/cbtm.f``) and
+``syn/synth.tcl`` on the parts ``group``, ``group_admit`` and
+``group_return`` were run with the arguments that the Makefile gives them,
+on commit ``77fffd4``, whose admission and group remainder are those of
+``b2f742f``. The park, commit and timer wheel parts came from the
+``09e06f4`` run above, whose RTL they share. The parts were stitched and
+timed with OpenSTA and ``syn/cbtm_unit.sdc``, as for the breakdown above.
+Admission then meets timing (+64.4 ps, worst at ``base_4`` from the
+departure group), against -75.7 ps at 43 endpoints for the parts of
+``09e06f4`` in the same setup.
+
+The return scan of ``77fffd4`` ran two scans side by side, one with the
+group of admission's stage 5 masked, and gave the group found as a one-hot
+vector from a grant tree. It kept the logs of ``make test-group`` and of
+the ten seeds of ``make test-group_seeds`` identical, line for line, to
+those of ``1de8383``. abc maps the grant tree into a ripple chain, though,
+so the reduced build failed by 53.9 ps at the scan pointer and the
+full-size group limiter alone by 7,271.9 ps. The change was taken back in
+``8bc924a``. The next try should keep the index trees of
+``cbtm_first_set`` for both scans, decode the mask of the second scan a
+cycle ahead from admission's stage 4 group, and register the request
+update of the group found.
 
 Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` on commit
-``2895d76`` took about 17 minutes on a shared machine. Every layout block is
-under 60,000 cells. The worst slack is -33.3 ps (total -851.2 ps) at 39
-endpoints, all of them bits of ``base_4`` in admission. Every other unit and
-block meets timing.
+``b2f742f`` took about 28 minutes on a loaded shared machine. Every layout
+block is under 60,000 cells, and every unit and block meets timing. The
+worst slack is +157.1 ps, at ``drain_1`` of the return walk.
 
 =================  ===============  ======  ======  ======  =========  ==========  =======
 Block              Laid out as      Cells   Flops   Macros  RAM bits   Slack (ps)  Failing
@@ -322,73 +336,61 @@ Block              Laid out as      Cells   Flops   Macros  RAM bits   Slack (ps
 calc               unit             28,460  5,754   0       0          528.2       0
 calc_activate      unit             28,460  5,754   0       0          528.2       0
 desc_store         unit             5,889   1,049   10      432,384    1,388.1     0
-dispatch           unit             39,952  6,347   1       4,464      518.5       0
-group              remainder        20,888  1,821   44      144,192    267.3       0
-group_admit        block of group   27,688  5,418   1       2,388      -33.3       39
+dispatch           unit             40,046  6,347   1       4,464      546.9       0
+group              remainder        20,879  1,821   44      144,192    271.7       0
+group_admit        block of group   28,778  5,418   1       2,388      208.5       0
 group_commit       block of group   6,872   950     1       11,136     551.2       0
 group_park         block of group   5,113   1,081   8       116,224    546.0       0
-group_return       block of group   26,669  3,208   1       2,388      85.7        0
-group_timer_wheel  block of group   52,382  7,594   14      197,696    1,373.8     0
-qstate             unit             42,323  6,626   9       258,624    920.2       0
-regs               unit             9,086   1,719   14      108,928    1,066.0     0
-sched              remainder        2,190   109     1       101,888    1,539.2     0
-sched_heap0        block of sched   53,925  3,777   10      27,528     468.5       0
-sched_heap1        block of sched   53,925  3,777   10      27,528     450.3       0
-sched_heap2        block of sched   53,814  3,777   10      27,528     556.9       0
-sched_heap3        block of sched   53,814  3,777   10      27,528     557.4       0
-wheel              unit             52,596  7,630   14      295,680    1,293.4     0
-wire               unit             1,912   194     0       0          221.0       0
+group_return       block of group   26,669  3,208   1       2,388      157.1       0
+group_timer_wheel  block of group   52,384  7,594   14      197,696    1,366.6     0
+qstate             unit             42,623  6,627   9       258,624    917.8       0
+regs               unit             9,127   1,719   14      108,928    1,229.0     0
+sched              remainder        2,190   109     1       101,888    1,553.4     0
+sched_heap0        block of sched   53,925  3,777   10      27,528     482.7       0
+sched_heap1        block of sched   53,814  3,777   10      27,528     533.0       0
+sched_heap2        block of sched   53,814  3,777   10      27,528     571.2       0
+sched_heap3        block of sched   53,814  3,777   10      27,528     571.6       0
+wheel              unit             52,590  7,630   14      295,680    1,354.0     0
+wire               unit             1,912   194     0       0          277.0       0
 =================  ===============  ======  ======  ======  =========  ==========  =======
 
-The whole group limiter is 139,612 cells and 20,072 flops, the whole
-scheduler 217,668 cells, and the design 565,961 cells, 70,363 flops and
-1,786,104 RAM bits. A block's slack counts the paths that end in it, so the
-worst path into admission is also the worst entering path of the commit
-block's boundary below.
+The whole group limiter is 140,695 cells and 20,072 flops, the whole
+scheduler 217,557 cells, and the design 567,362 cells, 70,364 flops and
+1,786,104 RAM bits. A block's slack counts the paths that end in it.
 
 Worst slack across the block boundaries in the stitched netlist:
 
 =================  ==============  ===============
 Block              Entering (ps)   Leaving (ps)
 =================  ==============  ===============
-sched_heap0        468.5           2,074.6
-sched_heap1        450.3           2,050.8
-sched_heap2        556.9           2,017.5
-sched_heap3        557.4           2,222.2
-group_timer_wheel  1,373.8         1,179.5
-group_admit        -33.3           85.7
-group_commit       -33.3           -33.3
-group_park         546.0           340.5
-group_return       85.7            85.7
+sched_heap0        482.7           2,074.6
+sched_heap1        533.0           2,074.4
+sched_heap2        571.2           2,017.5
+sched_heap3        571.6           2,222.2
+group_timer_wheel  1,366.6         1,205.0
+group_admit        157.1           157.1
+group_commit       1,425.3         575.9
+group_park         546.0           344.9
+group_return       157.1           157.1
 =================  ==============  ===============
 
-The failing path starts at the scheduler's payload RAM, runs through
-dispatch's pick lookup (``grp.check_valid``) into the commit block, where a
-pick of the switched group cuts the commit's write, and from its
-``write_valid`` into the select of the written *E_g* that admission takes.
-There the 48-bit offset from ``now`` takes about 1.8 ns ahead of
-``base_4``. The worst path into
-the return walk (+85.7 ps) leaves admission. We also read two registers
-from the same netlist with OpenSTA by hand. The return walk's
-``pass_total_5``, formed from the room by one subtract (``total_4``), has
-+1,006.9 ps, and the projections' ``owed_3`` registers, which failed in
-earlier runs, have +1,094.0 ps.
+The worst path is a loop through two blocks. It starts at the return
+walk's ring of heads in flight, whose groups are busy, and enters
+admission as its non-empty flags. There it decides a send, whose group
+masks the request scan of the return walk, and the group found selects the
+non-empty row of stage 1 (``row_1``, ``drain_1``). The request and
+``in_return`` flags follow at +191.1 ps and +198.0 ps.
 
-The changes of ``2895d76`` brought this path from -699.4 ps at 43
-endpoints (commit ``cc4069e``, same flow) to -33.3 ps:
-
-- Stage 3 of admission forms the offset of the held *E_g* and of the
-  written *E_g* side by side, and the write's group compare picks one of the
-  two finished bases. Before, the compare selected *E_g* ahead of the
-  subtract, and it came from the group commit's ready flop through a chain
-  of 14 buffers that abc built for its 478 loads.
-- Admission takes the written *E_g* without the init select, because an
-  init write sets full, which zeroes the offset. With these two changes
-  alone the run gave -133.0 ps at 43 endpoints. The written *E_g*'s subtract
-  then selects its upper half by the borrow of the lower half, which gave
-  -33.3 ps. The mapped chain is still about 1.8 ns. Our reading is that
-  abc, which sees the block alone with its inputs at time zero, undoes part
-  of the carry select.
+Admission's ``base_4`` has +208.5 ps. A state write of the commit block is
+cut when a pick of the switched group arrives in the write cycle, and that
+pick comes late, from the scheduler's payload RAM through dispatch's pick
+lookup. Admission therefore forms three offsets from ``now`` side by side,
+for the held *E_g*, for the commit's *E_g* and for the *E_g* of the other
+writes (init, departure, scrub), and the commit's write select only picks
+one of the finished bases. The departure's *E_g* also arrives late, so its
+subtract selects the upper half by the borrow of the lower half. The same
+path had -33.3 ps on ``2895d76``, where the write select came ahead of one
+48-bit subtract.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -403,6 +405,9 @@ f5fa6e0    reduced     -76.6 ps at 3 endpoints               the same projection
 7c40092    reduced     -10.7 ps at 1 endpoint                the return projection's ``owed``, group remainder 74,862 cells
 3f94c04    reduced     +184.0 ps                             the group limiter part alone by hand, timer wheel apart, 89,258 cells
 cc4069e    reduced     -699.4 ps at 43 endpoints             ``base_4`` of admission, first run with the four group blocks
+2895d76    reduced     -33.3 ps at 39 endpoints              ``base_4`` of admission, offsets of the held and written *E_g* side by side
+9ef0be0    full size   -597.9 ps at 1,096 endpoints          the return walk's request scan, the group limiter as one part
+77fffd4    reduced     -53.9 ps at 2 endpoints               the scan pointer of the one-hot return scan, taken back
 =========  ==========  ====================================  ===============================================
 
 Flops above the state

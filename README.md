@@ -168,9 +168,9 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -597.9 ps at 1,096 endpoints, all in the group limiter, worst in the return walk's request scan, on commit 9ef0be0 (missed) | `make synth` |
-| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -33.3 ps at 39 endpoints, `base_4` of the group limiter's admission, on commit 2895d76 (missed); every other unit and block meets timing | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, group timer wheel 52,382, wheel 52,596, queue state table 42,323, dispatch 39,952, group admission 27,688, group return 26,669, group remainder 20,888, group commit 6,872, group park 5,113, the rest below 30,000, on commit 2895d76 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -770.5 ps at 1,613 endpoints, all in the group limiter, worst in the return walk's request scan, on commit 09e06f4 (missed) | `make synth` |
+| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | +157.1 ps on commit b2f742f, every unit and block meets timing | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,590, group timer wheel 52,384, queue state table 42,623, dispatch 40,046, group admission 28,778, group return 26,669, group remainder 20,879, group commit 6,872, group park 5,113, the rest below 30,000, on commit b2f742f | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | passed, over the 35-minute aim (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
