@@ -40,6 +40,10 @@ rtl/cbtm_calc_mult.sv
 rtl/cbtm_run_chain.sv
 rtl/cbtm_run_rank.sv
 rtl/cbtm_run_ring.sv
+rtl/cbtm_run_keys.sv
+rtl/cbtm_run_slot.sv
+rtl/cbtm_run_start.sv
+rtl/cbtm_run_reads.sv
 rtl/cbtm_run_slots.sv
 rtl/cbtm_dispatch_lane.sv
 rtl/cbtm_dispatch.sv
