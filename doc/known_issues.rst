@@ -188,8 +188,10 @@ Not built yet
   ``top_run_line_rate``), the 100 Gb/s queues of the run tests and
   ``top_r1_rate`` miss by −42.3 % to −49.5 %, and ``top_rate_s2`` misses by
   −51.66 % with 4 EDD errors (queue 1000 left behind its due dates, not
-  traced). The merged tree has been run with the slots in use only as far as
-  "Runs on the merged tree" of ``doc/test_plan.rst`` says.
+  traced). On the merged tree with the slots in use (reduced build)
+  ``top_smoke`` and ``top_random_reduced`` pass, ``top_run_line_rate`` gives
+  the same 85.55 Mpps, and ``top_rate_fast_short`` meets both 50 Gb/s cases
+  and 100 Gb/s at 256 bytes. The other runs-on tests were not run on it.
 - The run slots as built lack the ring RAM and its window, picks of one slot
   in consecutive cycles, the chain restart, rewinds at a pause and the run
   charges in the group limiter's *E_p* of the plan. No test reaches the
