@@ -139,16 +139,15 @@ Missed targets
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
-     - -597.9 ps at 1,096 endpoints, all in the group limiter, worst in
-       the return walk's request scan (commit ``9ef0be0``,
+     - -770.5 ps at 1,613 endpoints, all in the group limiter, worst in
+       the return walk's request scan (commit ``09e06f4``,
        ``doc/synthesis.rst``)
      - ``make synth``
    * - Worst slack at 320 MHz, slow corner, reduced build
      - 0 ps or more
-     - -33.3 ps at 39 endpoints, ``u_admit.base_4`` of the group limiter,
-       from the scheduler's payload RAM through the pick lookup and the
-       commit switch
-       (commit ``2895d76``)
+     - -105.2 ps at 4 endpoints, ``pending`` of the wire unit, through the
+       group match of dispatch's next command (commit ``59d61b3``). Best:
+       +157.1 ps on ``b2f742f``, before the run slot and dispatch merges
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Line and branch coverage
      - 90 %
@@ -605,12 +604,16 @@ Verification
   limit can still end a row on a machine kept busy by other work, which
   fails the mutant run.
 - Tests without a row in ``dv/test_times.tsv`` count as the longest in the
-  scheduler and start ahead of measured long tests (see the measurements in
-  ``doc/test_plan.rst`` for which ones).
+  scheduler and start ahead of measured long tests. The tests added with the
+  group return, reset and checker fixes have no row yet.
 
 Timing
 ~~~~~~
 
+- The reduced build fails timing by -105.2 ps at 4 bits of the wire unit's
+  ``pending`` (commit ``59d61b3``), through the group match of dispatch's
+  next command, which abc buffers as a chain of 25 buffers for about 250
+  loads. Which merged change added the loads was not found.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``09e06f4`` measured -770.5 ps (total -554,677.1 ps) at 1,613 endpoints,
   all in the group limiter: the return walk's request scan (1,043), the

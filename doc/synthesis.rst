@@ -392,6 +392,17 @@ subtract selects the upper half by the borrow of the lower half. The same
 path had -33.3 ps on ``2895d76``, where the write select came ahead of one
 48-bit subtract.
 
+The same target on commit ``59d61b3`` (the tree above with the group
+return passes' start class, the run slot and dispatch changes and the reset
+gating merged) fails by -105.2 ps at 4 endpoints, all bits of ``pending`` in
+the wire unit. Every other unit and block meets timing, the group limiter
+at +219.9 ps, and every layout block stays under 60,000 cells. The path
+starts at dispatch's next command, whose group is compared with the
+presented command's, and that match drives about 250 loads of the stamp
+select, which abc buffered as a chain of 25 buffers (17 on ``b2f742f``,
+where the wire unit had +277.0 ps) before it reaches the cancel into the
+wire unit. Which of the merged changes added the loads was not found.
+
 Earlier runs
 ~~~~~~~~~~~~
 
