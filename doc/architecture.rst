@@ -1011,6 +1011,7 @@ charges added by returns       8 × 512 × 51, 3 copies      RAM    as above, fo
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
 timer armed, tight             512 bits each               flops  a timer is in the skid buffer or the timer wheel, the timer was set from the charges
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
+admission hold                 512 bits                    flops  groups that asked while admission held a charged send of them
 start classes                  512 × 3                     flops  class at which the next return pass of a group starts
 returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
@@ -1308,6 +1309,13 @@ Admission sees every list of a busy group as non-empty, so a new entry of the
 group is appended behind the heads on their way to the scheduler instead of
 overtaking them or missing their charges, and it leaves a return request or
 a timer as any parked entry does.
+
+A group that has a return request while admission holds a charged send of
+it is also busy for admission from the next cycle until its pass is taken.
+Otherwise admission can send entries of one class of the group back to back,
+and the ring then keeps the group out of the return pipeline while its
+other classes stay parked within *R*. With the group busy, no new send of
+it enters the admission FIFO, and the pass is taken once its sends have left.
 
 An append that meets the removal of the last entry of the same list in
 stage 5 becomes the new head, and the list stays non-empty. The head of a

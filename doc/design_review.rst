@@ -578,8 +578,7 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        the pick.
      - ``group_short_resets`` (resets of one to four cycles zero to two
        cycles after a pick), failing on the earlier checker.
-       ``group_short_resets_seeds`` fails with seed 9 on a return pass
-       property (``doc/known_issues.rst``)
+       ``group_short_resets_seeds`` passes on all ten seeds
    * - L17
      - With entries in the wheel, ``RELEASE_LEAD`` is written to random
        values up to 1,000,000 ticks every 100 to 800 cycles.

@@ -62,9 +62,9 @@ Failing tests
        then wait longer than the model's order window (about 100 cycles)
        while a later entry is presented.
    * - ``top_group_class_share``
-     - ``cbtm_group_checker`` stops the run in the warm-up: group 7, with
-       class 1 parked behind 96 Gb/s of class 0, stays within *R* with
-       parked entries and no return pass for 192 cycles.
+     - Class 1 of group 7 reaches 51.47 Gb/s against 53.25 Gb/s, while
+       class 0 takes 98.85 Gb/s, above the 96 Gb/s that the target assumes
+       for it, and the group 150.31 Gb/s. The cause has not been traced.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
        ``top_group_util_1x200g``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
@@ -101,12 +101,6 @@ Failing tests
        of the group's 150 Gb/s, so the group never has to park them. The
        jumbo rounds do hold the first queue back, for 631 and 639 cycles,
        and every stamp stays within the lookahead.
-   * - ``group_short_resets_seeds``
-     - With seed 9, group 20 has parked entries of classes 1 and 3 within
-       *R* and gets no return pass for 192 cycles, 635 cycles after a
-       three-cycle reset that followed a pick, about 9,300 cycles before
-       ``now`` wraps at 2^48. Whether the limiter or the checker's pass property is at
-       fault has not been worked out. Seeds 1 to 8, 10 and 11 pass.
 
 Missed targets
 --------------

@@ -305,8 +305,6 @@ module cbtm_group_return
     end
   end
 
-  assign busy = in_pass | flight_set | recent_set;
-
   // ADMISSION SENDS IN FLIGHT
   // A group is not taken while admission holds a charged send of it in its
   // output FIFO, so that no later entry of the same list, parked and
@@ -354,6 +352,27 @@ module cbtm_group_return
       admit_set[admit_send_group] = 1'b1;
     end
   end
+
+  // ADMISSION HOLD
+  // A group is not taken while admission sends of it wait in the admission
+  // output FIFO, and a steady stream of sends of one class would keep its
+  // other parked classes out forever. A group that asks while it has such a
+  // send is therefore held busy for admission from the next cycle until its
+  // pass is taken, so the FIFO drains and the take follows.
+  logic [NUM_GROUPS-1:0] admit_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_hold <= '0;
+    end else begin
+      admit_hold <= admit_hold | (request & admit_set);
+      if (take) begin
+        admit_hold[take_group] <= 1'b0;
+      end
+    end
+  end
+
+  assign busy = in_pass | flight_set | recent_set | admit_hold;
 
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
