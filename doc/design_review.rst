@@ -617,6 +617,23 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        59.66 Gb/s beside class 0 at 96 and 91.2 Gb/s), ``top_park_classes``
        (class 1 at 50.68 Gb/s, group 99.82 %). Both fail on the earlier
        RTL (class 1 at 0 Gb/s, and 0.68 Gb/s with the group at 64.66 %)
+   * - L19
+     - A 150 Gb/s group whose class 0 list is empty and within *R* while
+       class 1 is parked (``top_group_class_share``, group 7). Admission
+       sends every class 0 entry straight to its heap, so one such send is
+       always in admission's output FIFO and the group never leaves
+       ``admit_set``, which keeps it out of the return scan. Class 1 waits
+       with its request set and no pass, and the group checker finds the
+       group within *R* with parked entries and no return pass for 192
+       cycles.
+     - high
+     - A registered hold per group, set when the group asks while in
+       ``admit_set`` and cleared when its pass is taken, makes the group
+       busy for admission, so its entries park, the FIFO drains and the
+       take follows.
+     - ``top_group_class_share`` runs without a checker error (it fired on
+       the earlier RTL) and ``top_park_r2`` now passes (99.79 %, no model
+       error)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

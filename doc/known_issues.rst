@@ -53,18 +53,12 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
-   * - ``top_park_r2``
-     - Four 50 Gb/s groups with 64-byte frames in all eight classes reach
-       99.57 % utilization and 296.18 Mpps (target 99.5 %), and mixed
-       lengths 100 %, but the model reports 20 order errors (6 priority, 14
-       EDD). Every class of a group keeps parking, the classes take turns
-       at the group's return passes, and a parked head of an open group can
-       then wait longer than the model's order window (about 100 cycles)
-       while a later entry is presented.
    * - ``top_group_class_share``
-     - Class 1 of group 7 reaches 51.47 Gb/s against 53.25 Gb/s, while
-       class 0 takes 98.85 Gb/s, above the 96 Gb/s that the target assumes
-       for it, and the group 150.31 Gb/s. The cause has not been traced.
+     - Class 1 of group 7 reaches 51.47 Gb/s against the test's 53.25 Gb/s,
+       which assumes class 0 at exactly 96 Gb/s. Class 0 takes 98.85 Gb/s,
+       which the policer finds within its queues' contracts, and the group
+       150.31 Gb/s, so class 1 gets the group's remainder. Whether the
+       criterion should take the measured class 0 rate is not decided.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
        ``top_group_util_1x200g``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
@@ -119,11 +113,10 @@ Missed targets
      - −11.68 % to −93.28 %, capped by the turnaround (no same-queue run)
      - ``make test-top_r1_rate``, ``test-top_rate_fast_short``,
        ``test-top_rate_r2``, ``test-top_rate_s2``
-   * - Link utilization with over-rate groups (S3, R2 with 64-byte frames)
+   * - Link utilization with 512 over-rate groups (S3)
      - 99.5 %
-     - 98.20 % (S3, 292.63 Mpps), 97.26 % (R2) on this line, 98.81 % and
-       98.77 % on the return walk alone before the merge
-     - ``make test-top_park_s3``, ``test-top_park_r2``
+     - 98.20 % (292.63 Mpps)
+     - ``make test-top_park_s3``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
