@@ -133,7 +133,7 @@ Missed targets
    * - Worst slack at 320 MHz, slow corner, reduced build
      - 0 ps or more
      - -105.2 ps at 4 endpoints, ``pending`` of the wire unit, through the
-       group match of dispatch's next command (commit ``59d61b3``). Best:
+       group match of dispatch's next command (commit ``25029d8``). Best:
        +157.1 ps on ``b2f742f``, before the run slot and dispatch merges
      - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Line and branch coverage
@@ -598,7 +598,7 @@ Timing
 ~~~~~~
 
 - The reduced build fails timing by -105.2 ps at 4 bits of the wire unit's
-  ``pending`` (commit ``59d61b3``), through the group match of dispatch's
+  ``pending`` (commit ``25029d8``), through the group match of dispatch's
   next command, which abc buffers as a chain of 25 buffers for about 250
   loads. Which merged change added the loads was not found.
 - The group limiter fails timing at full size. ``make synth`` on commit

@@ -392,7 +392,7 @@ subtract selects the upper half by the borrow of the lower half. The same
 path had -33.3 ps on ``2895d76``, where the write select came ahead of one
 48-bit subtract.
 
-The same target on commit ``59d61b3`` (the tree above with the group
+The same target on commit ``25029d8`` (the tree above with the group
 return passes' start class, the run slot and dispatch changes and the reset
 gating merged) fails by -105.2 ps at 4 endpoints, all bits of ``pending`` in
 the wire unit. Every other unit and block meets timing, the group limiter

@@ -2158,10 +2158,10 @@ proofs (now with the two group limiter tasks) and the mutants (31 killed,
 2 waived) beside. That is 11 s over the 35-minute aim.
 
 The two latest 8-core runs on a clean clone with an empty HOME passed.
-On commit ``fc7f98c`` it took 1,537 s (simulator builds 311 s, ``make
+On commit ``1d83a90`` it took 1,537 s (simulator builds 311 s, ``make
 test`` 1,081 s with 88 passed and 20 listed failures), while other builds
 and simulations of the same session ran on the machine. On commit
-``93b656a`` it took 1,373 s (simulator builds 323 s, ``make test`` 998 s
+``3bdc620`` it took 1,373 s (simulator builds 323 s, ``make test`` 998 s
 with 89 passed and 19 listed failures, the proofs with the three return-side
 tasks, and the mutants with 31 killed and 2 waived), with other work on the
 machine only in its first minutes. Both started the longest tests first,
