@@ -126,8 +126,8 @@ Missed targets
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
-     - -770.5 ps at 1,613 endpoints, all in the group limiter, worst in
-       the return walk's request scan (commit ``09e06f4``,
+     - -985.6 ps at 2,157 endpoints, all in the group limiter, worst in
+       the return walk's request scan (commit ``baba07a``,
        ``doc/synthesis.rst``)
      - ``make synth``
    * - Worst slack at 320 MHz, slow corner, reduced build
@@ -601,15 +601,10 @@ Timing
   ``pending`` (commit ``25029d8``), through the group match of dispatch's
   next command, which abc buffers as a chain of 25 buffers for about 250
   loads. Which merged change added the loads was not found.
-- The group limiter fails timing at full size. ``make synth`` on commit
-  ``09e06f4`` measured -770.5 ps (total -554,677.1 ps) at 1,613 endpoints,
-  all in the group limiter: the return walk's request scan (1,043), the
-  return read addresses, arm skid buffer and timer flags in the remainder
-  (527) and admission's ``base_4`` (43). With ``b2f742f`` admission meets
-  timing when the limiter's parts are timed alone by hand (+64.4 ps). The
-  request scan is not fixed: admission's send of the same cycle masks it,
-  and the group found is decoded again into 512 request and ``in_return``
-  flags.
+- The group limiter fails timing at full size: ``make synth`` on commit
+  ``baba07a`` measured -985.6 ps at 2,157 endpoints (return block 1,559,
+  remainder 553, admission 45). Admission's send of the same cycle masks the
+  return walk's 512-wide request scan, and the group found is decoded again.
 - ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
   run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads
   no macro black boxes and the unit flow writes no macro models.

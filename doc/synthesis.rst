@@ -238,31 +238,39 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth`` on commit ``09e06f4`` of the main line took about 76 minutes
-on a loaded shared machine. Its group limiter is the one before the
-admission offsets of ``b2f742f``. The run measured a worst slack of -770.5 ps and a total
-of -554,677.1 ps, at 1,613 endpoints, all in the group limiter. Every other
-unit meets timing.
+``make synth SYNTH_JOBS=3`` on commit ``baba07a`` of the main line took
+about 50 minutes on a loaded shared machine. It measured a worst slack of
+-985.6 ps and a total of -1,084,233.9 ps, at 2,157 endpoints, all in the
+group limiter. Every other unit meets timing.
 
 =============  =========  =======  ============  ==========  =======
 Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
 =============  =========  =======  ============  ==========  =======
-calc           28,606     5,808    0             530.5       0
-calc_activate  28,606     5,808    0             530.5       0
-desc_store     7,042      1,217    8,724,480     1,256.6     0
-dispatch       41,076     6,541    4,576         499.2       0
-group          415,394    47,103   6,730,064     -770.5      1,613
-qstate         236,268    30,651   7,841,078     617.3       0
-regs           9,679      1,840    3,355,648     1,092.8     0
-sched          1,036,689  99,619   11,243,008    398.7       0
-wheel          93,613     13,905   3,510,272     1,251.0     0
-wire           2,022      198      0             332.1       0
-total          1,898,998  212,691  41,409,126    -770.5      1,613
+calc           28,466     5,808    0             521.5       0
+calc_activate  28,466     5,808    0             521.5       0
+desc_store     7,232      1,217    8,724,480     1,223.4     0
+dispatch       40,868     6,541    4,576         439.2       0
+group          425,563    49,158   6,730,064     -985.6      2,157
+qstate         235,473    30,651   7,841,078     616.9       0
+regs           9,667      1,840    3,355,648     1,068.5     0
+sched          1,036,266  99,619   11,243,008    371.5       0
+wheel          93,618     13,905   3,510,272     1,260.2     0
+wire           2,022      198      0             199.3       0
+total          1,907,644  214,746  41,409,126    -985.6      2,157
 =============  =========  =======  ============  ==========  =======
 
-The failing endpoints are 1,043 in the return block, 527 in the group
+The failing endpoints are 1,559 in the return block (down to -985.6 ps), 553
+in the group remainder (down to -365.3 ps) and 45 in admission (down to
+-229.0 ps). The worst path is the one of ``09e06f4`` below, now
+ending at ``row_1`` and ``start_1`` of the return walk's first stage, because
+the rotating start class and the admission hold (``admit_hold``) lie behind
+the same scan. abc again drives the decoded group with weak gates (an
+inverter with 30 loads takes 835 ps).
+
+On commit ``09e06f4`` (-770.5 ps at 1,613 endpoints, about 76 minutes) the
+failing endpoints were 1,043 in the return block, 527 in the group
 remainder (down to -176.7 ps) and 43 in admission (``base_4``, -188.7 ps).
-The worst path is the loop of the reduced build below at 512 groups. It
+Its worst path is the loop of the reduced build below at 512 groups. It
 starts at the return walk's ring of heads in flight, enters admission as
 the busy flags, leaves it as the send decided in stage 5, masks the request
 scan of the return walk, and ends at the request flags that the group found
@@ -418,6 +426,7 @@ f5fa6e0    reduced     -76.6 ps at 3 endpoints               the same projection
 cc4069e    reduced     -699.4 ps at 43 endpoints             ``base_4`` of admission, first run with the four group blocks
 2895d76    reduced     -33.3 ps at 39 endpoints              ``base_4`` of admission, offsets of the held and written *E_g* side by side
 9ef0be0    full size   -597.9 ps at 1,096 endpoints          the return walk's request scan, the group limiter as one part
+09e06f4    full size   -770.5 ps at 1,613 endpoints          the same scan, before the admission offsets of ``b2f742f``
 77fffd4    reduced     -53.9 ps at 2 endpoints               the scan pointer of the one-hot return scan, taken back
 =========  ==========  ====================================  ===============================================
 

@@ -171,7 +171,7 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -770.5 ps at 1,613 endpoints, all in the group limiter, worst from admission's busy groups through the return walk's group choice into its request set, on commit 09e06f4 (missed) | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -985.6 ps at 2,157 endpoints, all in the group limiter, worst from the return walk's heads in flight through admission's send into the return walk's first stage, on commit baba07a (missed) | `make synth` |
 | Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -105.2 ps at 4 endpoints of the wire unit's `pending` on commit 25029d8 (missed), from dispatch's next-command group match; the group limiter meets at +219.9 ps, and on commit b2f742f every unit met (+157.1 ps) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,590, group timer wheel 52,384, queue state table 42,623, dispatch 40,046, group admission 28,778, group return 26,669, group remainder 20,879, group commit 6,872, group park 5,113, the rest below 30,000, on commit b2f742f | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
