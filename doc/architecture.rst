@@ -1492,6 +1492,82 @@ Departures from the reviewed plan
   *R* or the armed timer is tight.
 - Departure writes of a disabled group are dropped.
 
+Groups at the link rate (planned)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Enabled groups of 64-byte frames whose rates sum to the link rate miss the
+99.5 % target in ``top_group_util_4x50g_peak50`` and
+``top_group_util_4x50g_peak200``. The two tests fail for different reasons,
+and neither is the projection's neglect of the burst tolerance. The changes
+below are proposed for review and are not built. The figures come from the
+two tests on the present RTL, with the test's class count or *R* changed,
+and on copies of the RTL changed by hand.
+
+With a group peak of 200 Gb/s each group has eight queues, and each queue
+comes round once per 40 cycles, so a group sends 0.2 packets per cycle
+against the 0.2325 of 50 Gb/s (86.02 %). Queue 300 with seed 293:
+
+=========  =====================================================================
+Cycle      Queue 300 of group 100, class 0
+=========  =====================================================================
+20,017     inserted into its heap
+20,032     next entry in the admission pipeline, after pick, departure and feedback
+20,038     parked, because a class 1 pass of group 100 is in flight
+20,042     pass of group 100 taken, its stage 3 slot goes to a walk step of another group
+20,046     the same
+20,050     pass taken, sends the head at 20,055
+20,057     inserted into its heap
+=========  =====================================================================
+
+Admission sees every list of a busy group as non-empty, so 16,157 of the
+16,564 inserts of the run came from returns. With *R* and Λ doubled the
+test gives 86.02 % again, with one class per group 93.45 % and with eight
+classes 53.77 %. The parking loop sets the rate, and ``top_park_r2`` passes
+because its 64 queues per group cover the same loop.
+
+Without the busy rule a copy reaches 100.0 % in
+``top_group_util_4x50g_peak200`` with no model error, but the
+group checker then reports 600 return sends beyond *R*, because a walk does
+not count admission sends decided during it. A copy that keeps the rule only
+for classes a pass can reach (an entry of class *a* is sent when every pass
+and head of its group in flight has a class numbered below *a*, and parks
+when the return side decides a counted send in the same cycle) still gives
+86.02 %. The entries of a group arrive four in a row while the other class
+walks, so the first one parks on the same-cycle rule and the others join
+its list. We propose to review:
+
+- the class rule above, with the same-cycle return decision added into
+  admission's stage 5 room compare instead of parking the entry, which puts
+  one more adder in front of that compare
+- holding a pass that loses its stage 3 slot to a step in a register beside
+  stage 3 until the walk ends, instead of sending it back to the request set
+
+With a group peak of 50 Gb/s a group can send once per 21,504 ticks, and
+picks follow due dates across the heaps. Commands of one group are picked
+back to back, each is stamped at its group's *E_g*, and the wire idles
+between them while commands of other groups wait behind in pick order. In
+cycles 20,000 to 20,024 of seed 283 the return passes saw *E_g* 16 to 43
+cycles ahead of ``now``, which leaves room under *R* for zero to three heads
+of a group. A copy that bounces at the load
+a command whose *E_g* lies more than a cycle beyond the end of the wire
+reaches 38.65 % against 37.32 %. A bounced entry is back in its heap 28
+cycles after its last insert (queue 301 is inserted at 20,011, bounced at
+20,025, pushed at 20,031, sent by a pass at 20,037 and inserted at 20,039),
+by which time its group has usually moved on, so 4,253 commands bounced for
+7,472 departures and the heaps ran short. That copy also broke the
+limiter's state (see ``doc/known_issues.rst``).
+
+We propose that the load take, among the first four commands of the
+command FIFO, the oldest command of the group that can start first, with
+ties in pick order. A command of one group never passes an older one of the
+same group, so a queue's packets and a run stay in order, and a command
+held by its group's *E_g* gives way only to one that can start before it.
+The specification would allow that exception to pick order, and the model's
+order check would judge presentations against it. The start time of each
+candidate is the stamp maximum that the stamp unit forms for the next
+command today, so the choice needs three more copies of it, registered one
+cycle ahead.
+
 Same-queue runs (planned)
 -------------------------
 

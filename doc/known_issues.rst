@@ -62,8 +62,10 @@ Failing tests
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
        ``top_group_util_1x200g``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
-       keep the link 37.43 % (four 50 Gb/s groups, peak 50 Gb/s), 86.02 %
+       keep the link 37.32 % (four 50 Gb/s groups, peak 50 Gb/s), 86.02 %
        (peak 200 Gb/s) and 80.63 % (one 200 Gb/s group) busy, against 99.5 %.
+       The causes of the first two are traced in ``doc/architecture.rst``
+       ("Groups at the link rate (planned)"), and no fix is built.
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -120,7 +122,7 @@ Missed targets
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 37.43 % and 86.02 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
+     - 37.32 % and 86.02 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
        80.63 % (one 200 Gb/s group)
      - ``make test-top_group_util_4x50g_peak50``,
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
@@ -248,15 +250,26 @@ Design
   macro shape, so the layout flow would need five 32 × 46 macros for each.
 - The group projection ignores the burst tolerance, so a group never has
   more than *R* of charges (at *I_s*) in heaps and in flight, and a group
-  with burst room cannot catch up. Four 50 Gb/s groups with *I_p* = 64.0
-  and 64-byte frames deliver exactly 0.8 commands per cycle (86.02 %), by
-  a reproduction, not a committed test. That this is the cause is not traced.
+  with burst room cannot catch up. It does not limit
+  ``top_group_util_4x50g_peak200``, which gives 86.02 % with *R* and Λ
+  doubled.
+- Admission parks every entry of a group with a return pass or returned
+  heads in flight, and passes lose their stage 3 slot to the walks of other
+  groups, so a group with few queues is held by the queues' parking loop
+  (40 cycles in ``top_group_util_4x50g_peak200``, traced).
 - Picks follow due dates whatever the time at which each entry's group can
   send, so four 50 Gb/s groups with *I_s* = *I_p* and 64-byte frames keep
-  the wire 37.5 % busy (reproduction): a group's entries leave back to back,
-  each stamped at its *E_g*, and the gaps push the wire ahead and shrink
-  every group's room under *R*. Bouncing such a command reached 41.2 %, and
-  sending it back to its heap 58.9 %. Neither was kept.
+  the wire 37 % busy: a group's entries leave back to back, each stamped at
+  its *E_g*, and the gaps push the wire ahead and shrink every group's room
+  under *R*. Bouncing such a command at the load reached 38.65 % on a copy
+  and sending it back to its heap 58.9 %. Neither was kept.
+- A copy of the RTL that bounced at the load every command whose *E_g* lay
+  more than a cycle beyond the end of the wire (4,253 bounces in
+  ``top_group_util_4x50g_peak50``) tripped the early admission's check that
+  a queue is not claimed while the copy of its last claim is on its way, then
+  the group checker's list order and non-empty checks, the location checker
+  and the model. Bounces that frequent are not safe in the limiter as
+  built. The cause was not traced.
 - One group at the link rate with 64 queues of 64-byte frames delivers
   80.7 % (reproduction). A return walk keeps the room of its read and stops
   after about 21 heads, and the next pass sends about eight cycles later,
