@@ -1526,21 +1526,34 @@ classes 53.77 %. The parking loop sets the rate, and ``top_park_r2`` passes
 because its 64 queues per group cover the same loop.
 
 Without the busy rule a copy reaches 100.0 % in
-``top_group_util_4x50g_peak200`` with no model error, but the
-group checker then reports 600 return sends beyond *R*, because a walk does
-not count admission sends decided during it. A copy that keeps the rule only
-for classes a pass can reach (an entry of class *a* is sent when every pass
-and head of its group in flight has a class numbered below *a*, and parks
-when the return side decides a counted send in the same cycle) still gives
-86.02 %. The entries of a group arrive four in a row while the other class
-walks, so the first one parks on the same-cycle rule and the others join
-its list. We propose to review:
+``top_group_util_4x50g_peak200`` with no model error, but the group checker
+then reports 600 return sends beyond *R*, because a walk does not count
+admission sends decided during it. Keeping the rule only for the classes
+that a pass can reach (an entry of class *a* goes to its heap while every
+pass and head of its group in flight has a class numbered below *a*) gives
+86.02 % when the entry still parks on a counted return send of its decision
+cycle, and 89.60 % with no checker or model error when those return sends
+(decided in stage 5 of the decision cycle and the cycle before) are counted
+in its room instead. The rest is lost because the entries of a group arrive
+four in a row while the walk of the other class sends, and the class 0
+entries of that bunch still park behind a class 1 walk. We propose for
+review:
 
-- the class rule above, with the same-cycle return decision added into
-  admission's stage 5 room compare instead of parking the entry, which puts
-  one more adder in front of that compare
-- holding a pass that loses its stage 3 slot to a step in a register beside
-  stage 3 until the walk ends, instead of sending it back to the request set
+- Admission sends an entry whose list is empty and has no head in flight,
+  whatever the passes of other classes, and counts the return sends of its
+  decision cycle and the cycle before in its room. Heads of its own list in
+  flight still keep the list in order.
+- A walk takes the counted admission sends of each cycle off its room, so
+  it never sends past *R* behind an admission send. This adds a subtract in
+  front of the step test of stage 4.
+- A pass that loses its stage 3 slot to a step waits in a register beside
+  stage 3 until the walk ends, instead of going back to the request set.
+
+A copy with the first two changes (admission parks instead when the return
+side decides a send of the group in the same cycle whose class counts the
+entry) reaches 94.15 % in ``top_group_util_4x50g_peak200`` with no checker
+or model error, and 9,446 of 18,169 inserts still come from returns. The
+third change was not tried, so the plan is not yet shown to reach 99.5 %.
 
 With a group peak of 50 Gb/s a group can send once per 21,504 ticks, and
 picks follow due dates across the heaps. Commands of one group are picked
