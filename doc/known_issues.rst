@@ -263,13 +263,9 @@ Design
   its *E_g*, and the gaps push the wire ahead and shrink every group's room
   under *R*. Bouncing such a command at the load reached 38.65 % on a copy
   and sending it back to its heap 58.9 %. Neither was kept.
-- A copy of the RTL that bounced at the load every command whose *E_g* lay
-  more than a cycle beyond the end of the wire (4,253 bounces in
-  ``top_group_util_4x50g_peak50``) tripped the early admission's check that
-  a queue is not claimed while the copy of its last claim is on its way, then
-  the group checker's list order and non-empty checks, the location checker
-  and the model. Bounces that frequent are not safe in the limiter as
-  built. The cause was not traced.
+- A copy that bounced every command whose *E_g* lay beyond the wire end
+  (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
+  admission's claim check and then the parked-list checks. Not traced.
 - One group at the link rate with 64 queues of 64-byte frames delivers
   80.7 % (reproduction). A return walk keeps the room of its read and stops
   after about 21 heads, and the next pass sends about eight cycles later,
