@@ -1536,18 +1536,24 @@ cycle, and 89.60 % with no checker or model error when those return sends
 (decided in stage 5 of the decision cycle and the cycle before) are counted
 in its room instead. The rest is lost because the entries of a group arrive
 four in a row while the walk of the other class sends, and the class 0
-entries of that bunch still park behind a class 1 walk. We propose for
-review:
+entries of that bunch still park behind a class 1 walk. We propose:
 
 - Admission sends an entry whose list is empty and has no head in flight,
   whatever the passes of other classes, and counts the return sends of its
   decision cycle and the cycle before in its room. Heads of its own list in
-  flight still keep the list in order.
-- A walk takes the counted admission sends of each cycle off its room, so
-  it never sends past *R* behind an admission send. This adds a subtract in
-  front of the step test of stage 4.
+  flight still keep the list in order. A same-cycle return send whose
+  stored generation differs from the group's (a head recharged at stage 6
+  after a commit) parks the entry, as today (review G3).
+- A walk registers its room after each element at stage 4. An admission
+  entry of class *a* parks when a walk of its group whose class counts *a*
+  has an element in stage 4 or 5 whose room, less the admission sends
+  already taken, is below the entry's charge, so a step never misses an
+  admission send of its own cycle (G1).
 - A pass that loses its stage 3 slot to a step waits in a register beside
-  stage 3 until the walk ends, instead of going back to the request set.
+  stage 3 until the walk ends, for a few cycles at most. It goes back to the
+  request set when its group gets a commit pending, the pause mask changes
+  or its wait runs out, and it adds the counted admission sends of its
+  group in every cycle it waits (G2).
 
 A copy with the first two changes (admission parks instead when the return
 side decides a send of the group in the same cycle whose class counts the
@@ -1570,16 +1576,18 @@ by which time its group has usually moved on, so 4,253 commands bounced for
 7,472 departures and the heaps ran short. That copy also broke the
 limiter's state (see ``doc/known_issues.rst``).
 
-We propose that the load take, among the first four commands of the
-command FIFO, the oldest command of the group that can start first, with
-ties in pick order. A command of one group never passes an older one of the
-same group, so a queue's packets and a run stay in order, and a command
-held by its group's *E_g* gives way only to one that can start before it.
-The specification would allow that exception to pick order, and the model's
-order check would judge presentations against it. The start time of each
-candidate is the stamp maximum that the stamp unit forms for the next
-command today, so the choice needs three more copies of it, registered one
-cycle ahead.
+We propose that the load take the oldest command of the command FIFO unless
+its floor max(*E_q*, *E_g*) lies beyond *C* = max(``wire_free``, ``now``) of
+the load cycle. It then takes the first of the next three whose floor is at
+or below *C* and whose wire time ends by the oldest command's floor. A later
+command thus only fills a gap, and no command leaves later than in pick
+order (G4). A command of one group, enabled or not, never passes an older
+one of the same group, so a queue's packets and a run stay in order. Only
+the floors are registered one cycle ahead, a command whose group departed in
+the last two cycles keeps its pick-order place, and the stamp and the bounce
+check are formed from current values for the chosen command alone (G5). The
+specification's order rules would name this exception, and the model's
+order check would judge presentations against it.
 
 Same-queue runs (planned)
 -------------------------

@@ -809,3 +809,77 @@ plan includes the fixes, and none of them is built yet.
        files through the RAM wrapper (the wrapper change of H3).
      - not yet covered (planned: cells per layout block in ``make synth
        SYNTH_FILELIST=rtl/cbtm_reduced.f`` once the slots are built)
+
+Review of the plan for groups at the link rate
+----------------------------------------------
+
+The plan in ``doc/architecture.rst`` ("Groups at the link rate (planned)")
+was reviewed by reading, with the requirements, the specification and the
+plan as input. Each case was worked by hand, and nothing was simulated. The
+plan includes the fixes, and none of them is built yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A class 1 walk of a group with charges of 21,504 tests the room of
+       its third head at stage 4 in cycle *t* + 1, while admission sends a
+       class 0 entry of the same group in that cycle. With the admission
+       send registered, the third head goes out with *E_p* − ``now`` =
+       172,032 against *R* = 160,000.
+     - major
+     - The walk registers its room after each element at stage 4, and an
+       admission entry parks when a walk of its group that counts its class
+       has an element in stage 4 or 5 whose remaining room is below the
+       entry's charge.
+     - not yet covered (planned: the group checker's send check in
+       ``top_group_util_4x50g_peak200`` and ``top_park_r2``)
+   * - G2
+     - A pass held beside stage 3 behind a 1,000-head drain walk of another
+       group waits about 1,000 cycles. Its group's commit then either misses
+       the 32-cycle bound or switches under a pass that read the old
+       contract, and admission sends and resumes made meanwhile are missing
+       from the held read.
+     - major
+     - A held pass goes back to the request set when its group gets a
+       commit pending, the pause mask changes or a wait of a few cycles
+       ends, and it adds the counted admission sends of each cycle.
+     - not yet covered (planned: a ``group`` case with a drain walk beside
+       a held pass and a commit)
+   * - G3
+     - A head recharged at stage 6 after a commit from *I_s* 64 to 256 is
+       counted by a same-cycle admission decision at its stored charge of
+       5,376 instead of 21,504, so the admitted entry can be sent beyond *R*.
+     - minor
+     - Stage 5 flags a head whose stored generation differs from its
+       group's, and admission parks on a flagged same-cycle send.
+     - not yet covered (planned: a ``group`` case with a commit during a
+       walk and an admission of a lower class)
+   * - G4
+     - A command of class 0 whose group is eligible one frame later is
+       passed at the load by a 9,216-byte command of class 7 picked after
+       it, which delays it by 117 cycles behind a lower class.
+     - major
+     - A later command passes only when it ends on the wire by the floor of
+       the oldest command, so no command leaves later than in pick order.
+     - not yet covered (planned: the model's order check with the passing
+       rule, ``top_group_util_4x50g_peak50``)
+   * - G5
+     - Start times registered a cycle ahead are stale for the group that
+       loads and departs in the cycle before, so a second command of that
+       group ties with another group's at ``now`` and is taken, overlapping
+       its predecessor on the wire or waiting 3.2 cycles. Making the starts
+       current puts about 3.05 ns in series.
+     - blocking
+     - Register only each candidate's floor, keep a command whose group
+       departed in the last two cycles in its pick-order place, and form the
+       stamp and the bounce check from current values for the chosen
+       command alone.
+     - not yet covered (planned: ``dispatch`` cases with back-to-back
+       departures of one group among the four candidates)
