@@ -263,7 +263,7 @@ mutants:
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TASKS := stream_fifo4 stream_fifo3 stream_skid stream_fiforam4 stream_fiforam5 stream_fiforam6 \
 	stream_equiv4 stream_equiv5 stream_equiv6 desc_store_bmc desc_store_second wheel_bmc group_bmc \
-	group_enabled group_return_lists group_return_proj group_return_pass
+	group_enabled group_return_lists group_return_proj group_return_pass group_return_pass_events
 FORMAL_SIM_SOURCES := rtl/cbtm_ram_1r1w.sv rtl/cbtm_fifo_ram.sv rtl/cbtm_fifo.sv rtl/cbtm_skid.sv \
 	syn/formal/cbtm_stream_formal.sv \
 	syn/formal/cbtm_stream_token_checker.sv syn/formal/cbtm_stream_bind.sv \

@@ -46,6 +46,19 @@ minutes against the 900-second time-out of its task file. The stream
 tasks have a time-out of 300 seconds, because fiforam6 took 87 seconds
 under this load against 35 seconds on a quiet machine.
 
+These times are from before the return harness gained bounces and commits.
+The group tasks in their present form were run by ``make formal-group
+formal-group_return`` beside builds of other work at a load average of
+about 35. There group_bmc and group_return_lists passed, in about 11 and 9
+minutes, and group_enabled, group_return_proj, group_return_pass and
+group_return_pass_events ran into the 900-second time-out, three of them
+while still building their models. Run again with a longer time-out at
+that load, group_return_pass_events passed in 256 seconds and
+group_return_proj in 578 seconds, and the times of group_enabled and
+group_return_pass are given below. A full ``make JOBS=2 formal`` has not
+been timed since the change, and on a machine loaded this far it does not
+meet its time-outs.
+
 Harnesses
 ---------
 
@@ -139,12 +152,15 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     pass at its take, whose reading a walk step keeps. As in the admission
     checker, a decision within six cycles of a change of the pause mask is
     not checked.
-  - Return pass. While an enabled group without a pending commit has a
-    parked entry in an unpaused class whose *E_p* − ``now`` is at most *R*,
-    a pass of the group starts at least once every ``PASS_BOUND`` (12)
-    cycles, with a timer wheel that releases within ``TIMER_BOUND`` (2)
-    cycles. The wheel itself is held to 12 cycles for a lone entry, so with
-    it the bound would be about ten cycles longer.
+  - Return pass. The bound of ``doc/interface.rst`` ("Group parking"):
+    while an enabled group without a pending commit has a parked entry in
+    an unpaused class whose *E_p* − ``now`` is at most *R*, a pass of the
+    group starts within ``PASS_BASE`` (9) counted cycles plus
+    ``PASS_PER_PASS`` (2) for every pass of another group taken in that time.
+    Cycles in which the port refuses its offer or a returned head waits
+    while the port takes another entry, cycles in which the group's timer is
+    due and still in the cut wheel, and cycles in which a bounce of the
+    group is on its way to its list are not counted.
 
 - ``cbtm_group_return_formal`` wraps the return side of the group limiter:
   ``cbtm_group_return`` with its projection, the parked lists
@@ -161,24 +177,41 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     pass unless the group has a timer armed, where the request is free. Its
     charged sends leave its output FIFO in order, and the FIFO never waits
     two cycles in a row for a pop.
-  - Every group is enabled at 20.25 ticks per byte, so an entry of 64,
+  - Every group starts enabled at 20.25 ticks per byte, so an entry of 64,
     333, 1,024 or 1,518 bytes carries 1,296, 6,744, 20,736 or 30,740
-    ticks. No commit and no bounce occur, so ``pending`` and ``locked``
-    stay low.
+    ticks. A commit is recorded in any cycle after the init sweep, sets
+    ``pending`` and chooses whether the group is enabled or disabled under
+    the same rate. It is switched while the group is not in the return
+    pipeline and in a cycle without a departure of the group, and the
+    switch asks for a pass and writes *E_g* (one of the four offsets, with
+    the rule below) and a free full flag. Admission parks every entry of a
+    pending group and every entry whose group was switched after its read,
+    and sends an entry of a disabled group to its heap with no charge.
+  - An entry in a heap can bounce while its group is not in the return
+    pipeline and in a cycle without a departure. The bounce retires the
+    charge the entry carried, asks for a pass and locks its group. It takes
+    the admission pipeline as a push to the head of its list, and the group
+    stays locked until the push.
   - *E_g* and the full flag are held by the harness as the state RAM holds
-    them. The init sweep writes a full group. A departure of a charged entry
-    in a heap retires its charge and writes one of the four *E_g* offsets of
-    the limiter harness, with the same rule that *E_g* never moves back while
-    it is ahead. A read shows the state at the end of the cycle before it.
+    them. The init sweep writes a full group. A departure of an entry in a
+    heap retires the charge it carried and writes one of the four *E_g*
+    offsets of the limiter harness, with the same rule that *E_g* never
+    moves back while it is ahead. A read shows the state at the end of the
+    cycle before it.
   - The port takes an offered head after at most ``PORT_GAP`` (2) refusals
-    in a row. The pause mask is free.
+    in a row, and the cut wheel releases a due timer within
+    ``TIMER_BOUND`` (2) cycles. The pause mask is free. The tasks ``pass``
+    and ``pass_events`` set both limits to 0, which leaves the port and the
+    wheel free.
 
   The harness checks the following:
 
-  - Lists. A park is the queue's only one and goes on its own list, and a
-    removal takes the head stamp of its own list. A head leaves the return
-    FIFO with its group, class and the charge of its wire length, which
-    the harness takes from its own table, not from the multiplier.
+  - Lists. A park is the queue's only one and goes on its own list, a push
+    comes exactly from a bounce, a push and a removal never meet on one list,
+    and a removal takes the head stamp of its own list. A head leaves the
+    return FIFO with its group, class and the charge of its wire length
+    (none when its group was disabled at its removal), which the harness
+    takes from its own table, not from the multiplier.
   - Projection. At every send decision of a pass or a walk step, *E_p* −
     ``now`` is at most *R*, with *E_p* as in the limiter harness: *E_g*,
     the full flag and the retired charges as they stood at the end of the
@@ -186,11 +219,12 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     decided before the decision, in the unpaused classes at and above the
     head's class. A decision within six cycles of a change of the pause mask
     is not checked.
-  - Return pass. While a group has a parked entry in an unpaused class
-    whose *E_p* − ``now`` is at most *R*, a pass of the group starts at least
-    once every ``PASS_BOUND`` (12) cycles. The cycles in which its timer is
-    due and not yet released count, up to the ``TIMER_BOUND`` (2) of the
-    cut wheel.
+  - Return pass. The bound of the limiter harness, with the same counted
+    cycles. A refusal of the admission FIFO's offer counts as a refusal of
+    the port.
+
+  The parameter ``EVENTS`` turns the bounces and commits on. Every task
+  but ``pass`` sets it.
 
 The group harness is built with ``CBTM_FORMAL`` and ``CBTM_FORMAL_GROUP``,
 which gives the formal size two classes instead of four. ``now`` steps by
@@ -380,31 +414,35 @@ All results were measured by ``make formal``.
      - abc bmc3
      - 16 cycles
      - pass, not reached (below)
-   * - A group within *R* with parked entries starts a pass every 12 cycles
+   * - A group within *R* with parked entries starts a pass within
+       9 + 2 · *n* counted cycles
      - cbtm_group
      - CBTM_FORMAL, two classes, tasks bmc and enabled
      - abc bmc3
      - 16 cycles
      - pass, not reached (below)
-   * - Each parked queue is removed once, from the head of its own list,
-       and leaves the return FIFO with its group, class and charge
+   * - Each parked queue is parked once, pushed exactly when it bounced,
+       removed once from the head of its own list, and leaves the return
+       FIFO with its group, class and charge, with bounces and commits
      - cbtm_group_return with its lists, charge banks and timers
      - CBTM_FORMAL, two classes, task group_return lists
      - abc bmc3
-     - 19 cycles
+     - 18 cycles
      - pass
    * - No return send, of a pass or of a walk step, with *E_p* − ``now``
-       beyond *R*
+       beyond *R*, with bounces and commits
      - cbtm_group_return with its lists, charge banks and timers
      - CBTM_FORMAL, two classes, task group_return proj
      - abc bmc3
-     - 16 cycles
+     - 14 cycles
      - pass
-   * - A group within *R* with parked entries starts a pass every 12 cycles
+   * - A group within *R* with parked entries starts a pass within
+       9 + 2 · *n* counted cycles, any port and timer wheel
      - cbtm_group_return with its lists, charge banks and timers
-     - CBTM_FORMAL, two classes, task group_return pass
+     - CBTM_FORMAL, two classes, tasks group_return pass (no bounces or
+       commits) and pass_events
      - abc bmc3
-     - 22 cycles
+     - 19 and 17 cycles
      - pass
 
 The descriptor store proof is bounded. Its properties run as two tasks of
@@ -493,18 +531,22 @@ cycle 10, after the init sweep (to cycle 3) and the seven cycles of a commit
 switch. So ``bmc`` checks the charge and list rules on parking, pushes,
 bounces and the zero charges of the fast path, and ``enabled`` adds charged
 sends and their departures, the projection of admission sends, and the
-first removal and return send in the last cycle. The return-pass bound of 12
-cycles cannot be exceeded within 16 cycles in either task, so it is not
-proved. The group timer wheel is cut, so the proofs hold for any wheel that
-keeps the release rule above. No property failed.
+first removal and return send in the last cycle. A wait of four cycles is
+first reached in cycle 15 of ``enabled``, so the return-pass bound is not
+reached. The group timer wheel is cut, so the proofs hold for any wheel
+that keeps the release rule above. No property failed.
 
-The return-side proofs are bounded at 19 cycles (``lists``), 16 cycles
-(``proj``) and 22 cycles (``pass``), with reset in cycle 0 and the init
-sweep in cycles 1 and 2. Without the admission pipeline an entry parks in
-cycle 3, so the bound reaches far more of the return side than the limiter
-harness does. Each step costs two to three times the one before, and step
-15 of ``proj`` alone took about five minutes on the loaded machine, so 16
-cycles is the deepest ``proj`` that fits the time limit. A comparison of
+The return-side proofs are bounded at 18 cycles (``lists``), 14 cycles
+(``proj``), 19 cycles (``pass``) and 17 cycles (``pass_events``), with
+reset in cycle 0 and the init sweep in cycles 1 and 2. Without the
+admission pipeline an entry parks in cycle 3, so the bound reaches far more
+of the return side than the limiter harness does. Each step costs two to
+three times the one before. With bounces and commits, step 14 of ``proj``
+ran for more than eight minutes at a load average of about 30 without
+finishing, and step 19 of ``pass_events`` the same, so these depths are
+the deepest that meet the 900-second time-out on a loaded machine. The
+``proj`` and ``pass`` depths were 16 and 22 cycles before bounces,
+commits and a free port and wheel were added. A comparison of
 the return reader's charge sums with the harness was tried in the same
 harness and left out, because step 9 alone took a minute. What
 the bound reaches was measured by one-off runs with the properties off and
@@ -528,13 +570,19 @@ the negation of one event asserted (not part of the target):
 
 So ``proj`` checks the projection of passes started by admission,
 departure, pause and repeated requests and of their walk steps, but not of
-a pass that a timer started, which ``pass`` reaches. With ``PASS_BOUND``
-set to 6 the return-pass property fails at step 14, and with 9 it held
-up to step 19, where the trial run was stopped. A pass of a group cannot
-start while the group is in the pipeline, while one of its heads waits in
-the return FIFO or while admission holds a charged send of it, so the wait
-is made of a pass of the group, the port's refusals, the timer's release
-and the turn of the other group.
+a pass that a timer started, which ``pass`` reaches. These cycles were
+measured on the harness before bounces and commits were added.
+
+A pass of a group cannot start while the group is in the pipeline, while
+one of its heads waits in the return FIFO, while admission holds a charged
+send of it, or while it is locked by a bounce, so the wait is made of a
+pass of the group, the port, the timer's release, bounces and the passes of
+other groups. The bound leaves out the cycles that the port, the wheel and
+bounces decide, and gives every pass of another group two cycles (its take
+and a head it may place ahead). In trial runs of ``pass`` (one-off, not
+part of the target), ``PASS_BASE`` 6 failed at step 12, and 9 held to
+step 22 with a free port and wheel, and to step 18 with bounces and
+commits. ``PASS_PER_PASS`` was not varied.
 
 Concurrent forms
 ----------------
@@ -554,18 +602,19 @@ concurrent form yet.
 
 For the group limiter, ``cbtm_group_checker`` holds the four properties
 as concurrent SVA with its own charge sums and queue shadow, fed from the
-limiter's ports and its send, retire, park and return events. Two things
-differ from the harness. The charges retired by departures are taken from
-the update port, because the checker does not follow a pick through
-dispatch, and early ops are left to the projection check of
-``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
-cycles, because every group can wait its turn in the round-robin with a full
-return FIFO, and cycles in which the group's timer is due but still in the
-wheel are not counted. It is not the proved bound of 12 cycles, which holds
-for two groups with a port that refuses a head at most twice in a row and a
-timer released within two cycles of coming due, none of which the checker
-can assume in a top-level test. The checker runs in the ``group`` unit bench and in
-every top-level test. As a one-off by hand, a copy of the sources whose
+limiter's ports and its send, retire, park and return events. Its return
+pass bound is 2 · ``NUM_GROUPS`` + 64 cycles, not counting the cycles in
+which the group's timer is due and still in the wheel, because the tests
+``group`` and ``top_park_s5`` exceed the bound of the harnesses
+(``doc/known_issues.rst``). Two things differ from the harness. The charges retired by
+departures are taken from the update port, because the checker does not
+follow a pick through dispatch, and early ops are left to the projection
+check of ``cbtm_group_admit_checker``. The update port carries no queue, so
+the checker counts every entry in a heap or in dispatch by its group, class
+and charge, from its insert to its departure or return, and a departure must
+retire a charge that one of these entries carries. A departure that retires
+the charge of another entry of the same group and class with the same charge
+is not caught. The checker runs in the ``group`` unit bench and in every top-level test. As a one-off by hand, a copy of the sources whose
 return side sends a head with the charge stored at admission instead of the
 one added at its send, a deliberate test bug, was run in the ``group``
 bench, and the checker stopped it at simulation time 19,901 on the new
@@ -700,7 +749,8 @@ Not covered
   alone.
 - The group proofs are bounded at 16 cycles. A list removal and a return send
   are reached only in the last cycle of ``enabled``, and by reasoning no
-  timer can fire there. The group harness does not drive the early lane,
+  timer can fire there, so the return-pass bound is not reached there.
+  The group harness does not drive the early lane,
   holds *R* fixed, assumes that a departure never moves *E_g* back while it
   is ahead of ``now``, and does not check a decision within six cycles of a
   change of the pause mask.
@@ -712,8 +762,12 @@ Not covered
   empty or a later park asks instead. With the request of a departure
   removed, the request that a departure keeps for eight cycles still asks
   one cycle later.
-- The return-side proofs take admission, departures and the port as free
-  inputs with the rules above, so they hold only as far as those units keep
-  them. They run without commits, bounces, drains and disabled groups, with
-  one contract, and ``proj`` does not reach the decision of a pass that a
-  timer started. The return reader's charge sums are not compared.
+- The return-side proofs take admission, departures, bounces, commits and
+  the port as free inputs with the rules above, so they hold only as far as
+  those units keep them. Commits switch between disabled and enabled at one
+  rate, so a head's charge changes at its send only for an entry that
+  bounced while its group was disabled. Whether the bounds reach a drain, a
+  recharged head or the decision of a pass that a timer started was not
+  measured. The return reader's charge sums are not compared.
+- The return-pass bound is proved for two groups, so *n* stays small, and
+  ``PASS_PER_PASS`` is chosen by reasoning, not by a failing trial.

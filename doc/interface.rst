@@ -520,6 +520,16 @@ nonconforming.
   in the cycle of its decision, or when a commit of its group is applied
   while the entry is being admitted. A return pass then sends it a few
   cycles later.
+- While an enabled group without a pending commit has a parked entry in an
+  unpaused class with *E_p* ≤ ``now`` + *R*, a return pass of the group
+  starts within 9 + 2 · *n* counted cycles, where *n* is the number of passes
+  of other groups that the return pipeline takes in that time. A pass starts
+  when the return pipeline takes its group. A cycle is not counted when the
+  scheduler port refuses its offer, or takes another entry while a returned
+  head waits, when the group's timer has come due (its wheel slot ends within
+  ``now`` + *R*) and is still in the timer wheel, or when a bounce of the
+  group is on its way to its parked list. The bound is proved at the formal
+  size (``make formal-group_return``, tasks ``pass`` and ``pass_events``).
 - Group timers run on a wheel of their own, so group-limited traffic costs one
   queue-wheel drain per packet.
 - Parked entries of a paused class stay parked. A pause of one class, or a

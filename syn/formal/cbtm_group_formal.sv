@@ -4,7 +4,8 @@ module cbtm_group_formal
 #(
     parameter bit [3:0] CHECK = 4'b1111,  // charges, list order, projection, return pass
     parameter bit ENABLED = 1'b0,  // groups start enabled at 20.25 ticks per byte
-    parameter int PASS_BOUND = 12,  // cycles from a group coming within R to a return pass
+    parameter int PASS_BASE = 9,  // counted cycles from a group coming within R to a return pass
+    parameter int PASS_PER_PASS = 2,  // added for every pass of another group in that time
     parameter int TIMER_BOUND = 2  // cycles from a timer's slot end within R to its release
 ) (
     input logic                   clk,
@@ -48,7 +49,7 @@ module cbtm_group_formal
   localparam int STAMP_W = 4;
   localparam int LIST_W = GROUP_W + CLASS_W;
   localparam int NUM_LISTS = NUM_GROUPS * NUM_CLASSES;
-  localparam int WAIT_W = $clog2(PASS_BOUND + 2);
+  localparam int WAIT_W = 6;
   localparam int TIMER_W = $clog2(TIMER_BOUND + 2);
   localparam int POINT_W = TIME_W - WHEEL_SLOT_SHIFT;
 
@@ -869,9 +870,18 @@ module cbtm_group_formal
   // PROPERTY 4: RETURN PASS
   // While an enabled group without a pending commit has a parked entry in an
   // unpaused class whose projection lies within R, a return pass of the
-  // group starts at least once every PASS_BOUND cycles.
-  logic [WAIT_W-1:0] pass_wait[NUM_GROUPS];
+  // group starts within PASS_BASE counted cycles plus PASS_PER_PASS for
+  // every pass of another group taken in that time. A cycle is not counted
+  // when the port refuses its offer or a returned head waits while the port
+  // takes another entry, when the group's timer has come due and is still
+  // in the wheel, or when a bounce of the group is on its way to its list.
+  logic [WAIT_W-1:0]     pass_wait  [NUM_GROUPS];
+  logic [WAIT_W-1:0]     pass_others[NUM_GROUPS];
   logic [NUM_GROUPS-1:0] openable;
+  logic                  port_idle;
+
+  assign port_idle = (to_sched.valid && !to_sched.ready)
+      || (u_dut.head_valid && !u_dut.head_ready);
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -889,14 +899,21 @@ module cbtm_group_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        pass_wait[g] <= '0;
+        pass_wait[g]   <= '0;
+        pass_others[g] <= '0;
       end
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!openable[g] || (u_dut.u_return.take && u_dut.u_return.take_group == group_t'(g))) begin
-          pass_wait[g] <= '0;
-        end else if (pass_wait[g] != '1) begin
-          pass_wait[g] <= pass_wait[g] + 1'b1;
+          pass_wait[g]   <= '0;
+          pass_others[g] <= '0;
+        end else begin
+          if (!port_idle && !timer_due[g] && !u_dut.locked[g] && pass_wait[g] != '1) begin
+            pass_wait[g] <= pass_wait[g] + 1'b1;
+          end
+          if (u_dut.u_return.take && pass_others[g] != '1) begin
+            pass_others[g] <= pass_others[g] + 1'b1;
+          end
         end
       end
     end
@@ -905,7 +922,8 @@ module cbtm_group_formal
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_pass
     always_comb begin
       if (CHECK[3] && rst_n) begin
-        ap_pass_started : assert (pass_wait[g] <= WAIT_W'(PASS_BOUND));
+        ap_pass_started : assert (32'(pass_wait[g])
+            <= PASS_BASE + PASS_PER_PASS * 32'(pass_others[g]));
       end
     end
   end

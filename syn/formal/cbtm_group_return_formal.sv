@@ -3,9 +3,11 @@ module cbtm_group_return_formal
   import cbtm_pkg::*;
 #(
     parameter bit [2:0] CHECK = 3'b111,  // lists, projection, return pass
-    parameter int PASS_BOUND = 12,  // cycles from a group coming within R to a return pass
-    parameter int TIMER_BOUND = 2,  // cycles from a timer's slot end within R to its release
-    parameter int PORT_GAP = 2  // cycles the port may refuse an offered head in a row
+    parameter bit EVENTS = 1'b1,  // bounces and commits occur
+    parameter int PASS_BASE = 9,  // counted cycles from a group coming within R to a return pass
+    parameter int PASS_PER_PASS = 2,  // added for every pass of another group in that time
+    parameter int TIMER_BOUND = 2,  // cycles from a timer's slot end within R to its release, 0 for any
+    parameter int PORT_GAP = 2  // cycles the port may refuse an offered head in a row, 0 for any
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -20,6 +22,15 @@ module cbtm_group_return_formal
     input logic                   depart_in,
     input queue_t                 depart_queue,
     input logic             [1:0] depart_far,     // new E_g from now
+    input logic                   bounce_in,
+    input queue_t                 bounce_queue,
+    input logic                   commit_in,
+    input group_t                 commit_group,
+    input logic                   commit_enable,
+    input logic                   apply_in,
+    input group_t                 apply_group,
+    input logic             [1:0] apply_far,      // new E_g from now
+    input logic                   apply_full,
     input logic                   port_ready,
     input logic [NUM_CLASSES-1:0] paused
 );
@@ -33,7 +44,7 @@ module cbtm_group_return_formal
   localparam int STAMP_W = 4;
   localparam int LIST_W = GROUP_W + CLASS_W;
   localparam int NUM_LISTS = NUM_GROUPS * NUM_CLASSES;
-  localparam int WAIT_W = $clog2(PASS_BOUND + 2);
+  localparam int WAIT_W = 6;
   localparam int TIMER_W = $clog2(TIMER_BOUND + 2);
   localparam int GAP_W = $clog2(PORT_GAP + 2);
   localparam int POINT_W = TIME_W - WHEEL_SLOT_SHIFT;
@@ -50,7 +61,8 @@ module cbtm_group_return_formal
     Q_QUEUED,   // sent by admission, in its output FIFO
     Q_PARKED,
     Q_RETURN,   // removed from its list, in stage 6 or the return FIFO
-    Q_HEAP      // charged, waiting for its departure
+    Q_HEAP,     // in a heap with its charge, waiting for its departure or a bounce
+    Q_BOUNCE    // bounced, between its retire and its push
   } queue_state_e;
 
   function automatic len_t wire_of(logic [1:0] sel);
@@ -125,8 +137,8 @@ module cbtm_group_return_formal
 
   // UNITS
   // Return pipeline, parked lists, the three charge banks and the timers.
-  // Every group is enabled under one contract, and no commit or bounce
-  // occurs, so pending and locked stay low.
+  // Every group starts enabled, and commits switch it between disabled and
+  // enabled under one contract.
   logic [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty;
   logic [NUM_GROUPS-1:0]                  armed;
   logic [NUM_GROUPS-1:0]                  in_return;
@@ -178,6 +190,21 @@ module cbtm_group_return_formal
   logic                                   request_valid;
   group_t                                 request_group;
   logic                                   admit_pop;
+  logic                                   op_push;
+
+  // Bounces and commits, driven below
+  logic                                   bounce;
+  group_t                                 bounce_group;
+  class_t                                 bounce_class;
+  charge_t                                bounce_charge;
+  logic                                   retire;
+  group_t                                 retire_group;
+  class_t                                 retire_class;
+  charge_t                                retire_charge;
+  logic [NUM_GROUPS-1:0]                  enabled;
+  logic [NUM_GROUPS-1:0]                  pending;
+  logic [NUM_GROUPS-1:0]                  locked;
+  logic                                   apply;
 
   // Departures, driven below
   logic                                   depart;
@@ -200,15 +227,15 @@ module cbtm_group_return_formal
       .depart_valid       (depart),
       .depart_group       (depart_group),
       .depart_eligible    (depart_eligible),
-      .applied_valid      (1'b0),
-      .applied_group      ('0),
+      .applied_valid      (apply),
+      .applied_group      (apply_group),
       .admit_request_valid(request_valid),
       .admit_request_group(request_group),
-      .retire_valid       (1'b0),
-      .retire_group       ('0),
-      .enabled            ('1),
-      .pending            ('0),
-      .locked             ('0),
+      .retire_valid       (bounce),
+      .retire_group       (bounce_group),
+      .enabled            (enabled),
+      .pending            (pending),
+      .locked             (locked),
       .armed              (armed),
       .nonempty           (nonempty),
       .in_return          (in_return),
@@ -259,7 +286,7 @@ module cbtm_group_return_formal
       .admit_read_valid (op_read),
       .admit_read_list  (op_read_list),
       .admit_op_valid   (op_valid),
-      .admit_op_push    (1'b0),
+      .admit_op_push    (op_push),
       .admit_op_queue   (op_queue),
       .admit_op_item    (op_item),
       .return_read_valid(list_read_valid),
@@ -318,10 +345,10 @@ module cbtm_group_return_formal
       .rst_n       (rst_n),
       .init_valid  (!init_done),
       .init_group  (init_group),
-      .add_valid   (depart),
-      .add_group   (depart_group),
-      .add_class   (depart_class),
-      .add_charge  (depart_charge),
+      .add_valid   (retire),
+      .add_group   (retire_group),
+      .add_class   (retire_class),
+      .add_charge  (retire_charge),
       .first_valid (1'b0),
       .first_group ('0),
       .first_sum   (unused_retired),
@@ -347,10 +374,11 @@ module cbtm_group_return_formal
 
   // GROUP STATE
   // E_g and the full flag as the state RAM holds them. The init sweep
-  // writes a full group, and a departure writes its E_g and clears full.
+  // writes a full group, and a departure or a commit switch writes its E_g.
   // A read shows the state at the end of the cycle before it.
   time_t                 eg_state  [NUM_GROUPS];
   logic  [NUM_GROUPS-1:0] full_state;
+  time_t                 apply_eligible;
 
   always_ff @(posedge clk) begin
     if (!init_done) begin
@@ -359,6 +387,9 @@ module cbtm_group_return_formal
     end else if (depart) begin
       eg_state[depart_group]   <= depart_eligible;
       full_state[depart_group] <= 1'b0;
+    end else if (apply) begin
+      eg_state[apply_group]   <= apply_eligible;
+      full_state[apply_group] <= apply_full;
     end
   end
 
@@ -376,41 +407,126 @@ module cbtm_group_return_formal
   logic         [1:0]   q_wire   [NUM_QUEUES];
   logic                 q_park   [NUM_QUEUES];
   logic                 q_asks   [NUM_QUEUES];
+  charge_t              q_charge [NUM_QUEUES];  // carried in its heap or parked list
+  charge_t              q_return [NUM_QUEUES];  // due when it leaves the return FIFO
+
+  // COMMITS
+  // A commit is recorded in any cycle after the init sweep and replaces an
+  // earlier one of its group. It is switched while the group is not in the
+  // return pipeline and in a cycle without a departure of the group, and
+  // the switch writes E_g, never behind an E_g that is still ahead.
+  logic [NUM_GROUPS-1:0] target;
+
+  assign apply = EVENTS && rst_n && init_done && apply_in && pending[apply_group] && !in_return[apply_group]
+      && !(depart && depart_group == apply_group);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enabled <= '1;
+      pending <= '0;
+    end else begin
+      if (apply) begin
+        enabled[apply_group] <= target[apply_group];
+        pending[apply_group] <= 1'b0;
+      end
+      if (EVENTS && init_done && commit_in && !(apply && apply_group == commit_group)) begin
+        pending[commit_group] <= 1'b1;
+        target[commit_group]  <= commit_enable;
+      end
+    end
+  end
+
+  always_comb begin
+    case (apply_far)
+      2'd0: apply_eligible = now - 2 * STEP;
+      2'd1: apply_eligible = now + STEP;
+      2'd2: apply_eligible = now + LEAD + STEP;
+      default: apply_eligible = now + 3 * LEAD;
+    endcase
+  end
+
+  always_comb begin
+    if (apply && !full_state[apply_group]
+        && (eg_state[apply_group] - now) < AHEAD_WINDOW) begin
+      assume ((apply_eligible - eg_state[apply_group]) < AHEAD_WINDOW);
+    end
+  end
 
   // ADMISSION
   // An admission reads its list in one cycle and decides two cycles later,
-  // as stages 3 and 5 do. It sends only after the init sweep, while the
-  // group is not busy on the return side and the list is empty, and it may
-  // park for any reason, from the first cycle after reset on. A
-  // park asks for a pass unless the group has a timer armed, where it may
-  // or may not ask, since that depends on its projection.
-  logic   start;
-  logic   [2:1] op_stage;
-  queue_t op_stage_queue[2:1];
-  logic   decide_send;
-  group_t op_group;
-  class_t op_class;
+  // as stages 3 and 5 do. A new entry of an enabled group is sent only after
+  // the init sweep, while the group is not busy on the return side, has no
+  // pending commit and was not switched since the read, and the list is
+  // empty. It may park for any reason, from the first cycle after reset on.
+  // An entry of a disabled group goes to its heap with no charge unless a
+  // commit is pending or was switched since the read. A park asks for a
+  // pass unless the group has a timer armed, where it may or may not ask,
+  // since that depends on its projection, or a commit is pending.
+  //
+  // A bounce takes the same pipeline as a push to the head of its list. It
+  // is taken when its group is not in the return pipeline and in a cycle
+  // without a departure, and it retires its charge at once and locks its
+  // group until the push.
+  logic           start;
+  logic   [2:1]   op_stage;
+  queue_t         op_stage_queue[2:1];
+  logic   [2:1]   op_bounce;
+  logic   [2:1]   op_switched;
+  logic           decide_send;
+  logic           decide_free;
+  group_t         op_group;
+  class_t         op_class;
+  queue_t         op_start_queue;
+  group_t         op_start_group;
 
-  assign start = rst_n && admit_in && state[admit_queue] == Q_IDLE;
-  assign op_read = start;
-  assign op_read_list = {admit_group, admit_class};
+  assign bounce = EVENTS && rst_n && init_done && bounce_in && state[bounce_queue] == Q_HEAP
+      && !in_return[q_group[bounce_queue]] && !depart_in;
+  assign bounce_group = q_group[bounce_queue];
+  assign bounce_class = q_class[bounce_queue];
+  assign bounce_charge = q_charge[bounce_queue];
+
+  assign start = rst_n && admit_in && !bounce && state[admit_queue] == Q_IDLE;
+  assign op_start_queue = bounce ? bounce_queue : admit_queue;
+  assign op_start_group = bounce ? bounce_group : admit_group;
+  assign op_read = start || bounce;
+  assign op_read_list = bounce ? {bounce_group, bounce_class} : {admit_group, admit_class};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       op_stage <= '0;
     end else begin
-      op_stage <= {op_stage[1], start};
+      op_stage <= {op_stage[1], op_read};
     end
-    op_stage_queue[1] <= admit_queue;
+    op_stage_queue[1] <= op_start_queue;
     op_stage_queue[2] <= op_stage_queue[1];
+    op_bounce[1]      <= bounce;
+    op_bounce[2]      <= op_bounce[1];
+    op_switched[1]    <= apply && apply_group == op_start_group;
+    op_switched[2]    <= op_switched[1] || (apply && apply_group == q_group[op_stage_queue[1]]);
+  end
+
+  always_comb begin
+    locked = '0;
+    if (bounce) begin
+      locked[bounce_group] = 1'b1;
+    end
+    for (int s = 1; s <= 2; s++) begin
+      if (op_stage[s] && op_bounce[s]) begin
+        locked[q_group[op_stage_queue[s]]] = 1'b1;
+      end
+    end
   end
 
   assign op_queue = op_stage_queue[2];
   assign op_group = q_group[op_queue];
   assign op_class = q_class[op_queue];
-  assign decide_send = op_stage[2] && init_done && !q_park[op_queue] && !busy[op_group]
+  assign op_push = op_bounce[2];
+  assign decide_send = op_stage[2] && !op_push && init_done && enabled[op_group]
+      && !pending[op_group] && !op_switched[2] && !q_park[op_queue] && !busy[op_group]
       && !nonempty[op_group][op_class];
-  assign op_valid = op_stage[2] && !decide_send;
+  assign decide_free = op_stage[2] && !op_push && init_done && !enabled[op_group]
+      && !pending[op_group] && !op_switched[2];
+  assign op_valid = op_stage[2] && !decide_send && !decide_free;
 
   always_comb begin
     op_item = '0;
@@ -418,14 +534,15 @@ module cbtm_group_return_formal
     op_item.entry.group = op_group;
     op_item.entry.cls = op_class;
     op_item.entry.wire_len = wire_of(q_wire[op_queue]);
-    op_item.charge = charge_of(q_wire[op_queue]);
+    op_item.charge = op_push ? q_charge[op_queue] : charge_of(q_wire[op_queue]);
   end
 
   assign send_valid = decide_send;
   assign send_group = op_group;
   assign send_class = op_class;
   assign send_charge = charge_of(q_wire[op_queue]);
-  assign request_valid = op_valid && (!armed[op_group] || q_asks[op_queue]);
+  assign request_valid = op_valid && !pending[op_group]
+      && (!armed[op_group] || (q_asks[op_queue] && !op_push));
   assign request_group = op_group;
 
   // The charged sends of admission leave its output FIFO in order. A free
@@ -477,19 +594,25 @@ module cbtm_group_return_formal
   end
 
   always_comb begin
-    if (out_valid && port_wait >= GAP_W'(PORT_GAP)) begin
+    if (PORT_GAP != 0 && out_valid && port_wait >= GAP_W'(PORT_GAP)) begin
       assume (port_ready);
     end
   end
 
   // DEPARTURES
-  // A charged entry in a heap departs at any time with a group state update
-  // that retires its charge. The new E_g never lies behind an E_g that is
-  // still ahead of now, because E_g only grows.
+  // An entry in a heap departs at any time with a group state update that
+  // retires the charge it carries. The new E_g never lies behind an E_g
+  // that is still ahead of now, because E_g only grows. The retire port
+  // takes a departure or a bounce.
   assign depart = depart_in && state[depart_queue] == Q_HEAP;
   assign depart_group = q_group[depart_queue];
   assign depart_class = q_class[depart_queue];
-  assign depart_charge = charge_of(q_wire[depart_queue]);
+  assign depart_charge = q_charge[depart_queue];
+
+  assign retire = depart || bounce;
+  assign retire_group = depart ? depart_group : bounce_group;
+  assign retire_class = depart ? depart_class : bounce_class;
+  assign retire_charge = depart ? depart_charge : bounce_charge;
 
   always_comb begin
     case (depart_far)
@@ -574,10 +697,10 @@ module cbtm_group_return_formal
       assume (timer_due[fire_group]);
     end
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (timer_wait[g] >= TIMER_W'(TIMER_BOUND)) begin
+      if (TIMER_BOUND != 0 && timer_wait[g] >= TIMER_W'(TIMER_BOUND)) begin
         assume (fire_valid && timer_wait[fire_group] >= TIMER_W'(TIMER_BOUND));
       end
-      if (timer_wait[g] > TIMER_W'(TIMER_BOUND)) begin
+      if (TIMER_BOUND != 0 && timer_wait[g] > TIMER_W'(TIMER_BOUND)) begin
         assume (fire_valid && fire_group == group_t'(g));
       end
     end
@@ -612,8 +735,14 @@ module cbtm_group_return_formal
       if (start) begin
         state[admit_queue] <= Q_ADMIT;
       end
+      if (bounce) begin
+        state[bounce_queue] <= Q_BOUNCE;
+      end
       if (send_valid) begin
         state[op_queue] <= Q_QUEUED;
+      end
+      if (decide_free) begin
+        state[op_queue] <= Q_HEAP;
       end
       if (op_valid) begin
         state[op_queue] <= Q_PARKED;
@@ -641,11 +770,24 @@ module cbtm_group_return_formal
       q_park[admit_queue]  <= admit_park;
       q_asks[admit_queue]  <= admit_asks;
     end
+    if (send_valid) begin
+      q_charge[op_queue] <= send_charge;
+    end
+    if (decide_free) begin
+      q_charge[op_queue] <= '0;
+    end
+    if (emit) begin
+      q_charge[emit_queue] <= out_data.charge;
+    end
+    if (unpark) begin
+      q_return[unpark_queue] <= enabled[q_group[unpark_queue]] ? charge_of(q_wire[unpark_queue])
+          : '0;
+    end
   end
 
   // CHARGE SHADOW
   // added: the charges of the send decisions, from the two broadcasts.
-  // retired: departures, with the charge the entry carried.
+  // retired: departures and bounces, with the charge the entry carried.
   owed_t added  [NUM_GROUPS][NUM_CLASSES];
   owed_t retired[NUM_GROUPS][NUM_CLASSES];
 
@@ -669,7 +811,7 @@ module cbtm_group_return_formal
               + hit(send_valid, send_group, send_class, group_t'(g), class_t'(c), send_charge)
               + hit(sent_valid, sent_group, sent_class, group_t'(g), class_t'(c), sent_charge);
           retired[g][c] <= retired[g][c]
-              + hit(depart, depart_group, depart_class, group_t'(g), class_t'(c), depart_charge);
+              + hit(retire, retire_group, retire_class, group_t'(g), class_t'(c), retire_charge);
         end
       end
     end
@@ -683,8 +825,8 @@ module cbtm_group_return_formal
 
   // LISTS
   // Each list is a run of stamps from its head to its tail. An append takes
-  // the tail stamp, and a removal must take the head of the list of its own
-  // group and class.
+  // the tail stamp, a push the stamp below the head, and a removal must take
+  // the head of the list of its own group and class.
   logic [NUM_QUEUES-1:0] parked;
   stamp_t                q_stamp   [NUM_QUEUES];
   stamp_t                head_stamp[NUM_LISTS];
@@ -702,7 +844,11 @@ module cbtm_group_return_formal
         parked[unpark_queue] <= 1'b0;
         head_stamp[unpark_list] <= head_stamp[unpark_list] + 1'b1;
       end
-      if (park) begin
+      if (park && op_push) begin
+        parked[park_queue] <= 1'b1;
+        head_stamp[park_list] <= head_stamp[park_list] - 1'b1;
+        q_stamp[park_queue] <= head_stamp[park_list] - 1'b1;
+      end else if (park) begin
         parked[park_queue] <= 1'b1;
         tail_stamp[park_list] <= tail_stamp[park_list] + 1'b1;
         q_stamp[park_queue] <= tail_stamp[park_list];
@@ -714,6 +860,8 @@ module cbtm_group_return_formal
     if (CHECK[0] && rst_n && park) begin
       ap_park_once : assert (!parked[park_queue]);
       ap_park_list : assert (park_list == {q_group[park_queue], q_class[park_queue]});
+      ap_park_push : assert (u_park.admit_op_push == (state[park_queue] == Q_BOUNCE));
+      ap_push_alone : assert (!(op_push && unpark && park_list == unpark_list));
     end
     if (CHECK[0] && rst_n && unpark) begin
       ap_unpark_parked : assert (parked[unpark_queue] && state[unpark_queue] == Q_PARKED);
@@ -724,7 +872,7 @@ module cbtm_group_return_formal
       ap_emit_returned : assert (state[emit_queue] == Q_RETURN
           && out_data.entry.group == q_group[emit_queue]
           && out_data.entry.cls == q_class[emit_queue]
-          && out_data.charge == charge_of(q_wire[emit_queue]));
+          && out_data.charge == q_return[emit_queue]);
     end
   end
 
@@ -791,7 +939,7 @@ module cbtm_group_return_formal
   group_t return_decide_group;
   class_t return_decide_class;
 
-  assign return_decide = u_return.send_5;
+  assign return_decide = u_return.send_5 && !u_return.pass_5.drain;
   assign return_decide_group = u_return.pass_5.group;
   assign return_decide_class = u_return.pass_5.cls;
 
@@ -804,16 +952,23 @@ module cbtm_group_return_formal
 
   // RETURN PASS
   // While a group has a parked entry in an unpaused class whose projection
-  // lies within R, a pass of the group starts at least once every
-  // PASS_BOUND cycles.
-  logic [WAIT_W-1:0] pass_wait[NUM_GROUPS];
+  // lies within R, a pass of the group starts within PASS_BASE counted
+  // cycles plus PASS_PER_PASS for every pass of another group taken in that
+  // time. A cycle is not counted when the port leaves an offered entry of
+  // either FIFO waiting, when the group's timer has come due and is still
+  // in the wheel, or when a bounce of the group is on its way to its list.
+  logic [WAIT_W-1:0]     pass_wait  [NUM_GROUPS];
+  logic [WAIT_W-1:0]     pass_others[NUM_GROUPS];
   logic [NUM_GROUPS-1:0] openable;
+  logic                  port_idle;
+
+  assign port_idle = (out_valid && !out_ready) || (queued_count != '0 && !admit_pop);
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       openable[g] = 1'b0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (head_stamp[g*NUM_CLASSES+c] != tail_stamp[g*NUM_CLASSES+c] && !paused[c]
+        if (enabled[g] && !pending[g] && head_stamp[g*NUM_CLASSES+c] != tail_stamp[g*NUM_CLASSES+c] && !paused[c]
             && projection(snapshot_of(group_t'(g), now), class_t'(c)) <= total_t'(LEAD)) begin
           openable[g] = 1'b1;
         end
@@ -824,14 +979,21 @@ module cbtm_group_return_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        pass_wait[g] <= '0;
+        pass_wait[g]   <= '0;
+        pass_others[g] <= '0;
       end
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
         if (!openable[g] || (u_return.take && u_return.take_group == group_t'(g))) begin
-          pass_wait[g] <= '0;
-        end else if (pass_wait[g] != '1) begin
-          pass_wait[g] <= pass_wait[g] + 1'b1;
+          pass_wait[g]   <= '0;
+          pass_others[g] <= '0;
+        end else begin
+          if (!port_idle && !timer_due[g] && !locked[g] && pass_wait[g] != '1) begin
+            pass_wait[g] <= pass_wait[g] + 1'b1;
+          end
+          if (u_return.take && pass_others[g] != '1) begin
+            pass_others[g] <= pass_others[g] + 1'b1;
+          end
         end
       end
     end
@@ -840,7 +1002,8 @@ module cbtm_group_return_formal
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_pass
     always_comb begin
       if (CHECK[2] && rst_n) begin
-        ap_pass_started : assert (pass_wait[g] <= WAIT_W'(PASS_BOUND));
+        ap_pass_started : assert (32'(pass_wait[g])
+            <= PASS_BASE + PASS_PER_PASS * 32'(pass_others[g]));
       end
     end
   end
