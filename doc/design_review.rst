@@ -634,6 +634,23 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``top_group_class_share`` runs without a checker error (it fired on
        the earlier RTL) and ``top_park_r2`` now passes (99.79 %, no model
        error)
+   * - L20
+     - A return pass of group 3 in the ``group`` bench (seed 1) sends two
+       class 1 heads and ends without room, with *E_g* ahead of ``now``. It
+       arms a timer set from the charges with the offset *E_p* − ``now``
+       taken at stage 1, and the timer unit adds that offset to the ``now``
+       of the arm, five cycles later. The group's projection is within *R*
+       while the timer is not yet due, and its next pass comes 10 counted
+       cycles after that against the bound of 9 of ``doc/interface.rst``
+       ("Group parking"). ``top_park_s5`` (seed 191) shows the same wait for
+       its group 3.
+     - medium
+     - Not fixed, because the return walk is being changed elsewhere. The
+       offset would have to be taken against the ``now`` of the arm, or
+       reduced by the cycles since the read.
+     - the group checker with the return-pass bound, which stops ``group``
+       and ``top_park_s5`` and is therefore not in the checker yet
+       (``doc/known_issues.rst``)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

@@ -54,8 +54,8 @@ minutes, and group_enabled, group_return_proj, group_return_pass and
 group_return_pass_events ran into the 900-second time-out, three of them
 while still building their models. Run again with a longer time-out at
 that load, group_return_pass_events passed in 256 seconds and
-group_return_proj in 578 seconds, and the times of group_enabled and
-group_return_pass are given below. A full ``make JOBS=2 formal`` has not
+group_return_proj in 578, group_return_pass in 602 and group_enabled in
+1,040 seconds, the last beyond its time-out. A full ``make JOBS=2 formal`` has not
 been timed since the change, and on a machine loaded this far it does not
 meet its time-outs.
 
@@ -602,24 +602,20 @@ concurrent form yet.
 
 For the group limiter, ``cbtm_group_checker`` holds the four properties
 as concurrent SVA with its own charge sums and queue shadow, fed from the
-limiter's ports and its send, retire, park and return events. Its return
-pass bound is 2 · ``NUM_GROUPS`` + 64 cycles, not counting the cycles in
-which the group's timer is due and still in the wheel, because the tests
-``group`` and ``top_park_s5`` exceed the bound of the harnesses
-(``doc/known_issues.rst``). Two things differ from the harness. The charges retired by
-departures are taken from the update port, because the checker does not
-follow a pick through dispatch, and early ops are left to the projection
-check of ``cbtm_group_admit_checker``. The update port carries no queue, so
-the checker counts every entry in a heap or in dispatch by its group, class
-and charge, from its insert to its departure or return, and a departure must
-retire a charge that one of these entries carries. A departure that retires
-the charge of another entry of the same group and class with the same charge
-is not caught. The checker runs in the ``group`` unit bench and in every top-level test. As a one-off by hand, a copy of the sources whose
-return side sends a head with the charge stored at admission instead of the
-one added at its send, a deliberate test bug, was run in the ``group``
-bench, and the checker stopped it at simulation time 19,901 on the new
-charge check (queue 103 sent with 150,000 ticks against less decided for
-its group and class).
+limiter's ports and its send, retire, park and return events. Three things
+differ from the harness. The charges retired by departures are taken from
+the update port, because the checker does not follow a pick through
+dispatch, and early ops are left to the projection check of
+``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
+cycles, not counting the cycles in which the group's timer is due and still
+in the wheel. It is not the bound of ``doc/interface.rst``, because
+``group`` and ``top_park_s5`` exceed that bound (``doc/known_issues.rst``).
+The checker runs in the ``group`` unit bench and in every top-level test.
+As a one-off by hand, a copy of the sources whose return side sends a head
+with the charge stored at admission instead of the one added at its send, a
+deliberate test bug, was run in the ``group`` bench, and the checker stopped
+it at simulation time 19,901 on the new charge check (queue 103 sent with
+150,000 ticks against less decided for its group and class).
 
 For the wheel, ``cbtm_wheel_checker`` already holds the one-entry rule, the
 release of a node that is in the wheel, and the early-release rules for the

@@ -551,14 +551,21 @@ Verification
   not caught within 20 cycles, and the payload check and progress bound have
   no concurrent form in the simulation checker.
 - The group limiter proofs reach a return send only in their last cycle.
-  The return-side proofs take admission, departures and the port as free
-  inputs, and run without commits, bounces or drains.
-- The return-pass bound is proved as 12 cycles for two groups with a port
-  that refuses at most twice in a row, while the group checker allows
-  2 · ``NUM_GROUPS`` + 64 cycles, so the two figures do not agree.
+  The return-side proofs take admission, departures, bounces, commits and
+  the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
+  (``doc/formal.rst``), so the drain of a list by a disabling commit is not
+  known to be reached.
+- A return pass arms a group timer with an offset from the ``now`` of its
+  read, which the timer unit adds to the ``now`` of the arm, so a timer set
+  from the charges fires four cycles, and one more per walk step, after its
+  group could send. ``group`` (seed 1, cycle 16,547) and ``top_park_s5``
+  then wait 10 counted cycles against the return-pass bound of 9, so the
+  group checker keeps its bound of 2 · ``NUM_GROUPS`` + 64 cycles.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
-  only when a class charge goes below zero.
+  only when a class charge goes below zero. A check against the charges of
+  the entries in the heaps fired in ``dispatch``, whose entries reach
+  dispatch without the limiter, so it is not in the checker.
 - ``run_chain`` checks the chain alone. The slot around it (which packet
   is stepped, restarts from the exact registers, two chains for the next two
   packets) is not built, and the bench keeps *S* and *E* within
