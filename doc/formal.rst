@@ -51,7 +51,7 @@ The group tasks in their present form were run by ``make formal-group
 formal-group_return`` beside builds of other work at a load average of
 about 35. There group_bmc and group_return_lists passed, in about 11 and 9
 minutes, and group_enabled, group_return_proj, group_return_pass and
-group_return_pass_events ran into the 900-second time-out, three of them
+group_return_pass_events ran into the 900-second time-out, two of them
 while still building their models. Run again with a longer time-out at
 that load, group_return_pass_events passed in 256 seconds and
 group_return_proj in 578, group_return_pass in 602 and group_enabled in
