@@ -59,11 +59,14 @@ Failing tests
        which the policer finds within its queues' contracts, and the group
        150.31 Gb/s, so class 1 gets the group's remainder. Whether the
        criterion should take the measured class 0 rate is not decided.
-   * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
-       ``top_group_util_1x200g``
+   * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
-       keep the link 37.43 % (four 50 Gb/s groups, peak 50 Gb/s), 86.02 %
-       (peak 200 Gb/s) and 80.63 % (one 200 Gb/s group) busy, against 99.5 %.
+       keep the link 37.43 % (four 50 Gb/s groups, peak 50 Gb/s) and 86.02 %
+       (peak 200 Gb/s) busy, against 99.5 %.
+   * - ``top_group_util_1x200g``
+     - One 200 Gb/s group of 64-byte frames keeps the link 80.63 % busy,
+       against 99.5 %, because its return walks send 21 heads in every 28
+       cycles (weaknesses below).
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -258,11 +261,13 @@ Design
   every group's room under *R*. Bouncing such a command reached 41.2 %, and
   sending it back to its heap 58.9 %. Neither was kept.
 - One group at the link rate with 64 queues of 64-byte frames delivers
-  80.7 % (reproduction). A return walk keeps the room of its read and stops
-  after about 21 heads, and the next pass sends about eight cycles later,
-  with the heaps empty. A walk that counted time and its group's departures
-  reached 93.6 % (98.27 % in ``top_park_r2``) but drew model EDD and
-  priority errors in ``top_park_r2``, so it was not kept.
+  80.63 % (``top_group_util_1x200g``). Each return walk is decided on the
+  room of its pass read (21 heads of 5,376 ticks), and the group's next pass
+  sends 8 cycles after the walk's last head. A walk that re-reads its group
+  state after every step reached 100 % in a trial build, but it lowered
+  ``top_park_classes`` to 89.57 % of the group rate, drew model EDD errors
+  in ``top_group_commit_traffic``, and the group checker judges every step
+  on the read of its pass.
 - A group timer set from the charges (*E_g* within *R* of ``now`` and
   charges of at most *R*) cannot be moved. A departure or bounce retire that
   brings the projection forward without bringing it within *R* leaves the
