@@ -11,6 +11,9 @@ module cbtm_dispatch_stamp
     input time_t wire_ahead,  // end of the last departure, kept no earlier than now
     input logic load_after,  // the next command loads if the presented one departs
     input logic load_idle,   // the next command loads with no departure
+    input logic take,  // a new next command is taken
+    input group_t take_group,
+    input logic take_enable,
 
     // Next command, times relative to now
     input group_t  next_group,
@@ -179,18 +182,41 @@ module cbtm_dispatch_stamp
   spoint_t dep_2_s_abs;
   time_t   dep_2_e_abs;
 
+  logic    chain_match;
   logic    hit_1;
   logic    hit_2;
   time_t   group_eligible;
   spoint_t group_s_point;
   logic    group_full;
 
-  assign chain = cur.enable && next_enable && (next_group == cur.group);
+  assign chain_match = cur.enable && next_enable && (next_group == cur.group);
   assign hit_1 = dep_1_valid && (next_group == dep_1_group);
   assign hit_2 = dep_2_valid && (next_group == dep_2_group);
   assign group_eligible = hit_1 ? dep_1_e : (hit_2 ? dep_2_e : next_group_eligible);
   assign group_s_point = hit_1 ? dep_1_s : (hit_2 ? dep_2_s : next_s_point);
   assign group_full = !hit_1 && !hit_2 && next_full;
+
+  // GROUP MATCH OF THE LOAD DECISIONS
+  // The match above selects some 400 bits of the departure outcome, so abc
+  // buffers it as a long chain. The bounce and load decisions take a
+  // registered copy instead, formed from the commands that move into the
+  // next and presented places.
+  logic load;
+  logic chain_taken;
+
+  assign load = handshake ? load_after : load_idle;
+  assign chain_taken = take_enable && (load ? next_enable && (next_group == take_group)
+      : cur.enable && (cur.group == take_group));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain <= 1'b0;
+    end else if (take) begin
+      chain <= chain_taken;
+    end else if (load) begin
+      chain <= next_enable;
+    end
+  end
 
   // LOAD CHECK
   // Each stored offset is compared on its own and the results are selected,
@@ -244,12 +270,12 @@ module cbtm_dispatch_stamp
     // 64 ticks per byte. Outside a chain one cycle from now stays a
     // candidate, because a wire end at the far edge of the window counts as
     // behind and must lose to it.
-    candidate[AFTER][0] = chain ? peak_end : wire_end;
+    candidate[AFTER][0] = chain_match ? peak_end : wire_end;
     candidate_valid[AFTER][0] = 1'b1;
-    candidate[AFTER][1] = chain ? tail_ceil : group_eligible;
-    candidate_valid[AFTER][1] = chain || (next_enable && !group_full);
-    candidate[AFTER][2] = chain ? cur.s_sum_ceil : STEP;
-    candidate_valid[AFTER][2] = !chain || !cur.full;
+    candidate[AFTER][1] = chain_match ? tail_ceil : group_eligible;
+    candidate_valid[AFTER][1] = chain_match || (next_enable && !group_full);
+    candidate[AFTER][2] = chain_match ? cur.s_sum_ceil : STEP;
+    candidate_valid[AFTER][2] = !chain_match || !cur.full;
     candidate[AFTER][3] = next_q_chain ? cur.q_s_sum_ceil : next_eligible;
     candidate_valid[AFTER][3] = !next_q_chain || !cur.q_full;
     candidate[AFTER][4] = q_front_dep;
@@ -387,7 +413,7 @@ module cbtm_dispatch_stamp
         q_front_end_chain |= candidate[AFTER][i] + q_front_chain - STEP;
       end
     end
-    if (chain) begin
+    if (chain_match) begin
       loaded[AFTER].full       = 1'b0;
       loaded[AFTER].s_sum      = chain_s_sum;
       loaded[AFTER].s_sum_ceil = chain_s_up;

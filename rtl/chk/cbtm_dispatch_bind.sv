@@ -32,7 +32,10 @@ bind cbtm_dispatch cbtm_dispatch_checker u_dispatch_checker (
     .pop_valid     (pop.req_valid),
     .return_valid  (returned.valid),
     .return_ready  (returned.ready),
-    .return_data   (returned.data)
+    .return_data   (returned.data),
+    .next_valid    (next_valid),
+    .chain         (u_stamp.chain),
+    .chain_match   (u_stamp.chain_match)
 );
 
 bind cbtm_dispatch cbtm_handshake_checker #(

@@ -34,7 +34,10 @@ module cbtm_dispatch_checker
     input logic                           pop_valid,
     input logic                           return_valid,
     input logic                           return_ready,
-    input return_t                        return_data
+    input return_t                        return_data,
+    input logic                           next_valid,
+    input logic                           chain,            // registered copy of chain_match
+    input logic                           chain_match
 );
 
   localparam int CUTOFF = 16;
@@ -328,5 +331,9 @@ module cbtm_dispatch_checker
   // POP ORDER
   assert property (@(posedge clk) disable iff (!rst_n) pop_compare |-> pop_queue == entry_queue)
   else $error("pop response does not belong to the next command");
+
+  // GROUP MATCH COPY
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> chain == chain_match)
+  else $error("registered group match differs from the group compare");
 
 endmodule
