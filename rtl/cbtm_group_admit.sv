@@ -534,7 +534,10 @@ module cbtm_group_admit
   // because a pick of its group in the same cycle cuts it. The written E_g
   // of a departure arrives late too, so its subtract selects the upper half
   // by the borrow of the lower half instead of rippling through all 48 bits.
+  // That select is an AND-OR, because Yosys turns a plain mux of the two
+  // upper differences back into one subtract with the borrow as carry in.
   localparam int LOW_W = TIME_W / 2;
+  localparam int HIGH_W = TIME_W - LOW_W;
 
   function automatic time_t written_base(time_t eligible, logic full, time_t reference);
     logic [LOW_W:0]        low;  // with the borrow on top
@@ -544,7 +547,9 @@ module cbtm_group_admit
     low = {1'b0, eligible[LOW_W-1:0]} - {1'b0, reference[LOW_W-1:0]};
     high = eligible[TIME_W-1:LOW_W] - reference[TIME_W-1:LOW_W];
     high_borrow = eligible[TIME_W-1:LOW_W] + ~reference[TIME_W-1:LOW_W];
-    offset = {low[LOW_W] ? high_borrow : high, low[LOW_W-1:0]};
+    offset = {
+      ({HIGH_W{low[LOW_W]}} & high_borrow) | ({HIGH_W{!low[LOW_W]}} & high), low[LOW_W-1:0]
+    };
     return (full || offset >= AHEAD_WINDOW) ? '0 : offset;
   endfunction
 
