@@ -747,7 +747,11 @@ the same group, the bounce waits for its departure, so that the return
 carries the exact *E_g*. A command that would be loaded behind a departure
 of its own group is checked against the terms of the new *E_g* (peak end,
 bucket tail, *S_g* + *w* · *I_s*), and one that fails is held for a cycle and
-bounces from the written-back state.
+bounces from the written-back state. The bounce and load decisions take a
+registered flag of whether the next and presented commands share a group,
+formed as either command moves, because the compare itself selects some
+400 bits of the stamp's departure outcome and comes out of a long buffer
+tree.
 
 Every departure, of an enabled group or not, is reported to the group
 limiter two cycles after its handshake (``upd_valid``), with the class and

@@ -634,6 +634,21 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``top_group_class_share`` runs without a checker error (it fired on
        the earlier RTL) and ``top_park_r2`` now passes (99.79 %, no model
        error)
+   * - L20
+     - The reduced build fails timing by -105.2 ps at 4 bits of the wire
+       unit's ``pending`` (``25029d8``). The match of the next command's
+       group with the presented one's selects the stamp's departure outcome
+       and also feeds the bounce, whose cancel reaches the wire account.
+       Since the run packet's terms joined the stamp (``e208cfc``), abc
+       drives 385 loads of the match through 42 buffers, with the bounce at
+       the end of the chain.
+     - medium
+     - The bounce and load decisions take a registered copy of the match,
+       formed from the commands that move into the next and presented
+       places. The compare drives only the stamp selects.
+     - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f`` on ``a0c9b57``
+       (wire unit +360.3 ps), ``cbtm_dispatch_checker`` (the copy agrees
+       with the compare), ``dispatch`` and the top-level tests
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

@@ -130,12 +130,6 @@ Missed targets
        the return walk's request scan (commit ``09e06f4``,
        ``doc/synthesis.rst``)
      - ``make synth``
-   * - Worst slack at 320 MHz, slow corner, reduced build
-     - 0 ps or more
-     - -105.2 ps at 4 endpoints, ``pending`` of the wire unit, through the
-       group match of dispatch's next command (commit ``25029d8``). Best:
-       +157.1 ps on ``b2f742f``, before the run slot and dispatch merges
-     - ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -597,10 +591,9 @@ Verification
 Timing
 ~~~~~~
 
-- The reduced build fails timing by -105.2 ps at 4 bits of the wire unit's
-  ``pending`` (commit ``25029d8``), through the group match of dispatch's
-  next command, which abc buffers as a chain of 25 buffers for about 250
-  loads. Which merged change added the loads was not found.
+- The shipped builds keep the run slots at zero, so the run lane of
+  dispatch's stamp (the queue terms of a run packet) is constant in
+  ``make synth`` and its timing has not been measured.
 - The group limiter fails timing at full size. ``make synth`` on commit
   ``09e06f4`` measured -770.5 ps (total -554,677.1 ps) at 1,613 endpoints,
   all in the group limiter: the return walk's request scan (1,043), the

@@ -326,36 +326,38 @@ Reduced build
 ~~~~~~~~~~~~~
 
 ``make synth SYNTH_FILELIST=rtl/cbtm_reduced.f SYNTH_JOBS=2`` on commit
-``b2f742f`` took about 28 minutes on a loaded shared machine. Every layout
+``f94c490`` took about 21 minutes on a loaded shared machine. Every layout
 block is under 60,000 cells, and every unit and block meets timing. The
-worst slack is +157.1 ps, at ``drain_1`` of the return walk.
+worst slack is +298.8 ps, on the path from the ``rst_n`` input to the
+``s_axil_arready`` output. The worst register endpoint has +325.4 ps, at
+``early_over`` of admission.
 
 =================  ===============  ======  ======  ======  =========  ==========  =======
 Block              Laid out as      Cells   Flops   Macros  RAM bits   Slack (ps)  Failing
 =================  ===============  ======  ======  ======  =========  ==========  =======
 calc               unit             28,460  5,754   0       0          528.2       0
 calc_activate      unit             28,460  5,754   0       0          528.2       0
-desc_store         unit             5,889   1,049   10      432,384    1,388.1     0
-dispatch           unit             40,046  6,347   1       4,464      546.9       0
-group              remainder        20,879  1,821   44      144,192    271.7       0
-group_admit        block of group   28,778  5,418   1       2,388      208.5       0
-group_commit       block of group   6,872   950     1       11,136     551.2       0
-group_park         block of group   5,113   1,081   8       116,224    546.0       0
-group_return       block of group   26,669  3,208   1       2,388      157.1       0
-group_timer_wheel  block of group   52,384  7,594   14      197,696    1,366.6     0
-qstate             unit             42,623  6,627   9       258,624    917.8       0
-regs               unit             9,127   1,719   14      108,928    1,229.0     0
-sched              remainder        2,190   109     1       101,888    1,553.4     0
-sched_heap0        block of sched   53,925  3,777   10      27,528     482.7       0
-sched_heap1        block of sched   53,814  3,777   10      27,528     533.0       0
-sched_heap2        block of sched   53,814  3,777   10      27,528     571.2       0
-sched_heap3        block of sched   53,814  3,777   10      27,528     571.6       0
-wheel              unit             52,590  7,630   14      295,680    1,354.0     0
-wire               unit             1,912   194     0       0          277.0       0
+desc_store         unit             5,913   1,049   10      432,384    1,241.9     0
+dispatch           unit             39,941  6,348   1       4,464      516.5       0
+group              remainder        20,879  1,821   44      144,192    393.4       0
+group_admit        block of group   27,964  5,418   1       2,388      325.4       0
+group_commit       block of group   6,937   950     1       11,136     677.6       0
+group_park         block of group   5,113   1,081   8       116,224    548.0       0
+group_return       block of group   27,808  3,406   1       2,388      450.1       0
+group_timer_wheel  block of group   52,384  7,594   14      197,696    1,379.5     0
+qstate             unit             42,688  6,627   9       258,624    871.8       0
+regs               unit             9,116   1,719   14      108,928    1,211.3     0
+sched              remainder        2,190   109     1       101,888    1,573.9     0
+sched_heap0        block of sched   53,925  3,777   10      27,528     503.1       0
+sched_heap1        block of sched   53,814  3,777   10      27,528     553.3       0
+sched_heap2        block of sched   53,814  3,777   10      27,528     591.5       0
+sched_heap3        block of sched   53,814  3,777   10      27,528     592.0       0
+wheel              unit             52,558  7,630   14      295,680    1,399.6     0
+wire               unit             1,912   194     0       0          360.3       0
 =================  ===============  ======  ======  ======  =========  ==========  =======
 
-The whole group limiter is 140,695 cells and 20,072 flops, the whole
-scheduler 217,557 cells, and the design 567,362 cells, 70,364 flops and
+The whole group limiter is 141,085 cells and 20,270 flops, the whole
+scheduler 217,557 cells, and the design 567,693 cells, 70,563 flops and
 1,786,104 RAM bits. A block's slack counts the paths that end in it.
 
 Worst slack across the block boundaries in the stitched netlist:
@@ -363,45 +365,73 @@ Worst slack across the block boundaries in the stitched netlist:
 =================  ==============  ===============
 Block              Entering (ps)   Leaving (ps)
 =================  ==============  ===============
-sched_heap0        482.7           2,074.6
-sched_heap1        533.0           2,074.4
-sched_heap2        571.2           2,017.5
-sched_heap3        571.6           2,222.2
-group_timer_wheel  1,366.6         1,205.0
-group_admit        157.1           157.1
-group_commit       1,425.3         575.9
-group_park         546.0           344.9
-group_return       157.1           157.1
+sched_heap0        503.1           2,074.6
+sched_heap1        553.3           2,074.4
+sched_heap2        591.5           2,017.5
+sched_heap3        592.0           2,222.1
+group_timer_wheel  1,379.5         1,205.4
+group_admit        388.2           403.6
+group_commit       1,414.8         491.5
+group_park         548.0           475.0
+group_return       450.1           388.2
 =================  ==============  ===============
 
-The worst path is a loop through two blocks. It starts at the return
-walk's ring of heads in flight, whose groups are busy, and enters
-admission as its non-empty flags. There it decides a send, whose group
-masks the request scan of the return walk, and the group found selects the
-non-empty row of stage 1 (``row_1``, ``drain_1``). The request and
-``in_return`` flags follow at +191.1 ps and +198.0 ps.
+The output path is the reset gating of the AXI4-Lite readies, which has
+625 ps between the input and output delays of ``syn/cbtm.sdc``. The worst
+register path runs inside admission, from the stage 0 op through the room
+sum of the early lane into ``early_over``, a carry chain of about 45 cells.
 
-Admission's ``base_4`` has +208.5 ps. A state write of the commit block is
+Admission's ``base_4`` is no longer among the 20 worst endpoints of the
+group limiter, so it has +393.8 ps or more. A state write of the commit block is
 cut when a pick of the switched group arrives in the write cycle, and that
 pick comes late, from the scheduler's payload RAM through dispatch's pick
 lookup. Admission therefore forms three offsets from ``now`` side by side,
 for the held *E_g*, for the commit's *E_g* and for the *E_g* of the other
 writes (init, departure, scrub), and the commit's write select only picks
 one of the finished bases. The departure's *E_g* also arrives late, so its
-subtract selects the upper half by the borrow of the lower half. The same
-path had -33.3 ps on ``2895d76``, where the write select came ahead of one
-48-bit subtract.
+subtract selects the upper half by the borrow of the lower half. That
+select is written as an AND-OR. As a plain mux, Yosys (``opt_share``)
+merged the two upper subtracts back into one behind the select, so the
+borrow rippled on through the upper half, and ``base_4`` had +208.1 ps
+on ``a0c9b57``.
 
-The same target on commit ``25029d8`` (the tree above with the group
-return passes' start class, the run slot and dispatch changes and the reset
-gating merged) fails by -105.2 ps at 4 endpoints, all bits of ``pending`` in
-the wire unit. Every other unit and block meets timing, the group limiter
-at +219.9 ps, and every layout block stays under 60,000 cells. The path
-starts at dispatch's next command, whose group is compared with the
-presented command's, and that match drives about 250 loads of the stamp
-select, which abc buffered as a chain of 25 buffers (17 on ``b2f742f``,
-where the wire unit had +277.0 ps) before it reaches the cancel into the
-wire unit. Which of the merged changes added the loads was not found.
+Group match of dispatch
+~~~~~~~~~~~~~~~~~~~~~~~
+
+On ``25029d8`` and ``baba07a`` the reduced build failed by -105.2 ps at 4
+bits of the wire unit's ``pending``. The path started at dispatch's next
+command. Its group was compared with the presented command's (``chain`` in
+``rtl/cbtm_dispatch_stamp.sv``), and that one match both selected the
+departure outcome of the stamp and fed the bounce decision, whose
+``send_back`` is the cancel into the wire unit. abc drove the 385 loads of
+one polarity of the match through a tree of 42 buffers, 24 of them in
+series on the path, and the bounce sat at the end.
+
+The loads came with ``e208cfc`` (merged as ``1d12332``), which took a run
+packet's queue terms into the stamp maximum. The run lane is constant in
+the reduced build, and dispatch keeps the same 6,347 flops, but Yosys and
+abc mapped the larger stamp differently. We ran the read step of ``make
+synth`` and ``syn/synth.tcl`` on the part ``dispatch`` by hand at each merge
+since ``b2f742f``, and found the nets of the match in each netlist by their
+input cone:
+
+=========  =============================  ========================
+Commit     Loads of its two nets          Buffers
+=========  =============================  ========================
+b2f742f    225 and 202                    24 and 22
+bf0e65f    173 and 184                    19 and 20
+886b2f8    237 and 198                    26 and 21
+1d12332    385 and 272                    42 and 30
+=========  =============================  ========================
+
+The bounce and load decisions now take a registered copy of the match,
+formed from the commands that move into the next and presented places,
+and the compare (``chain_match``) drives only the stamp selects.
+``cbtm_dispatch_checker`` asserts that the two agree whenever a next
+command is held. On ``a0c9b57`` the wire unit has +360.3 ps and dispatch
++516.5 ps. Dispatch's worst path now runs from the next command's group
+through the match and a stamp candidate sum into the presented command's
+registers.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -419,6 +449,9 @@ cc4069e    reduced     -699.4 ps at 43 endpoints             ``base_4`` of admis
 2895d76    reduced     -33.3 ps at 39 endpoints              ``base_4`` of admission, offsets of the held and written *E_g* side by side
 9ef0be0    full size   -597.9 ps at 1,096 endpoints          the return walk's request scan, the group limiter as one part
 77fffd4    reduced     -53.9 ps at 2 endpoints               the scan pointer of the one-hot return scan, taken back
+b2f742f    reduced     +157.1 ps                             ``drain_1`` of the return walk, before the run slot and dispatch merges
+25029d8    reduced     -105.2 ps at 4 endpoints              the wire unit's ``pending`` through dispatch's group match
+a0c9b57    reduced     +208.1 ps                             admission's ``base_4`` from dispatch's departure write
 =========  ==========  ====================================  ===============================================
 
 Flops above the state

@@ -172,8 +172,8 @@ are the requirements' figures.
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
 | Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -770.5 ps at 1,613 endpoints, all in the group limiter, worst from admission's busy groups through the return walk's group choice into its request set, on commit 09e06f4 (missed) | `make synth` |
-| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | -105.2 ps at 4 endpoints of the wire unit's `pending` on commit 25029d8 (missed), from dispatch's next-command group match; the group limiter meets at +219.9 ps, and on commit b2f742f every unit met (+157.1 ps) | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,590, group timer wheel 52,384, queue state table 42,623, dispatch 40,046, group admission 28,778, group return 26,669, group remainder 20,879, group commit 6,872, group park 5,113, the rest below 30,000, on commit b2f742f | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | +298.8 ps on commit f94c490, from `rst_n` to `s_axil_arready`; worst register endpoint +325.4 ps in group admission, wire unit +360.3 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
+| Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,558, group timer wheel 52,384, queue state table 42,688, dispatch 39,941, group admission 27,964, group return 27,808, group remainder 20,879, group commit 6,937, group park 5,113, the rest below 30,000, on commit f94c490 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 1,373 s (22.9 minutes), passed, on commit 3bdc620 (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
