@@ -749,9 +749,9 @@ of its own group is checked against the terms of the new *E_g* (peak end,
 bucket tail, *S_g* + *w* · *I_s*), and one that fails is held for a cycle and
 bounces from the written-back state. The bounce and load decisions take a
 registered flag of whether the next and presented commands share a group,
-formed as either command moves, because the compare itself selects some
-400 bits of the stamp's departure outcome and comes out of a long buffer
-tree.
+formed as either command moves, because the compare itself drives several
+hundred loads of the stamp's departure outcome and comes out of a long
+buffer tree.
 
 Every departure, of an enabled group or not, is reported to the group
 limiter two cycles after its handshake (``upd_valid``), with the class and

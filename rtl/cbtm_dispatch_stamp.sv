@@ -197,8 +197,8 @@ module cbtm_dispatch_stamp
   assign group_full = !hit_1 && !hit_2 && next_full;
 
   // GROUP MATCH OF THE LOAD DECISIONS
-  // The match above selects some 400 bits of the departure outcome, so abc
-  // buffers it as a long chain. The bounce and load decisions take a
+  // The match above drives several hundred loads of the departure outcome,
+  // so abc buffers it as a long chain. The bounce and load decisions take a
   // registered copy instead, formed from the commands that move into the
   // next and presented places.
   logic load;
