@@ -1508,8 +1508,8 @@ returns the second link, its valid bits and the run number of a read as
 described under "Reading ahead" (row R11 of ``doc/design_review.rst``). The
 slot control is built and wired to dispatch and the top level with the
 differences listed under "Slot control as built". The slot side of the
-second link is built (see "Ring as built"). The ring RAM with its window
-(row R12) is planned and not built. A backlogged
+second link is built, and so are the ring RAM and the window, with one RAM
+for the 16 slots (see "Ring as built"). A backlogged
 queue that keeps winning is served from a run slot in dispatch, so its
 packets no longer go around the 16-cycle loop through the queue state table,
 the route FIFOs and the scheduler. The slot reads the queue's next linked
@@ -1697,8 +1697,15 @@ cycle is lost.
 Ring as built
 ~~~~~~~~~~~~~
 
-``cbtm_run_ring`` holds one slot's ring in flops with the four pointers
-(departed, picked, popped, written) and makes the slot's read requests.
+``cbtm_run_ring`` keeps one slot's pointers (departed, picked, popped,
+written), its read-ahead state and its window, and makes the slot's read
+requests. The ring bodies of all 16 slots sit in one RAM in
+``cbtm_run_slots`` (``cbtm_ram_1r1w``, 256 × 185, addressed by slot and ring
+index). One RAM is enough because every cycle has at most one read response
+and at most one pick, and it takes one layout block's RAM in place of the
+plan's eight RAMs of 32 × 185 in blocks of two slots.
+
+Read-ahead works as follows:
 
 - A start takes the new head and ``more`` of the starting pick's pop
   response as the first known descriptor. The ring keeps up to two known
@@ -1721,18 +1728,51 @@ Ring as built
   that entry again once a later ``more`` shows a descriptor behind it. When
   a pick pops the last entry first, the ring follows the new head named by
   the response of the last outstanding fresh pick.
-- The head output is the entry at the picked pointer once its record and
-  products are in. A look-up port gives the products of any held entry to
-  the chain, and ``second_valid`` tells whether the entry behind the head is
-  complete.
 - A finish drops the entries that were only read and marks the reads in
   flight, whose responses are then ignored. A response is also checked
   against the slot and the run number (``read_run``), which steps at every
-  start. Products are taken only for an entry whose record is in, and not in
-  the cycle in which its index is handed out again.
+  start.
 
-The entries stay in flops. The ring RAM and the window of row R12 are not
-built.
+Storage works as follows:
+
+- Every response, a reread included, enters the shared multipliers of
+  ``cbtm_run_reads`` with its record, link, ring pointer and run number.
+  Three cycles after the response the whole entry (record, link, next
+  length, link valid bit and both products) is written to the RAM in one
+  word. The ring whose slot and run number match accepts the write, so a
+  write of an earlier run is dropped. There is one write per cycle at most.
+- The window holds the six entries from the picked pointer on, each with a
+  valid bit, in a shift register that moves by one at every pick. The head
+  is window entry 0, and the chain's look-ups read entries 0 to 5. The
+  products of the last picked entry are kept beside it, because a step can
+  still need them after the pick.
+- Direct load. A write whose entry falls inside the window after this
+  cycle's pick is loaded into the window in the same cycle. A ring that is
+  still short fills its window this way without RAM reads.
+- Refill. A ring asks for the first window entry that is not valid and not
+  requested, if that entry was written to the RAM before this cycle. The
+  request is formed from registers. The slots' refill arbiter grants one
+  per cycle and drives the RAM read address, and the word returns in the
+  next cycle with the slot, the pointer and the ring's rewind count from
+  registers. The ring loads it when the count is unchanged, the entry is
+  still inside the window and still written, and the entry is not valid
+  yet. An entry loaded directly after the refill read therefore wins.
+- A rewind empties the window, steps the rewind count and refills from the
+  rewound entry, one entry per granted read.
+
+In unobstructed flow a pick in cycle *t* is refilled by a request in *t* + 1
+and a load at the end of *t* + 2, so the entry is usable at *t* + 3, as the
+plan has it. A pick is made at most once per cycle, so at most one slot asks
+for a pick refill in a cycle. A slot picked in every cycle has four entries
+of its window in flops while the refills of its last two picks are on their
+way, so it can give a head in every cycle. Rewind refills of other slots
+wait for a cycle in which the read port is free. The arbiter takes requests
+in a rotating order, and the slot that was picked in the last cycle first.
+
+The plan's restart files and the per-block RAMs are not built. The chain
+takes the products of the entry behind the last one keyed from the window
+(the slot's look-up), which covers the picked entry and five behind it, and
+a rewound slot gets its operands again as its window refills.
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -2362,8 +2402,8 @@ plan above in these places:
 
 - A slot is picked at most once per two cycles. The plan's substitution of
   the second key for a slot picked in the same cycle is not built.
-- The ring keeps its entries in flops and takes no window (see "Ring as
-  built").
+- The ring bodies of the 16 slots sit in one RAM, and the restart files
+  are not built (see "Ring as built").
 - The exact lane (``cbtm_dispatch_lane``) works on the presented run
   packet, from the stamp unit's departure time, with the calculator's rules
   and window compares. A run packet that waits behind the presented packet
