@@ -12,4 +12,17 @@ package cbtm_run_pkg;
 
   typedef logic [RING_INDEX_W-1:0] ring_index_t;
   typedef logic [RING_INDEX_W:0] ring_pointer_t;  // modulo twice the depth
+
+  localparam int RING_WINDOW = 6;  // entries from the head on kept in flops
+
+  // One word of the ring RAM
+  typedef struct packed {
+    handle_t  handle;
+    len_t     len;
+    desc_t    link;
+    len_t     next_len;
+    logic     link_valid;
+    product_t sustain;
+    product_t peak;
+  } ring_entry_t;
 endpackage

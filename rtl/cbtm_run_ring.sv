@@ -1,4 +1,4 @@
-// Descriptor ring of one run slot, with its read-ahead requests.
+// Descriptor ring of one run slot: read-ahead, pointers and the window of the ring RAM.
 module cbtm_run_ring
   import cbtm_pkg::*;
   import cbtm_run_pkg::*;
@@ -22,14 +22,26 @@ module cbtm_run_ring
     input  logic        read_rsp_valid,
     input  read_rsp_t   read_rsp,
 
-    // Products of each new record, written back by the caller
-    output logic        written_valid,
-    output ring_index_t written_index,
-    output len_t        written_len,
-    input  logic        product_valid,
-    input  ring_index_t product_index,
-    input  product_t    product_sustain,
-    input  product_t    product_peak,
+    // Responses toward the multipliers and the ring RAM
+    output logic          written_valid,
+    output ring_pointer_t written_pointer,
+    output run_number_t   written_run,
+    output ring_entry_t   written_entry,    // products left at zero
+
+    // Ring RAM writes of this slot, with products
+    input  logic          store_valid,
+    input  ring_pointer_t store_pointer,
+    input  run_number_t   store_run,
+    input  ring_entry_t   store_entry,
+    output logic          store_accept,
+
+    // Window refills from the ring RAM
+    output logic          refill_request,
+    output ring_pointer_t refill_pointer,
+    input  logic          refill_grant,
+    input  logic          refill_valid,         // a word for this slot
+    input  ring_pointer_t refill_word_pointer,
+    input  ring_entry_t   refill_word,
 
     // Next unpicked entry
     output logic        head_valid,
@@ -73,22 +85,10 @@ module cbtm_run_ring
   typedef struct packed {
     logic     valid;
     logic     drop;    // the run finished after the read
-    logic     append;  // a new entry, not a reread of the last one
     logic     link;    // the count behind it shows a link
     logic     second;  // and a second link
     pointer_t place;
   } flight_t;
-
-  // ENTRIES
-  handle_t                   entry_handle                              [RING_DEPTH];
-  len_t                      entry_len                                 [RING_DEPTH];
-  desc_t                     entry_link                                [RING_DEPTH];
-  len_t                      entry_next                                [RING_DEPTH];
-  product_t                  entry_sustain                             [RING_DEPTH];
-  product_t                  entry_peak                                [RING_DEPTH];
-  logic     [RING_DEPTH-1:0] entry_link_ok;
-  logic     [RING_DEPTH-1:0] entry_record;
-  logic     [RING_DEPTH-1:0] entry_products;
 
   // POINTERS
   // departed <= picked <= popped <= written, each modulo twice the depth.
@@ -226,19 +226,6 @@ module cbtm_run_ring
     end
   end
 
-  logic product_accept;
-
-  // Products of an entry dropped by a finish can arrive after its index was
-  // handed out again. The new entry's record comes later than that, so
-  // products are taken only for an entry whose record is in, and not in the
-  // cycle in which the index is handed out.
-  assign product_accept = product_valid && entry_record[product_index]
-      && !(read_fire && read_append && product_index == ring_index_t'(written));
-
-  ring_index_t response_index;
-
-  assign response_index = ring_index_t'(flight_1.place);
-
   // A pop of the head names the new head, which the ring follows when it
   // holds nothing unpopped and knows nothing more. Only the response of the
   // last fresh pick names the present head.
@@ -263,15 +250,12 @@ module cbtm_run_ring
       reread         <= 1'b0;
       flight_0       <= '0;
       flight_1       <= '0;
-      entry_record   <= '0;
-      entry_products <= '0;
     end else begin
       // Reads and responses
       flight_1 <= flight_0;
       flight_0 <= '{
           valid: read_fire,
           drop: finish,
-          append: read_append,
           link: read_behind != '0,
           second: read_behind > more_t'(1),
           place: read_append ? written : written - 1'b1
@@ -281,20 +265,12 @@ module cbtm_run_ring
       end
       if (read_fire && read_append) begin
         written <= written + 1'b1;
-        entry_record[written[RING_INDEX_W-1:0]] <= 1'b0;
-        entry_products[written[RING_INDEX_W-1:0]] <= 1'b0;
       end
       known_valid <= known_valid_next;
       if (read_fire && read_again) begin
         reread <= 1'b0;
       end else if (response && response_ahead == '0) begin
         reread <= !read_rsp.link_valid;
-      end
-      if (response && flight_1.append) begin
-        entry_record[response_index] <= 1'b1;
-      end
-      if (product_accept) begin
-        entry_products[product_index] <= 1'b1;
       end
 
       // Picks and their responses
@@ -358,61 +334,208 @@ module cbtm_run_ring
     end
   end
 
-  // ENTRY WRITES
+  // RESPONSES TOWARD THE RAM
+  // A reread writes its entry again with the link it found.
   always_ff @(posedge clk) begin
-    if (response) begin
-      if (flight_1.append) begin
-        entry_handle[response_index] <= read_rsp.handle;
-        entry_len[response_index]    <= read_rsp.len;
-      end
-      entry_link[response_index]    <= read_rsp.link;
-      entry_next[response_index]    <= read_rsp.next_len;
-      entry_link_ok[response_index] <= read_rsp.link_valid;
+    if (!rst_n) begin
+      written_valid <= 1'b0;
+    end else begin
+      written_valid <= response;
     end
-    if (product_accept) begin
-      entry_sustain[product_index] <= product_sustain;
-      entry_peak[product_index]    <= product_peak;
+  end
+
+  always_ff @(posedge clk) begin
+    written_pointer <= flight_1.place;
+    written_run     <= run_q;
+    written_entry   <= '{
+        handle: read_rsp.handle,
+        len: read_rsp.len,
+        link: read_rsp.link,
+        next_len: read_rsp.next_len,
+        link_valid: read_rsp.link_valid,
+        sustain: '0,
+        peak: '0
+    };
+  end
+
+  // WINDOW
+  // Entries picked + 0 to picked + RING_WINDOW - 1 in a shift register that
+  // moves at every pick. An entry comes by a direct load in the cycle of its
+  // RAM write, or by a refill when it was written before it entered the
+  // window.
+  typedef logic [RING_WINDOW-1:0] window_bits_t;
+  typedef logic [$clog2(RING_WINDOW)-1:0] window_place_t;
+
+  window_bits_t  window_valid;
+  window_bits_t  window_requested;
+  ring_entry_t   window_entry       [RING_WINDOW];
+  pointer_t      stored;  // entries written to the RAM in this run
+  logic          last_valid;  // products of the last picked entry
+  product_t      last_sustain;
+  product_t      last_peak;
+
+  window_bits_t  window_valid_next;
+  window_bits_t  window_valid_moved;  // after the pick or clear of this cycle
+  window_bits_t  window_requested_next;
+  ring_entry_t   window_entry_next  [RING_WINDOW];
+  pointer_t      rewound;
+  pointer_t      picked_next;
+  logic          clear;
+  pointer_t      store_place;
+  pointer_t      refill_place;
+  logic          refill_load;
+  logic          direct_load;
+
+  assign rewound = {picked[RING_INDEX_W] ^ (rewind_index > picked[RING_INDEX_W-1:0]), rewind_index};
+  assign clear = start || (rewind && !pick);
+  assign window_valid_moved = clear ? '0 : pick ? window_valid >> 1 : window_valid;
+
+  always_comb begin
+    if (start) begin
+      picked_next = '0;
+    end else if (pick) begin
+      picked_next = picked + 1'b1;
+    end else if (rewind) begin
+      picked_next = rewound;
+    end else begin
+      picked_next = picked;
+    end
+  end
+
+  assign store_accept = store_valid && store_run == run_q;
+  assign store_place = store_pointer - picked_next;
+  assign refill_place = refill_word_pointer - picked_next;
+  assign direct_load = store_accept && !start && store_place < pointer_t'(RING_WINDOW);
+
+  // A word read before a rewind still holds its entry, and one of an
+  // earlier run lies outside the new run's written entries.
+  assign refill_load = refill_valid && !clear
+      && refill_place < pointer_t'(RING_WINDOW) && refill_place < written - picked_next
+      && !window_valid_moved[refill_place[$bits(window_place_t)-1:0]];
+
+  // Refill request, from registers: the first entry that is missing and
+  // already in the RAM
+  window_place_t                 refill_position;
+  pointer_t                      in_ram;
+  pointer_t                      in_ring;
+
+  assign in_ram  = stored - picked;
+  assign in_ring = written - picked;
+
+  always_comb begin
+    refill_request  = 1'b0;
+    refill_position = '0;
+    for (int k = RING_WINDOW - 1; k >= 0; k--) begin
+      if (!window_valid[k] && !window_requested[k] && pointer_t'(k) < in_ram
+          && pointer_t'(k) < in_ring) begin
+        refill_request  = 1'b1;
+        refill_position = window_place_t'(unsigned'(k));
+      end
+    end
+  end
+
+  assign refill_pointer = picked + pointer_t'(refill_position);
+
+  always_comb begin
+    window_valid_next     = window_valid;
+    window_requested_next = window_requested;
+    window_entry_next     = window_entry;
+
+    window_valid_next = window_valid_moved;
+    if (clear) begin
+      window_requested_next = '0;
+    end else if (pick) begin
+      window_requested_next = window_requested >> 1;
+      for (int k = 0; k < RING_WINDOW - 1; k++) begin
+        window_entry_next[k] = window_entry[k+1];
+      end
+    end
+
+    // A pick leaves the head valid, so a granted position is never the one
+    // shifted out
+    if (refill_grant && !clear) begin
+      window_requested_next[refill_position-window_place_t'(pick)] = 1'b1;
+    end
+
+    if (refill_valid && !clear && refill_place < pointer_t'(RING_WINDOW)) begin
+      window_requested_next[refill_place[$bits(window_place_t)-1:0]] = 1'b0;
+    end
+    if (refill_load) begin
+      window_valid_next[refill_place[$bits(window_place_t)-1:0]] = 1'b1;
+      window_entry_next[refill_place[$bits(window_place_t)-1:0]] = refill_word;
+    end
+
+    // A direct load wins over a refill word of the same entry
+    if (direct_load) begin
+      window_valid_next[store_place[$bits(window_place_t)-1:0]] = 1'b1;
+      window_entry_next[store_place[$bits(window_place_t)-1:0]] = store_entry;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written_valid <= 1'b0;
+      window_valid     <= '0;
+      window_requested <= '0;
+      stored           <= '0;
+      last_valid       <= 1'b0;
     end else begin
-      written_valid <= response && flight_1.append;
+      window_valid     <= window_valid_next;
+      window_requested <= window_requested_next;
+      if (start) begin
+        stored <= '0;
+      end else if (store_accept) begin
+        stored <= store_pointer + 1'b1;
+      end
+      if (clear) begin
+        last_valid <= 1'b0;
+      end else if (pick) begin
+        last_valid <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    written_index <= response_index;
-    written_len   <= read_rsp.len;
+    window_entry <= window_entry_next;
+    if (pick) begin
+      last_sustain <= window_entry[0].sustain;
+      last_peak    <= window_entry[0].peak;
+    end
   end
 
   // HEAD
-  ring_index_t pick_index;
-  ring_index_t second_index;
-  ring_index_t look_index;
-
-  assign pick_index = ring_index_t'(picked);
-  assign second_index = pick_index + 1'b1;
-  assign look_index = ring_index_t'(look_pointer);
-  assign head_valid = picked != written && entry_record[pick_index] && entry_products[pick_index];
-  assign second_valid = (written - picked) > pointer_t'(1) && entry_record[second_index]
-      && entry_products[second_index];
+  assign head_valid = picked != written && window_valid[0];
+  assign second_valid = (written - picked) > pointer_t'(1) && window_valid[1];
   assign head_popped = picked != popped;
-  assign head_index = pick_index;
-  assign head_handle = entry_handle[pick_index];
-  assign head_len = entry_len[pick_index];
-  assign head_link_valid = entry_link_ok[pick_index];
-  assign head_link = entry_link[pick_index];
-  assign head_next_len = entry_next[pick_index];
-  assign head_sustain = entry_sustain[pick_index];
-  assign head_peak = entry_peak[pick_index];
+  assign head_index = ring_index_t'(picked);
+  assign head_handle = window_entry[0].handle;
+  assign head_len = window_entry[0].len;
+  assign head_link_valid = window_entry[0].link_valid;
+  assign head_link = window_entry[0].link;
+  assign head_next_len = window_entry[0].next_len;
+  assign head_sustain = window_entry[0].sustain;
+  assign head_peak = window_entry[0].peak;
 
-  assign look_valid = (look_pointer - departed) < held && entry_record[look_index]
-      && entry_products[look_index];
-  assign look_sustain = entry_sustain[look_index];
-  assign look_peak = entry_peak[look_index];
+  // LOOK-UP
+  // The window and the last picked entry, for the chain
+  pointer_t look_place;
+  logic     look_held;
+
+  assign look_place = look_pointer - picked;
+  assign look_held  = (look_pointer - departed) < held;
+
+  always_comb begin
+    look_valid   = 1'b0;
+    look_sustain = last_sustain;
+    look_peak    = last_peak;
+    if (look_place < pointer_t'(RING_WINDOW)) begin
+      look_valid   = look_held && window_valid[look_place[$bits(window_place_t)-1:0]];
+      look_sustain = window_entry[look_place[$bits(window_place_t)-1:0]].sustain;
+      look_peak    = window_entry[look_place[$bits(window_place_t)-1:0]].peak;
+    end else if (look_place == '1) begin
+      look_valid = look_held && last_valid;
+    end
+  end
+
   assign picked_pointer = picked;
 
   assign idle = departed == written && !flight_0.valid && !flight_1.valid;

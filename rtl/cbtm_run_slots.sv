@@ -189,9 +189,14 @@ module cbtm_run_slots
   desc_t                       ring_read_desc   [RUN_SLOTS];
   run_number_t                 ring_read_run    [RUN_SLOTS];
   more_t                       ring_read_behind [RUN_SLOTS];
-  logic        [RUN_SLOTS-1:0] ring_written;
-  ring_index_t                 ring_written_index[RUN_SLOTS];
-  len_t                        ring_written_len [RUN_SLOTS];
+  logic          [RUN_SLOTS-1:0] ring_written;
+  ring_pointer_t                 ring_written_pointer[RUN_SLOTS];
+  run_number_t                   ring_written_run    [RUN_SLOTS];
+  ring_entry_t                   ring_written_entry  [RUN_SLOTS];
+  logic          [RUN_SLOTS-1:0] store_accept;
+  logic          [RUN_SLOTS-1:0] refill_request;
+  ring_pointer_t                 refill_pointer      [RUN_SLOTS];
+  logic          [RUN_SLOTS-1:0] refill_grant;
   logic        [RUN_SLOTS-1:0] head_valid;
   handle_t                     head_handle      [RUN_SLOTS];
   len_t                        head_len         [RUN_SLOTS];
@@ -211,12 +216,16 @@ module cbtm_run_slots
   logic        [RUN_SLOTS-1:0] offer;
   class_t      [RUN_SLOTS-1:0] offer_class;
 
-  logic        [RUN_SLOTS-1:0] read_grant;
-  logic                        product_valid;
-  run_slot_t                   product_slot;
-  ring_index_t                 product_index;
-  product_t                    product_sustain;
-  product_t                    product_peak;
+  logic          [RUN_SLOTS-1:0] read_grant;
+  logic                          store_valid;
+  run_slot_t                     store_slot;
+  ring_pointer_t                 store_pointer;
+  run_number_t                   store_run;
+  ring_entry_t                   store_entry;
+  logic                          refill_valid;
+  run_slot_t                     refill_slot;
+  ring_pointer_t                 refill_word_pointer;
+  ring_entry_t                   refill_word;
 
   logic [RUN_SLOTS-1:0] stop_now;
   logic [RUN_SLOTS-1:0] next_free;
@@ -285,12 +294,20 @@ module cbtm_run_slots
           .read_rsp_valid      (read_rsp_valid),
           .read_rsp            (read_rsp),
           .written_valid       (ring_written[s]),
-          .written_index       (ring_written_index[s]),
-          .written_len         (ring_written_len[s]),
-          .product_valid       (product_valid && product_slot == run_slot_t'(s)),
-          .product_index       (product_index),
-          .product_sustain     (product_sustain),
-          .product_peak        (product_peak),
+          .written_pointer     (ring_written_pointer[s]),
+          .written_run         (ring_written_run[s]),
+          .written_entry       (ring_written_entry[s]),
+          .store_valid         (store_valid && store_slot == run_slot_t'(s)),
+          .store_pointer       (store_pointer),
+          .store_run           (store_run),
+          .store_entry         (store_entry),
+          .store_accept        (store_accept[s]),
+          .refill_request      (refill_request[s]),
+          .refill_pointer      (refill_pointer[s]),
+          .refill_grant        (refill_grant[s]),
+          .refill_valid        (refill_valid && refill_slot == run_slot_t'(s)),
+          .refill_word_pointer (refill_word_pointer),
+          .refill_word         (refill_word),
           .head_valid          (head_valid[s]),
           .head_handle         (head_handle[s]),
           .head_len            (head_len[s]),
@@ -321,8 +338,12 @@ module cbtm_run_slots
       assign ring_read_run[s] = '0;
       assign ring_read_behind[s] = '0;
       assign ring_written[s] = 1'b0;
-      assign ring_written_index[s] = '0;
-      assign ring_written_len[s] = '0;
+      assign ring_written_pointer[s] = '0;
+      assign ring_written_run[s] = '0;
+      assign ring_written_entry[s] = '0;
+      assign store_accept[s] = 1'b0;
+      assign refill_request[s] = 1'b0;
+      assign refill_pointer[s] = '0;
       assign head_valid[s] = 1'b0;
       assign head_handle[s] = '0;
       assign head_len[s] = '0;
@@ -338,7 +359,7 @@ module cbtm_run_slots
     end
   end
 
-  // READS AND PRODUCTS
+  // READS, PRODUCTS AND RING RAM
   cbtm_run_reads #(
       .SLOTS(SLOTS)
   ) u_reads (
@@ -356,16 +377,26 @@ module cbtm_run_slots
       .read_run          (read_run),
       .read_behind       (read_behind),
       .read_ready        (read_ready),
-      .ring_written      (ring_written),
-      .ring_written_index(ring_written_index),
-      .ring_written_len  (ring_written_len),
-      .slot_sustain      (slot_sustain),
-      .slot_peak         (slot_peak),
-      .product_valid     (product_valid),
-      .product_slot      (product_slot),
-      .product_index     (product_index),
-      .product_sustain   (product_sustain),
-      .product_peak      (product_peak)
+      .ring_written        (ring_written),
+      .ring_written_pointer(ring_written_pointer),
+      .ring_written_run    (ring_written_run),
+      .ring_written_entry  (ring_written_entry),
+      .slot_sustain        (slot_sustain),
+      .slot_peak           (slot_peak),
+      .store_valid         (store_valid),
+      .store_slot          (store_slot),
+      .store_pointer       (store_pointer),
+      .store_run           (store_run),
+      .store_entry         (store_entry),
+      .store_accept        (store_accept),
+      .ring_refill_request (refill_request),
+      .ring_refill_pointer (refill_pointer),
+      .refill_first        (last_pick),
+      .refill_grant        (refill_grant),
+      .refill_valid        (refill_valid),
+      .refill_slot         (refill_slot),
+      .refill_word_pointer (refill_word_pointer),
+      .refill_word         (refill_word)
   );
 
   // OFFERS

@@ -1,5 +1,6 @@
 rtl/cbtm_pkg.sv
 rtl/cbtm_run_pkg.sv
+rtl/cbtm_ram_1r1w.sv
 rtl/cbtm_run_chain.sv
 rtl/cbtm_run_rank.sv
 rtl/cbtm_run_ring.sv

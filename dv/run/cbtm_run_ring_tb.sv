@@ -23,12 +23,20 @@ module cbtm_run_ring_tb;
   logic read_rsp_valid;
   read_rsp_t read_rsp;
   logic written_valid;
-  ring_index_t written_index;
-  len_t written_len;
-  logic product_valid;
-  ring_index_t product_index;
-  product_t product_sustain;
-  product_t product_peak;
+  ring_pointer_t written_pointer;
+  run_number_t written_run;
+  ring_entry_t written_entry;
+  logic store_valid;
+  ring_pointer_t store_pointer;
+  run_number_t store_run;
+  ring_entry_t store_entry;
+  logic store_accept;
+  logic refill_request;
+  ring_pointer_t refill_pointer;
+  logic refill_grant;
+  logic refill_valid;
+  ring_pointer_t refill_word_pointer;
+  ring_entry_t refill_word;
   logic head_valid;
   logic head_popped;
   ring_index_t head_index;
@@ -70,13 +78,21 @@ module cbtm_run_ring_tb;
       .read_ready     (read_ready),
       .read_rsp_valid (read_rsp_valid),
       .read_rsp       (read_rsp),
-      .written_valid  (written_valid),
-      .written_index  (written_index),
-      .written_len    (written_len),
-      .product_valid  (product_valid),
-      .product_index  (product_index),
-      .product_sustain(product_sustain),
-      .product_peak   (product_peak),
+      .written_valid      (written_valid),
+      .written_pointer    (written_pointer),
+      .written_run        (written_run),
+      .written_entry      (written_entry),
+      .store_valid        (store_valid),
+      .store_pointer      (store_pointer),
+      .store_run          (store_run),
+      .store_entry        (store_entry),
+      .store_accept       (store_accept),
+      .refill_request     (refill_request),
+      .refill_pointer     (refill_pointer),
+      .refill_grant       (refill_grant),
+      .refill_valid       (refill_valid),
+      .refill_word_pointer(refill_word_pointer),
+      .refill_word        (refill_word),
       .head_valid     (head_valid),
       .head_popped    (head_popped),
       .head_index     (head_index),
@@ -105,6 +121,36 @@ module cbtm_run_ring_tb;
   );
 
   always #5 clk = ~clk;
+
+  // RING RAM
+  // One slot's part of the shared ring RAM. Grants stand for the slots'
+  // refill arbiter, which serves a slot picked in the last cycle first and
+  // others when no other slot asks.
+  logic last_pick;
+
+  cbtm_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH($bits(ring_entry_t))
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (store_valid && store_accept),
+      .wr_addr(ring_index_t'(store_pointer)),
+      .wr_data(store_entry),
+      .rd_en  (refill_grant),
+      .rd_addr(ring_index_t'(refill_pointer)),
+      .rd_data(refill_word)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_valid <= 1'b0;
+      last_pick    <= 1'b0;
+    end else begin
+      refill_valid <= refill_grant;
+      last_pick    <= pick;
+    end
+    refill_word_pointer <= refill_pointer;
+  end
 
   // QUEUE MODEL
   // Descriptor numbers are handed out in turn and never reused while in the
@@ -148,8 +194,21 @@ module cbtm_run_ring_tb;
   pending_t pop_stage[2];
   pending_t pop_new;
   bit product_stage_valid[2];
-  ring_index_t product_stage_index[2];
-  len_t product_stage_len[2];
+  ring_pointer_t product_stage_pointer[2];
+  run_number_t product_stage_run[2];
+  ring_entry_t product_stage_entry[2];
+
+  // Descriptors of the run in queue order, so entry p of the ring holds
+  // run_order[p] while the run lasts
+  desc_t run_order[$];
+  int abs_picked;
+  int line_phase;
+  int pick_streak;
+  int pick_streak_max;
+  longint look_checks;
+  longint stale_writes;
+  longint refills_taken;
+  longint refill_drops;
 
   int errors;
   longint cycle;
@@ -199,6 +258,7 @@ module cbtm_run_ring_tb;
       second_written_now = 1'b1;
       second_written_desc = queue_list[$-1];
     end
+    if (run_active) run_order.push_back(d);
     desc_handle[d] = next_handle;
     desc_len[d] = len_t'($urandom_range(LEN_MIN + WIRE_EXTRA, LEN_MAX + WIRE_EXTRA));
     next_handle++;
@@ -240,10 +300,19 @@ module cbtm_run_ring_tb;
     read_ready = 1'b0;
     read_rsp_valid = 1'b0;
     read_rsp = '0;
-    product_valid = 1'b0;
-    product_index = '0;
-    product_sustain = '0;
-    product_peak = '0;
+    store_valid = 1'b0;
+    store_pointer = '0;
+    store_run = '0;
+    store_entry = '0;
+    refill_grant = 1'b0;
+    abs_picked = 0;
+    line_phase = 0;
+    pick_streak = 0;
+    pick_streak_max = 0;
+    look_checks = 0;
+    stale_writes = 0;
+    refills_taken = 0;
+    refill_drops = 0;
     pick = 1'b0;
     more_valid = 1'b0;
     more = '0;
@@ -281,17 +350,27 @@ module cbtm_run_ring_tb;
       more = pop_stage[1].more;
       more_from_pop = pop_stage[1].from_pop;
       more_link = pop_stage[1].link;
-      product_valid = product_stage_valid[1];
-      product_index = product_stage_index[1];
-      product_sustain = product_t'(64'(product_stage_len[1]) * SUSTAIN);
-      product_peak = product_t'(64'(product_stage_len[1]) * PEAK);
+      store_valid = product_stage_valid[1];
+      store_pointer = product_stage_pointer[1];
+      store_run = product_stage_run[1];
+      store_entry = product_stage_entry[1];
+      store_entry.sustain = product_t'(64'(product_stage_entry[1].len) * SUSTAIN);
+      store_entry.peak = product_t'(64'(product_stage_entry[1].len) * PEAK);
 
       #1;
+      if (store_valid && !store_accept) stale_writes++;
+      if (refill_valid) begin
+        if (u_dut.refill_load) refills_taken++;
+        else refill_drops++;
+      end
 
       // Enqueues, with phases of a fast and a slow producer
+      // One phase in four runs at the line rate: an enqueue, a taken read,
+      // a pick and a departure whenever the ring allows
       if (cycle % 5000 == 0) begin
-        enqueue_percent = $urandom_range(5, 90);
-        pick_percent = $urandom_range(0, 2) == 0 ? 5 : 75;
+        line_phase = $urandom_range(0, 3) == 0;
+        enqueue_percent = line_phase ? 100 : $urandom_range(5, 90);
+        pick_percent = line_phase ? 100 : $urandom_range(0, 2) == 0 ? 5 : 75;
       end
       if (u_dut.held == (RING_INDEX_W + 1)'(RING_DEPTH)) ring_full_cycles++;
       link_written_now   = 1'b0;
@@ -300,7 +379,8 @@ module cbtm_run_ring_tb;
 
       // Read requests: the store takes most, and every target must be a
       // descriptor still in the queue
-      read_ready = $urandom_range(0, 3) != 0;
+      read_ready = line_phase || $urandom_range(0, 3) != 0;
+      refill_grant = refill_request && (last_pick || line_phase || $urandom_range(0, 3) != 0);
       if (read_valid && read_ready) begin
         reads++;
         read_streak++;
@@ -322,15 +402,18 @@ module cbtm_run_ring_tb;
         read_streak = 0;
       end
 
-      // Products of a random held entry, against the model
-      look_pointer = ring_pointer_t'($urandom());
+      // Products of an entry near the head, against the model
+      look_pointer = ring_pointer_t'(abs_picked + $urandom_range(0, 7) - 1);
       #1;
       if (look_valid) begin
-        ring_index_t i;
-        i = ring_index_t'(look_pointer);
-        if (look_sustain != product_t'(64'(u_dut.entry_len[i]) * SUSTAIN)
-            || look_peak != product_t'(64'(u_dut.entry_len[i]) * PEAK)) begin
-          fail_at($sformatf("look-up products at index %0d", i));
+        int at;
+        at = abs_picked + int'(ring_pointer_t'(look_pointer - ring_pointer_t'(abs_picked) + 1)) - 1;
+        look_checks++;
+        if (at < 0 || at >= run_order.size()) begin
+          fail_at($sformatf("look-up of entry %0d, outside the run", at));
+        end else if (look_sustain != product_t'(64'(desc_len[run_order[at]]) * SUSTAIN)
+            || look_peak != product_t'(64'(desc_len[run_order[at]]) * PEAK)) begin
+          fail_at($sformatf("look-up products of entry %0d", at));
         end
       end
 
@@ -403,14 +486,26 @@ module cbtm_run_ring_tb;
         p.desc  = expected;
         p.index = head_index;
         in_flight.push_back(p);
+        if (abs_picked >= run_order.size() || run_order[abs_picked] != expected) begin
+          fail_at($sformatf("pick of entry %0d is not the run's descriptor %0d", abs_picked,
+                            expected));
+        end
+        abs_picked++;
       end else if (in_flight.size() > 0 && $urandom_range(0, 99) < 3) begin
         rewind = 1'b1;
         rewind_index = in_flight[0].index;
+        abs_picked -= in_flight.size();
         sent_back = {in_flight, sent_back};
         in_flight.delete();
         rewinds++;
       end
-      if (!rewind && in_flight.size() > (pick ? 1 : 0) && $urandom_range(0, 1) == 0) begin
+      if (pick) begin
+        pick_streak++;
+        if (pick_streak > pick_streak_max) pick_streak_max = pick_streak;
+      end else begin
+        pick_streak = 0;
+      end
+      if (!rewind && in_flight.size() > (pick ? 1 : 0) && (line_phase || $urandom_range(0, 1) == 0)) begin
         depart = 1'b1;
         void'(in_flight.pop_front());
       end
@@ -445,6 +540,8 @@ module cbtm_run_ring_tb;
           void'(queue_list.pop_front());
           start = 1'b1;
           start_link = queue_list[0];
+          run_order = queue_list;
+          abs_picked = 0;
           start_more = depth();
           run_active = 1'b1;
           idle_wait = 0;
@@ -492,11 +589,13 @@ module cbtm_run_ring_tb;
       pop_stage[1] = pop_stage[0];
       pop_stage[0] = pop_new;
       product_stage_valid[1] = product_stage_valid[0];
-      product_stage_index[1] = product_stage_index[0];
-      product_stage_len[1] = product_stage_len[0];
+      product_stage_pointer[1] = product_stage_pointer[0];
+      product_stage_run[1] = product_stage_run[0];
+      product_stage_entry[1] = product_stage_entry[0];
       product_stage_valid[0] = written_valid;
-      product_stage_index[0] = written_index;
-      product_stage_len[0] = written_len;
+      product_stage_pointer[0] = written_pointer;
+      product_stage_run[0] = written_run;
+      product_stage_entry[0] = written_entry;
 
       @(posedge clk);
       #1;
@@ -506,9 +605,14 @@ module cbtm_run_ring_tb;
         "run_ring: %0d cycles, %0d runs, %0d reads (%0d direct, longest streak %0d), %0d fresh picks (%0d releases, %0d pops), %0d picks of sent-back packets, %0d rewinds, %0d cycles full, %0d errors",
         cycles, runs, reads, direct_reads, read_streak_max, picks_fresh, releases, head_pops,
         picks_back, rewinds, ring_full_cycles, errors);
-    // A backlogged queue must be read at one descriptor per cycle
+    $display(
+        "run_ring: longest pick streak %0d, %0d look-ups checked, %0d refills loaded, %0d dropped, %0d writes of an earlier run",
+        pick_streak_max, look_checks, refills_taken, refill_drops, stale_writes);
+    // A backlogged queue must be read at one descriptor per cycle, and the
+    // window must give a head in every cycle at the line rate
     if (errors != 0 || picks_fresh < cycles / 20 || releases == 0 || head_pops == 0 || picks_back == 0
-        || ring_full_cycles == 0 || direct_reads == 0 || read_streak_max < 8) begin
+        || ring_full_cycles == 0 || direct_reads == 0 || read_streak_max < 8 || pick_streak_max < 32
+        || look_checks == 0 || refills_taken == 0 || refill_drops == 0 || stale_writes == 0) begin
       $fatal(1, "run_ring: FAIL");
     end
     $display("run_ring: PASS");

@@ -24,7 +24,12 @@ module cbtm_run_ring_checker
     input logic        [POINTER_W-1:0] departed,
     input logic        [POINTER_W-1:0] picked,
     input logic        [POINTER_W-1:0] popped,
-    input logic        [POINTER_W-1:0] written
+    input logic        [POINTER_W-1:0] written,
+    input logic                        store_accept,
+    input ring_index_t                 store_index,
+    input ring_entry_t                 store_entry,
+    input logic        [RING_WINDOW-1:0] window_valid,
+    input ring_entry_t                 window_entry [RING_WINDOW]
 );
 
   typedef logic [POINTER_W-1:0] pointer_t;
@@ -73,5 +78,35 @@ module cbtm_run_ring_checker
   else $error("run ring: read with the ring full");
   assert property (@(posedge clk) disable iff (!rst_n) more_valid |-> pops_open != '0)
   else $error("run ring: pop response with no pick waiting for it");
+
+  // WINDOW AGAINST RAM WRITES
+  // Every valid window entry inside the ring equals the last word written
+  // for its index, so no refill of an older word is loaded over a newer one.
+  ring_entry_t shadow     [RING_DEPTH];
+  logic        [RING_DEPTH-1:0] shadow_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      shadow_valid <= '0;
+    end else if (store_accept) begin
+      shadow_valid[store_index] <= 1'b1;
+    end
+    if (store_accept) begin
+      shadow[store_index] <= store_entry;
+    end
+  end
+
+  for (genvar k = 0; k < RING_WINDOW; k++) begin : g_window
+    pointer_t place;
+    pointer_t place_from_departed;
+
+    assign place = picked + pointer_t'(k);
+    assign place_from_departed = place - departed;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        window_valid[k] && place_from_departed < written_from_departed
+        |-> shadow_valid[ring_index_t'(place)] && window_entry[k] == shadow[ring_index_t'(place)])
+    else $error("run ring: window entry %0d differs from the last RAM write of its index", k);
+  end
 
 endmodule

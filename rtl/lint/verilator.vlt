@@ -2,6 +2,7 @@
 // Package constants are shared by every unit, so each importer reports the
 // ones it does not use.
 lint_off -rule UNUSEDPARAM -file "*/cbtm_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/cbtm_run_pkg.sv"
 // "queue" is the plain name of a field. Verilator renames the generated C++
 // symbol by itself, so the warning has no effect on the model.
 lint_off -rule SYMRSVDWORD
@@ -29,6 +30,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/cbtm_dispatch.sv" -match "*'start_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_slots.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_slot.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_start.sv" -match "*'seed_*'*"
+// With no slot there is no ring RAM to write
+lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_reads.sv" -match "*'store_accept'*"
 // Run status signals for the group limiter, until it reads them
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'group'*"
 lint_off -rule UNUSEDSIGNAL -file "*/cbtm_run_if.sv" -match "*'cls'*"
