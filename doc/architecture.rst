@@ -1699,11 +1699,12 @@ Ring as built
 
 ``cbtm_run_ring`` keeps one slot's pointers (departed, picked, popped,
 written), its read-ahead state and its window, and makes the slot's read
-requests. The ring bodies of all 16 slots sit in one RAM in
-``cbtm_run_slots`` (``cbtm_ram_1r1w``, 256 × 185, addressed by slot and ring
-index). One RAM is enough because every cycle has at most one read response
-and at most one pick, and it takes one layout block's RAM in place of the
-plan's eight RAMs of 32 × 185 in blocks of two slots.
+requests. The ring bodies of all 16 slots sit in one RAM
+(``cbtm_ram_1r1w``, 256 × 185, addressed by slot and ring index) in
+``cbtm_run_reads``, beside the read arbiter and the shared multipliers.
+One RAM is enough because every cycle has at most one read response and at
+most one pick. It takes the place of the plan's eight RAMs of 32 × 185 in
+blocks of two slots.
 
 Read-ahead works as follows:
 
@@ -1741,6 +1742,8 @@ Storage works as follows:
   length, link valid bit and both products) is written to the RAM in one
   word. The ring whose slot and run number match accepts the write, so a
   write of an earlier run is dropped. There is one write per cycle at most.
+- The link found by a reread reaches the window with that write, so a pick
+  of the entry in the three cycles before it still pops, which is safe.
 - The window holds the six entries from the picked pointer on, each with a
   valid bit, in a shift register that moves by one at every pick. The head
   is window entry 0, and the chain's look-ups read entries 0 to 5. The
@@ -1751,14 +1754,17 @@ Storage works as follows:
   still short fills its window this way without RAM reads.
 - Refill. A ring asks for the first window entry that is not valid and not
   requested, if that entry was written to the RAM before this cycle. The
-  request is formed from registers. The slots' refill arbiter grants one
-  per cycle and drives the RAM read address, and the word returns in the
-  next cycle with the slot, the pointer and the ring's rewind count from
-  registers. The ring loads it when the count is unchanged, the entry is
-  still inside the window and still written, and the entry is not valid
+  request is formed from registers. The refill arbiter grants one per
+  cycle and drives the RAM read address, and the word returns in the next
+  cycle with its slot and ring pointer from registers. The ring loads it
+  when the entry is still inside the window, still written and not valid
   yet. An entry loaded directly after the refill read therefore wins.
-- A rewind empties the window, steps the rewind count and refills from the
-  rewound entry, one entry per granted read.
+- A rewind empties the window and refills it from the rewound entry, one
+  entry per granted read. A word read before the rewind still holds the
+  entry that its pointer names, so it is loaded like any other. A word of
+  an earlier run names an entry that the new run has not written, and is
+  dropped. The full ring pointer in the word therefore takes the place of
+  the plan's rewind count.
 
 In unobstructed flow a pick in cycle *t* is refilled by a request in *t* + 1
 and a load at the end of *t* + 2, so the entry is usable at *t* + 3, as the
@@ -2370,8 +2376,8 @@ Slot control as built
 
 ``cbtm_run_slots`` holds the slots, the ranking and the slot state, with
 one ``cbtm_run_slot`` per slot. ``cbtm_run_start`` holds the seed RAM and
-the start test, and ``cbtm_run_reads`` the read arbiter and the shared
-multipliers. A ``cbtm_run_slot`` holds one ``cbtm_run_ring``, one
+the start test, and ``cbtm_run_reads`` the read arbiter, the shared
+multipliers, the ring RAM and the refill arbiter. A ``cbtm_run_slot`` holds one ``cbtm_run_ring``, one
 ``cbtm_run_chain`` and the slot's keys (``cbtm_run_keys``).
 ``cbtm_dispatch_lane`` forms the exact state of a run queue at its
 departures. Dispatch takes the slot count as the parameter
@@ -2537,9 +2543,10 @@ Test                            Stimulus                                        
 ``run_rank``                    random offers, classes and due dates with frequent ties             best slot, class and *D̃* against ``dv/run/run_ref.c``
 ``run_ring``                    one queue's list with enqueues at varied rates, picks, departures,  read targets still in the queue, ``read_behind`` never
                                 rewinds, runs that end at an empty queue or at random, a store      above the real count, picks in queue order, release
-                                model with links, second links, their valid bits and forwarding     links, next lengths and products (head and look-up)
-                                                                                                    against the model, direct reads and a streak of eight
-                                                                                                    reads in consecutive cycles, the checker's pointers
+                                model with links, second links, their valid bits and forwarding,    links, next lengths and products (head and look-up)
+                                the ring RAM, line-rate phases                                      against the model, direct reads, streaks of eight
+                                                                                                    reads and 32 picks in consecutive cycles, the
+                                                                                                    checker's pointers and window against RAM writes
 ``top_run_burst``               the burst case above, then a second backlog                         policer on every departure, *E* against the model
 ``top_run_commit``              commits and ``QUEUE_STATUS`` reads of a 200 Gb/s run queue with     write response time, at most nine old-generation
                                 TREADY low for 200 cycles, and a commit as the queue drains         packets, ``PENDING`` against the model

@@ -412,18 +412,25 @@ Unit tests
        due dates with frequent ties: best slot, class and *D̃* against
        ``dv/run/run_ref.c``, lower slot first on a tie
    * - ``run_ring``
-     - run slot ring alone, 400,000 cycles against a model of one queue's
+     - run slot ring alone with its part of the ring RAM (the wrapper's
+       simulation model), 400,000 cycles against a model of one queue's
        list and of the store's reads (links and second links with their
        valid bits from ``read_behind`` and from enqueues in the access
        cycle), with enqueue and pick rates that change every 5,000 cycles,
-       departures, rewinds, runs that end at an empty queue or at random, and
-       stale links for descriptors with nothing behind them: every read
-       target still in the queue, ``read_behind`` never above the
-       descriptors behind it, picks in queue order with sent-back ones first,
-       release links, next lengths and products (head and look-up port)
-       against the model, reads taken straight from a response, a streak of
-       at least eight reads in consecutive cycles, the ring full for part of
-       the run, and the checker's pointer order
+       one phase in four at the line rate (an enqueue, a read, a pick and a
+       departure in every cycle the ring allows), refill grants withheld at
+       random except after a pick, departures, rewinds, runs that end at an
+       empty queue or at random, and stale links for descriptors with
+       nothing behind them: every read target still in the queue,
+       ``read_behind`` never above the descriptors behind it, picks in queue
+       order with sent-back ones first, release links, next lengths and
+       products (head and look-up port, entries from the last picked one to
+       six ahead) against the model, reads taken straight from a response, a
+       streak of at least eight reads and of at least 32 picks in consecutive
+       cycles, refill words both loaded and dropped, RAM writes of an earlier
+       run dropped, the ring full for part of the run, the checker's pointer
+       order, and every valid window entry equal to the last RAM write of its
+       index (checker)
    * - ``run_keys``
      - a run slot's keys alone, 200,000 cycles of pushes, pops and clears
        within the depth, with eligible times around the lead: head due date,
