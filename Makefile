@@ -116,8 +116,8 @@ lint-unit-%:
 SLANG_WAIVERS := -Wno-unused-def -Wno-unused-package-parameter -Wno-case-enum-explicit
 
 # RTL FLOP COUNT
-# Flop bits of one unit from yosys stat before mapping, for a unit that
-# synth-unit cannot take. RAM wrappers stay memories and are not counted.
+# Flop bits of one unit from yosys stat before mapping, a quick count beside
+# synth-unit. RAM wrappers stay memories and are not counted.
 STAT_FILELIST ?= rtl/cbtm_units.f
 
 .PHONY: stat-unit
@@ -216,8 +216,10 @@ $(SYNTH_DIR)/parts/%.v: $(SYNTH_DIR)/parts/%.il
 # ONE UNIT
 # A unit synthesized and timed alone, with the same libraries, abc settings
 # and SDC as make synth, for example make synth-unit UNIT=cbtm_run_chain.
+# UNIT_PARAMS sets parameters of the unit, for example UNIT_PARAMS=SLOTS=4.
 UNIT ?=
 UNIT_FILELIST ?= rtl/cbtm_units.f
+UNIT_PARAMS ?=
 UNIT_DIR := $(BUILD)/synth_unit/$(UNIT)
 UNIT_SECTIONS := 'CHECK SETUP' 'TNS AND WNS' 'WORST PATH reg_to_reg' 'WORST PATH in_to_reg' \
 	'WORST PATH to_out' 'SUMMARY' 'END'
@@ -237,7 +239,8 @@ synth-unit:
 	  esac; \
 	done
 	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
-	  $(YOSYS) -q -l $(UNIT_DIR)/read.log -c syn/synth_unit_read.tcl -- $(UNIT_DIR) $(UNIT) $(UNIT_FILELIST)
+	  $(YOSYS) -q -l $(UNIT_DIR)/read.log -c syn/synth_unit_read.tcl -- $(UNIT_DIR) $(UNIT) $(UNIT_FILELIST) \
+	  $(UNIT_PARAMS)
 	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
 	  $(YOSYS) -q -l $(UNIT_DIR)/synth.log -c syn/synth.tcl -- $(UNIT_DIR) $(UNIT:cbtm_%=%)
 	CBTM_LIBS="$(addprefix $(UNIT_DIR)/lib/,$(patsubst %.gz,%,$(SYNTH_LIB_FILES)))" \
@@ -248,7 +251,8 @@ synth-unit:
 	  grep -q "^==== $$section" $(UNIT_DIR)/timing.rpt || { echo "synth-unit: section $$section missing from timing.rpt"; exit 1; }; \
 	done
 	@sed -n '/^==== SUMMARY/,/^==== END/p' $(UNIT_DIR)/timing.rpt
-	python3 syn/unit_figures.py $(UNIT_DIR)/parts/$(UNIT:cbtm_%=%)/stat.json $(UNIT)
+	python3 syn/unit_figures.py $(UNIT_DIR)/parts/$(UNIT:cbtm_%=%)/stat.json $(UNIT) \
+	  $(UNIT_DIR)/ram_shapes.txt
 
 # MUTANTS
 # One-line faults from dv/mutants/mutants.tsv, each run on its own copy under build/mutants.

@@ -701,7 +701,8 @@ Review of the run plan and the group limiter as landed
 
 Rows R11 and R12 concern the run plan as it stood after the chain, ranking
 and ring units landed. The plan in ``doc/architecture.rst`` ("Same-queue
-runs (planned)") includes their fixes, and neither fix is built yet.
+runs (planned)") includes their fixes. The second link of R11 is built, and
+R12 is built in the form of row W5.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +748,8 @@ Review of the second link and ring RAM plan
 The plan change for R11 and R12 was reviewed by reading, with the
 requirements, the specification and the plan as input. Each case was worked
 by hand from the cycle numbers of the plan, and nothing was simulated. The
-plan includes the fixes, and none of them is built yet.
+plan includes the fixes. W1 to W3 are built with the ring RAM of row W5,
+W3 in another form, and W4 is not.
 
 .. list-table::
    :header-rows: 1
@@ -770,9 +772,10 @@ plan includes the fixes, and none of them is built yet.
        the read. The word carries its ring index and is dropped when its
        entry was loaded directly since the read or has left the window. The
        direct load wins in a cycle with both.
-     - not yet covered (planned: a checker assertion against a shadow of
-       ring writes, and ``run_ring`` cases picked in every cycle from the
-       first pick and with one-cycle gaps)
+     - ``run_ring``: the checker asserts that every valid window entry
+       equals the last RAM write of its index, and the bench picks in every
+       cycle in its line-rate phases (longest streak 10,001) and with random
+       gaps elsewhere
    * - W2
      - A slot freed at a run end with two reads in flight is given to
        another queue in the next cycle. The old responses arrive for the
@@ -784,9 +787,11 @@ plan includes the fixes, and none of them is built yet.
        with the record beside the multipliers. A response, ring write or
        window load of another run number is dropped.
      - store side by ``desc_store`` (the run number returned with every
-       read). Slot side not yet covered (planned: a checker assertion that
-       no response of an earlier run is written, and a case that ends a run
-       with two reads in flight and reallocates the slot at once)
+       read). Slot side by ``run_ring``, which starts runs while writes of
+       the last run are still beside the multipliers and requires that some
+       are dropped. A slot is allocated only once its ring has no read in
+       flight, so the case of two reads in flight at reallocation cannot
+       arise
    * - W3
      - A run packet bounces while the refills of the three picks before it
        are still in flight. They arrive after the rewind emptied the window
@@ -795,9 +800,12 @@ plan includes the fixes, and none of them is built yet.
      - medium
      - Each refill carries the slot's rewind count, and a word is loaded only
        when its count is the present one and its index is inside the
-       window.
-     - not yet covered (planned: a bounce of a run packet after picks in
-       each of the three cycles before it)
+       window. As built, the word carries its full ring pointer instead and
+       is placed by it, so a word read before a rewind lands on its own
+       entry with that entry's contents.
+     - random rewinds of ``run_ring`` with refills in flight. The directed
+       bounce after picks in each of the three cycles before it is not
+       written
    * - W4
      - Dispatch with 16 slots in one layout block: about 50,000 flops and a
        select cell for each of the 17,760 window bits already pass 60,000
@@ -809,3 +817,21 @@ plan includes the fixes, and none of them is built yet.
        files through the RAM wrapper (the wrapper change of H3).
      - not yet covered (planned: cells per layout block in ``make synth
        SYNTH_FILELIST=rtl/cbtm_reduced.f`` once the slots are built)
+   * - W5
+     - With the ring bodies still in flops, the 16 slots held about 84,400
+       flops (R12), and neither the reviewed RAMs per block of two slots
+       nor the window was built.
+     - medium
+     - One RAM of 256 × 185 for the 16 ring bodies in ``cbtm_run_reads``,
+       written once per read response with the products and read once per
+       cycle for window refills, the slot picked in the last cycle first.
+       Each slot keeps a window of six entries in flops. Direct loads and
+       refill words reach the slots from registers, so blocks of two slots
+       remain possible with the RAM in the remainder. No ASAP7 macro has the
+       RAM's shape (``doc/known_issues.rst``).
+     - ``run_ring`` (window, refills and writes against the model), the
+       runs-on top-level tests of ``doc/known_issues.rst``, the slot flops
+       of ``make stat-unit UNIT=cbtm_run_slots
+       STAT_FILELIST=rtl/cbtm_runs.f`` and the mapped unit with four slots
+       of ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
+       UNIT_PARAMS=SLOTS=4`` (``doc/synthesis.rst``, "Run slot flops")

@@ -178,8 +178,8 @@ Not built yet
   ``top_smoke`` and ``top_random_reduced`` pass, ``top_run_line_rate`` gives
   the same 85.55 Mpps, and ``top_rate_fast_short`` meets both 50 Gb/s cases
   and 100 Gb/s at 256 bytes. The other runs-on tests were not run on it.
-- The run slots as built lack the ring RAM and its window, picks of one slot
-  in consecutive cycles, the chain restart, rewinds at a pause and the run
+- The run slots as built lack picks of one slot in consecutive cycles, the
+  chain restart with its restart files, rewinds at a pause and the run
   charges in the group limiter's *E_p* of the plan. No test reaches the
   same-cycle load of a run packet, and no synthesis run has timed it.
   ``rtl/cbtm_dispatch.sv`` (958 lines) is over the 600-line split. The list
@@ -373,9 +373,13 @@ Design
   ``doc/architecture.rst`` counts. The bound of the specification on the run
   due date (state no older than packet *k* − 32) has not been rechecked
   with it.
-- The run chain holds 1,851 flops, against about 520 in the plan, so the 16
-  run slots come to about 84,400 flops where the review counted 62,000
+- The run chain holds 1,851 flops, against about 520 in the plan. With the
+  rings in RAM the run slot unit still holds 66,970 flop bits before mapping,
+  where row R12 of ``doc/design_review.rst`` counted about 57,000
   (``doc/synthesis.rst``, "Run slot flops").
+- The ring RAM of the run slots (256 × 185 in the default build) has no
+  ASAP7 macro shape, and needs the wrapper change of row H3 of
+  ``doc/design_review.rst``.
 - A packet that is already linked behind the previous packet of its queue at
   that packet's pop takes no arrival terms, so the specification leaves open
   which rule applies to a packet enqueued between the pick and the
@@ -573,7 +577,9 @@ Verification
   attached, and its second links follow the rules of ``doc/architecture.rst``
   ("Reading ahead"), not the store's RTL. The ring withdraws a second read
   of its last entry that was not taken when that entry is picked, which a
-  store that holds requests until they are taken must allow.
+  store that holds requests until they are taken must allow. Its refill
+  grants are drawn at random, so the refill arbiter of ``cbtm_run_reads``
+  is exercised only by the top-level tests with the slots in use.
 - Verilator inlines every testbench task into one coroutine of about 22 MB
   of C++. That file is now compiled at ``-O0`` (``dv/top/coroutine.mk``),
   which takes the reduced and wrap builds from over 15 minutes of CPU time
@@ -610,9 +616,10 @@ Timing
   request scan is not fixed: admission's send of the same cycle masks it,
   and the group found is decoded again into 512 request and ``in_return``
   flags.
-- ``make synth-unit`` cannot take a unit that holds a RAM wrapper (the
-  run slots of dispatch hold one), because ``syn/synth_unit_read.tcl`` reads
-  no macro black boxes and the unit flow writes no macro models.
+- The run slot unit with four slots (``make synth-unit UNIT=cbtm_run_slots
+  UNIT_FILELIST=rtl/cbtm_runs.f UNIT_PARAMS=SLOTS=4``) fails by 832.8 ps in
+  the start test of ``cbtm_run_start``, and ``best_due`` misses the output
+  delay by 466.4 ps. The unit with all 16 slots has not been mapped.
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
   from flops. The run ranking fails by 977.5 ps with the top-level input

@@ -616,7 +616,13 @@ Run units alone
 ``make synth``, and writes into ``build/synth_unit/<module>/``.
 ``syn/synth_unit_read.tcl`` reads the unit, ``syn/synth.tcl`` maps it as a
 part, and ``syn/sta_unit.tcl`` reports the worst path between registers, from
-the inputs to registers and to the outputs. The target fails when a report
+the inputs to registers and to the outputs. The unit is read with the macro
+black boxes, and its RAM wrappers become macros with Liberty models of their
+shapes through ``syn/ram_macros.tcl``, which ``make synth`` uses as well. An
+interface port of the unit is read as flat ports. ``UNIT_FILELIST`` selects
+another file list and ``UNIT_PARAMS`` sets parameters of the unit
+(``NAME=VALUE``). The figures give the unit's cells, flops, RAM macros and
+RAM bits. The target fails when a report
 section is missing or no path is timed at all. A unit below the top level
 takes its inputs from flops of its parent, so ``syn/cbtm_unit.sdc`` is read
 after ``syn/cbtm.sdc`` and replaces the 1,250 ps input delay by a
@@ -666,52 +672,66 @@ straight from flops, as they do from the chain's second stage.
 Run slot flops
 ~~~~~~~~~~~~~~
 
-The run slots are not built as a whole, so their flop count is the measured
-ring, chain and ranking plus the other structures at the widths of
-``doc/architecture.rst``, "Same-queue runs (planned)":
+The ring bodies of the 16 slots sit in one RAM (``doc/architecture.rst``,
+"Ring as built"), and each slot keeps a window of six entries in flops. The
+counts below come from ``make stat-unit``, which sums the flop bits of yosys
+``stat`` on the elaborated unit before mapping, with the RAM wrappers kept
+as memories. They run above mapped counts (2,063 against 1,851 for the
+chain alone). The whole unit is counted on the reduced build with the slots
+in use (``make stat-unit UNIT=cbtm_run_slots STAT_FILELIST=rtl/cbtm_runs.f``),
+the slot and ring on ``rtl/cbtm_units.f``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Structure
-     - Flops per slot
-     - Source
-   * - descriptor ring (``cbtm_run_ring``), 16 entries of 185 bits with
-       pointers and flags
-     - 3,082
-     - ``make synth-unit UNIT=cbtm_run_ring``
-   * - chain (``cbtm_run_chain``)
-     - 1,851
-     - ``make synth-unit UNIT=cbtm_run_chain``
-   * - slot control
-     - about 130
-     - plan
-   * - exact registers
-     - 112
-     - plan
-   * - group registers
-     - 96
-     - plan
+   * - Unit
+     - Flop bits
+     - With the rings in flops
+   * - ``cbtm_run_ring`` (pointers, read-ahead state, window of six
+       entries, products of the last picked entry)
+     - 1,420
+     - 3,116
+   * - ``cbtm_run_slot`` (ring, chain, four keys, step issue)
+     - 3,914
+     - 5,610
+   * - ``cbtm_run_slots`` (16 slots, slot control, exact and group
+       registers, start test, ranking, read and refill arbiters, shared
+       multipliers)
+     - 66,970
+     - not counted
 
-This gives about 5,270 flops per slot and 84,400 for the 16 slots, with the
-60 of the ranking. The review's estimate was about 62,000. The difference is
-the chain, which holds 1,851 flops where the plan counted about 520 for two
-packets: the precomputed operands take about 1,300 of them, and the input
-registers of the load and the operands another 280. Inside a slot the
-operands can come straight from the ring's flops, and the operand stage has
-458 ps to take the ring's read mux, so the input registers could go. We have
-not tried it. The rings stay at 16 entries (``doc/architecture.rst``, "Ring
-depth") and are 58 % of the total. The ring's outputs to the read port and
-the pick are combinational from its registers and leave +1,161.4 ps against
-the 1,250 ps output delay of ``syn/cbtm.sdc``.
+The 16 slots take 62,624 of the unit's flop bits, against 89,760 with the
+rings in flops, and the window is 1,110 of each slot's. The chain, at
+2,063 per slot, is now the largest part, and its step logic is still one per
+slot. The unit holds two RAMs: the ring RAM (256 × 181 bits in the reduced
+build, 46,336 bits, and 256 × 185 in the default build, 47,360 bits) and
+the seed RAM (256 × 195 in the reduced build, 8,192 × 195 in the default
+build).
 
-The slot as built (``cbtm_run_slot``: ring, chain, four keys and the step
-issue, no restart file and no exact or group registers) holds 5,610 flops,
-89,760 for the 16 slots. The ring holds 3,116 of them, the chain 2,063 and
-the keys 424. These counts come from ``make stat-unit UNIT=...``, which
-sums the flop bits of yosys ``stat`` on the elaborated unit before
-mapping, so they run above the mapped counts (2,063 against 1,851 for the
-chain). ``cbtm_run_slots`` as a whole is not counted, because yosys takes
-no top with an interface port, and ``make synth-unit`` takes no unit with a
-RAM wrapper. Its one RAM is the seed RAM (8,192 × 195, 1,597,440 bits),
-and the rings are not in RAM yet.
+``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
+UNIT_PARAMS=SLOTS=4`` maps the unit with four of its 16 slots in use (the
+other slots are not built, and the ring RAM keeps its 256 words):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slots
+     - Cells
+     - Flops
+     - RAM macros
+     - RAM bits
+     - Area (µm²)
+   * - 4
+     - 140,995
+     - 18,584
+     - 2
+     - 96,256
+     - 23,421.5
+
+The worst path between registers fails by 832.8 ps in the start test
+(``cbtm_run_start``, into ``start_close_2``), and the ranked due date
+(``best_due``) misses the output delay of ``syn/cbtm.sdc`` by 466.4 ps.
+Timed by hand with OpenSTA on the same netlist, the window registers have
++1,439.8 ps and the ring RAM's read address +1,445.6 ps, behind the
+four-slot refill arbiter. A run of the unit with all 16 slots was not
+finished, so the 16-slot refill arbiter is not timed.

@@ -21,6 +21,9 @@ suppress_msg 1212
 foreach lib $libs {
   read_liberty $lib
 }
+if {[file exists $out/cbtm_macros.lib]} {
+  read_liberty $out/cbtm_macros.lib
+}
 regsub {^cbtm_} $top {} part
 read_verilog $out/parts/${part}.v
 link_design $top

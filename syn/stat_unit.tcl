@@ -3,14 +3,15 @@ set filelist [lindex $argv 0]
 set top [lindex $argv 1]
 set report [lindex $argv 2]
 
-yosys read_slang --no-synthesis-define -f $filelist --top $top
+yosys read_slang --no-synthesis-define -f $filelist --top $top --allow-toplevel-iface-ports \
+  --keep-hierarchy
 yosys hierarchy -check -top $top
 yosys proc
 yosys opt -full
 yosys memory -nomap
 
 # Arrays outside the RAM wrappers are flops in the design
-yosys memory_map * {$paramod*cbtm_ram_*} %d
+yosys memory_map * {*cbtm_ram_*} %d
 yosys flatten
 yosys opt -full
 yosys tee -q -o $report stat -width

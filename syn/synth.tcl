@@ -77,7 +77,7 @@ yosys select -assert-none t:\$*
 yosys check -assert
 
 # RESULTS
-# A unit synthesized alone has no RAM macros, so it has no macro models either
+# A unit synthesized alone without RAMs has no macro models
 set macro_args {}
 if {[file exists $out/cbtm_macros.lib]} {
   set macro_args [list -liberty $out/cbtm_macros.lib]

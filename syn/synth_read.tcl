@@ -22,37 +22,9 @@ yosys read_slang -f $filelist syn/cbtm_macro_1r1w.sv syn/cbtm_macro_1rw.sv \
   --top $top -D SYNTHESIS --keep-hierarchy
 
 # RAM MACROS
-# Every wrapper instance becomes a cell named after its shape, and the
-# generator writes a Liberty model for each shape found here.
-yosys select -write $out/macro_instances.txt t:cbtm_macro_1r1w t:cbtm_macro_1rw
-set instances [read_lines $out/macro_instances.txt]
-if {[llength $instances] == 0} {
+source syn/ram_macros.tcl
+if {[map_ram_macros $out] == 0} {
   error "no RAM macro instances found"
-}
-
-set shapes [open $out/ram_shapes.txt w]
-set renames {}
-foreach path $instances {
-  lassign [split $path /] module cell
-  if {[string match {*_1r1w$*} $module]} {
-    set kind 1r1w
-  } else {
-    set kind 1rw
-  }
-  set depth [rtlil::get_param -int $module $cell DEPTH]
-  set width [rtlil::get_param -int $module $cell WIDTH]
-  puts $shapes "$kind $depth $width"
-  lappend renames [list cbtm_macro_${kind}_${depth}x${width} $path]
-}
-close $shapes
-
-exec python3 syn/gen_ram_lib.py $out/ram_shapes.txt $out/cbtm_macros.lib \
-  --cells $out/ram_cells.txt >@ stdout
-yosys read_liberty -lib $out/cbtm_macros.lib
-foreach rename $renames {
-  lassign $rename type path
-  yosys setparam -unset DEPTH -unset WIDTH -unset ADDR_W $path
-  yosys chtype -set $type $path
 }
 
 # UNITS
