@@ -38,14 +38,14 @@ module cbtm_run_reads
     input  logic          [RUN_SLOTS-1:0] store_accept,
 
     // Window refills
-    input  logic          [RUN_SLOTS-1:0] ring_refill_request,
-    input  ring_pointer_t                 ring_refill_pointer[RUN_SLOTS],
-    input  logic          [RUN_SLOTS-1:0] refill_first,  // picked in the last cycle
-    output logic          [RUN_SLOTS-1:0] refill_grant,
-    output logic                          refill_valid,
-    output run_slot_t                     refill_slot,
-    output ring_pointer_t                 refill_word_pointer,
-    output ring_entry_t                   refill_word
+    input logic [RUN_SLOTS-1:0] ring_refill_request,
+    input ring_pointer_t ring_refill_pointer[RUN_SLOTS],
+    input logic [RUN_SLOTS-1:0] refill_first,  // picked in the last cycle
+    output logic [RUN_SLOTS-1:0] refill_grant,
+    output logic refill_valid,
+    output run_slot_t refill_slot,
+    output ring_pointer_t refill_word_pointer,
+    output ring_entry_t refill_word
 );
 
   // SHARED MULTIPLIERS
@@ -172,9 +172,9 @@ module cbtm_run_reads
   // rotating start.
   localparam int RAM_DEPTH = RUN_SLOTS * RING_DEPTH;
 
-  run_slot_t   refill_turn;
-  logic        refill_found;
-  run_slot_t   refill_pick;
+  run_slot_t refill_turn;
+  logic      refill_found;
+  run_slot_t refill_pick;
   always_comb begin
     logic first_found;
     first_found  = 1'b0;

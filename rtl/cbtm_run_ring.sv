@@ -93,12 +93,12 @@ module cbtm_run_ring
   // POINTERS
   // departed <= picked <= popped <= written, each modulo twice the depth.
   // Entries from picked to popped were popped and sent back.
-  pointer_t                  departed;
-  pointer_t                  picked;
-  pointer_t                  popped;
-  pointer_t                  written;
-  pointer_t                  held;  // entries from departed to written
-  pointer_t                  unpopped;  // entries read and not popped
+  pointer_t departed;
+  pointer_t picked;
+  pointer_t popped;
+  pointer_t written;
+  pointer_t held;  // entries from departed to written
+  pointer_t unpopped;  // entries read and not popped
 
   assign held = written - departed;
   assign unpopped = written - popped;
@@ -238,18 +238,18 @@ module cbtm_run_ring
   // STATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      departed       <= '0;
-      picked         <= '0;
-      popped         <= '0;
-      written        <= '0;
-      active         <= 1'b0;
-      run_q          <= '0;
-      pops_open      <= '0;
-      more_seen      <= '0;
-      known_valid    <= '0;
-      reread         <= 1'b0;
-      flight_0       <= '0;
-      flight_1       <= '0;
+      departed    <= '0;
+      picked      <= '0;
+      popped      <= '0;
+      written     <= '0;
+      active      <= 1'b0;
+      run_q       <= '0;
+      pops_open   <= '0;
+      more_seen   <= '0;
+      known_valid <= '0;
+      reread      <= 1'b0;
+      flight_0    <= '0;
+      flight_1    <= '0;
     end else begin
       // Reads and responses
       flight_1 <= flight_0;
@@ -346,8 +346,8 @@ module cbtm_run_ring
 
   always_ff @(posedge clk) begin
     written_pointer <= flight_1.place;
-    written_run     <= run_q;
-    written_entry   <= '{
+    written_run <= run_q;
+    written_entry <= '{
         handle: read_rsp.handle,
         len: read_rsp.len,
         link: read_rsp.link,
@@ -366,25 +366,25 @@ module cbtm_run_ring
   typedef logic [RING_WINDOW-1:0] window_bits_t;
   typedef logic [$clog2(RING_WINDOW)-1:0] window_place_t;
 
-  window_bits_t  window_valid;
-  window_bits_t  window_requested;
-  ring_entry_t   window_entry       [RING_WINDOW];
-  pointer_t      stored;  // entries written to the RAM in this run
-  logic          last_valid;  // products of the last picked entry
-  product_t      last_sustain;
-  product_t      last_peak;
+  window_bits_t window_valid;
+  window_bits_t window_requested;
+  ring_entry_t  window_entry                                                 [RING_WINDOW];
+  pointer_t     stored;  // entries written to the RAM in this run
+  logic         last_valid;  // products of the last picked entry
+  product_t     last_sustain;
+  product_t     last_peak;
 
-  window_bits_t  window_valid_next;
-  window_bits_t  window_valid_moved;  // after the pick or clear of this cycle
-  window_bits_t  window_requested_next;
-  ring_entry_t   window_entry_next  [RING_WINDOW];
-  pointer_t      rewound;
-  pointer_t      picked_next;
-  logic          clear;
-  pointer_t      store_place;
-  pointer_t      refill_place;
-  logic          refill_load;
-  logic          direct_load;
+  window_bits_t window_valid_next;
+  window_bits_t window_valid_moved;  // after the pick or clear of this cycle
+  window_bits_t window_requested_next;
+  ring_entry_t  window_entry_next                                            [RING_WINDOW];
+  pointer_t     rewound;
+  pointer_t     picked_next;
+  logic         clear;
+  pointer_t     store_place;
+  pointer_t     refill_place;
+  logic         refill_load;
+  logic         direct_load;
 
   assign rewound = {picked[RING_INDEX_W] ^ (rewind_index > picked[RING_INDEX_W-1:0]), rewind_index};
   assign clear = start || (rewind && !pick);
@@ -411,13 +411,15 @@ module cbtm_run_ring
   // earlier run lies outside the new run's written entries.
   assign refill_load = refill_valid && !clear
       && refill_place < pointer_t'(RING_WINDOW) && refill_place < written - picked_next
-      && !window_valid_moved[refill_place[$bits(window_place_t)-1:0]];
+      && !window_valid_moved[refill_place[$bits(
+      window_place_t
+  )-1:0]];
 
   // Refill request, from registers: the first entry that is missing and
   // already in the RAM
-  window_place_t                 refill_position;
-  pointer_t                      in_ram;
-  pointer_t                      in_ring;
+  window_place_t refill_position;
+  pointer_t      in_ram;
+  pointer_t      in_ring;
 
   assign in_ram  = stored - picked;
   assign in_ring = written - picked;
@@ -441,7 +443,7 @@ module cbtm_run_ring
     window_requested_next = window_requested;
     window_entry_next     = window_entry;
 
-    window_valid_next = window_valid_moved;
+    window_valid_next     = window_valid_moved;
     if (clear) begin
       window_requested_next = '0;
     end else if (pick) begin

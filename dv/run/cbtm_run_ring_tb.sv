@@ -64,20 +64,20 @@ module cbtm_run_ring_tb;
   logic idle;
 
   cbtm_run_ring u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .slot           (SLOT),
-      .start          (start),
-      .start_link     (start_link),
-      .start_more     (start_more),
-      .finish         (finish),
-      .read_valid     (read_valid),
-      .read_desc      (read_desc),
-      .read_run       (read_run),
-      .read_behind    (read_behind),
-      .read_ready     (read_ready),
-      .read_rsp_valid (read_rsp_valid),
-      .read_rsp       (read_rsp),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .slot               (SLOT),
+      .start              (start),
+      .start_link         (start_link),
+      .start_more         (start_more),
+      .finish             (finish),
+      .read_valid         (read_valid),
+      .read_desc          (read_desc),
+      .read_run           (read_run),
+      .read_behind        (read_behind),
+      .read_ready         (read_ready),
+      .read_rsp_valid     (read_rsp_valid),
+      .read_rsp           (read_rsp),
       .written_valid      (written_valid),
       .written_pointer    (written_pointer),
       .written_run        (written_run),
@@ -93,31 +93,31 @@ module cbtm_run_ring_tb;
       .refill_valid       (refill_valid),
       .refill_word_pointer(refill_word_pointer),
       .refill_word        (refill_word),
-      .head_valid     (head_valid),
-      .head_popped    (head_popped),
-      .head_index     (head_index),
-      .head_handle    (head_handle),
-      .head_len       (head_len),
-      .head_link_valid(head_link_valid),
-      .head_link      (head_link),
-      .head_next_len  (head_next_len),
-      .head_sustain   (head_sustain),
-      .head_peak      (head_peak),
-      .second_valid   (second_valid),
-      .pick           (pick),
-      .look_pointer   (look_pointer),
-      .look_valid     (look_valid),
-      .look_sustain   (look_sustain),
-      .look_peak      (look_peak),
-      .picked_pointer (picked_pointer),
-      .more_valid     (more_valid),
-      .more           (more),
-      .more_from_pop  (more_from_pop),
-      .more_link      (more_link),
-      .depart         (depart),
-      .rewind         (rewind),
-      .rewind_index   (rewind_index),
-      .idle           (idle)
+      .head_valid         (head_valid),
+      .head_popped        (head_popped),
+      .head_index         (head_index),
+      .head_handle        (head_handle),
+      .head_len           (head_len),
+      .head_link_valid    (head_link_valid),
+      .head_link          (head_link),
+      .head_next_len      (head_next_len),
+      .head_sustain       (head_sustain),
+      .head_peak          (head_peak),
+      .second_valid       (second_valid),
+      .pick               (pick),
+      .look_pointer       (look_pointer),
+      .look_valid         (look_valid),
+      .look_sustain       (look_sustain),
+      .look_peak          (look_peak),
+      .picked_pointer     (picked_pointer),
+      .more_valid         (more_valid),
+      .more               (more),
+      .more_from_pop      (more_from_pop),
+      .more_link          (more_link),
+      .depart             (depart),
+      .rewind             (rewind),
+      .rewind_index       (rewind_index),
+      .idle               (idle)
   );
 
   always #5 clk = ~clk;
@@ -379,7 +379,7 @@ module cbtm_run_ring_tb;
 
       // Read requests: the store takes most, and every target must be a
       // descriptor still in the queue
-      read_ready = line_phase || $urandom_range(0, 3) != 0;
+      read_ready   = line_phase || $urandom_range(0, 3) != 0;
       refill_grant = refill_request && (last_pick || line_phase || $urandom_range(0, 3) != 0);
       if (read_valid && read_ready) begin
         reads++;
@@ -487,8 +487,8 @@ module cbtm_run_ring_tb;
         p.index = head_index;
         in_flight.push_back(p);
         if (abs_picked >= run_order.size() || run_order[abs_picked] != expected) begin
-          fail_at($sformatf("pick of entry %0d is not the run's descriptor %0d", abs_picked,
-                            expected));
+          fail_at($sformatf(
+                  "pick of entry %0d is not the run's descriptor %0d", abs_picked, expected));
         end
         abs_picked++;
       end else if (in_flight.size() > 0 && $urandom_range(0, 99) < 3) begin
@@ -505,7 +505,9 @@ module cbtm_run_ring_tb;
       end else begin
         pick_streak = 0;
       end
-      if (!rewind && in_flight.size() > (pick ? 1 : 0) && (line_phase || $urandom_range(0, 1) == 0)) begin
+      if (!rewind && in_flight.size() > (pick ? 1 : 0) && (line_phase || $urandom_range(
+              0, 1
+          ) == 0)) begin
         depart = 1'b1;
         void'(in_flight.pop_front());
       end

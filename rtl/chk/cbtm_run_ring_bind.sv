@@ -20,9 +20,9 @@ bind cbtm_run_ring cbtm_run_ring_checker u_run_ring_checker (
     .picked      (picked),
     .popped      (popped),
     .written     (written),
-    .store_accept (store_accept),
-    .store_index  (ring_index_t'(store_pointer)),
-    .store_entry  (store_entry),
-    .window_valid (window_valid),
-    .window_entry (window_entry)
+    .store_accept(store_accept),
+    .store_index (ring_index_t'(store_pointer)),
+    .store_entry (store_entry),
+    .window_valid(window_valid),
+    .window_entry(window_entry)
 );

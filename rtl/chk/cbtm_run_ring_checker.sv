@@ -5,31 +5,31 @@ module cbtm_run_ring_checker
 #(
     parameter int POINTER_W = RING_INDEX_W + 1
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        start,
-    input logic                        finish,
-    input logic                        idle,
-    input logic                        pick,
-    input logic                        head_valid,
-    input logic                        depart,
-    input logic                        rewind,
-    input ring_index_t                 rewind_index,
-    input logic                        read_valid,
-    input logic                        read_append,
-    input logic                        answered,      // a read of two cycles ago
-    input logic                        own_response,
-    input logic                        more_valid,
-    input logic        [          1:0] pops_open,
-    input logic        [POINTER_W-1:0] departed,
-    input logic        [POINTER_W-1:0] picked,
-    input logic        [POINTER_W-1:0] popped,
-    input logic        [POINTER_W-1:0] written,
-    input logic                        store_accept,
-    input ring_index_t                 store_index,
-    input ring_entry_t                 store_entry,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          start,
+    input logic                          finish,
+    input logic                          idle,
+    input logic                          pick,
+    input logic                          head_valid,
+    input logic                          depart,
+    input logic                          rewind,
+    input ring_index_t                   rewind_index,
+    input logic                          read_valid,
+    input logic                          read_append,
+    input logic                          answered,                  // a read of two cycles ago
+    input logic                          own_response,
+    input logic                          more_valid,
+    input logic        [            1:0] pops_open,
+    input logic        [  POINTER_W-1:0] departed,
+    input logic        [  POINTER_W-1:0] picked,
+    input logic        [  POINTER_W-1:0] popped,
+    input logic        [  POINTER_W-1:0] written,
+    input logic                          store_accept,
+    input ring_index_t                   store_index,
+    input ring_entry_t                   store_entry,
     input logic        [RING_WINDOW-1:0] window_valid,
-    input ring_entry_t                 window_entry [RING_WINDOW]
+    input ring_entry_t                   window_entry[RING_WINDOW]
 );
 
   typedef logic [POINTER_W-1:0] pointer_t;
@@ -82,7 +82,7 @@ module cbtm_run_ring_checker
   // WINDOW AGAINST RAM WRITES
   // Every valid window entry inside the ring equals the last word written
   // for its index, so no refill of an older word is loaded over a newer one.
-  ring_entry_t shadow     [RING_DEPTH];
+  ring_entry_t                  shadow       [RING_DEPTH];
   logic        [RING_DEPTH-1:0] shadow_valid;
 
   always_ff @(posedge clk) begin
