@@ -832,6 +832,6 @@ W3 in another form, and W4 is not.
      - ``run_ring`` (window, refills and writes against the model), the
        runs-on top-level tests of ``doc/known_issues.rst``, the slot flops
        of ``make stat-unit UNIT=cbtm_run_slots
-       STAT_FILELIST=rtl/cbtm_runs.f`` and the mapped unit with four slots
-       of ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
-       UNIT_PARAMS=SLOTS=4`` (``doc/synthesis.rst``, "Run slot flops")
+       STAT_FILELIST=rtl/cbtm_runs.f`` and the mapped unit of ``make
+       synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f`` (63,742
+       flops, 96,256 RAM bits, ``doc/synthesis.rst``, "Run slot flops")

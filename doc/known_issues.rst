@@ -374,7 +374,8 @@ Design
   due date (state no older than packet *k* − 32) has not been rechecked
   with it.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
-  rings in RAM the run slot unit still holds 66,970 flop bits before mapping,
+  rings in RAM the run slot unit still holds 63,742 flops as mapped by
+  ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
   (``doc/synthesis.rst``, "Run slot flops").
 - The ring RAM of the run slots (256 × 185 in the default build) has no
@@ -616,10 +617,10 @@ Timing
   request scan is not fixed: admission's send of the same cycle masks it,
   and the group found is decoded again into 512 request and ``in_return``
   flags.
-- The run slot unit with four slots (``make synth-unit UNIT=cbtm_run_slots
-  UNIT_FILELIST=rtl/cbtm_runs.f UNIT_PARAMS=SLOTS=4``) fails by 832.8 ps in
+- The run slot unit of the reduced build (``make synth-unit
+  UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``) fails by 454.0 ps in
   the start test of ``cbtm_run_start``, and ``best_due`` misses the output
-  delay by 466.4 ps. The unit with all 16 slots has not been mapped.
+  delay by 356.0 ps.
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
   from flops. The run ranking fails by 977.5 ps with the top-level input

@@ -708,9 +708,10 @@ build, 46,336 bits, and 256 × 185 in the default build, 47,360 bits) and
 the seed RAM (256 × 195 in the reduced build, 8,192 × 195 in the default
 build).
 
-``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
-UNIT_PARAMS=SLOTS=4`` maps the unit with four of its 16 slots in use (the
-other slots are not built, and the ring RAM keeps its 256 words):
+``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f`` maps
+the whole unit of the reduced build, and ``UNIT_PARAMS=SLOTS=4`` maps it with
+four of its 16 slots built (the ring RAM keeps its 256 words). The 16-slot
+run took about 55 minutes on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -721,17 +722,31 @@ other slots are not built, and the ring RAM keeps its 256 words):
      - RAM macros
      - RAM bits
      - Area (µm²)
+     - Between registers (ps)
+     - To the outputs (ps)
+   * - 16
+     - 502,073
+     - 63,742
+     - 2
+     - 96,256
+     - 72,968.2
+     - −454.0
+     - −356.0
    * - 4
      - 140,995
      - 18,584
      - 2
      - 96,256
      - 23,421.5
+     - −832.8
+     - −466.4
 
-The worst path between registers fails by 832.8 ps in the start test
-(``cbtm_run_start``, into ``start_close_2``), and the ranked due date
-(``best_due``) misses the output delay of ``syn/cbtm.sdc`` by 466.4 ps.
-Timed by hand with OpenSTA on the same netlist, the window registers have
-+1,439.8 ps and the ring RAM's read address +1,445.6 ps, behind the
-four-slot refill arbiter. A run of the unit with all 16 slots was not
-finished, so the 16-slot refill arbiter is not timed.
+The mapped unit holds 63,742 flops with the rings in RAM, against about
+84,400 estimated with them in flops. The RAM bits are the ring RAM
+(256 × 181) and the seed RAM (256 × 195) of the reduced build. In both runs
+the worst path between registers is in the start test (``cbtm_run_start``,
+into ``start_close_2``), and the ranked due date (``best_due``) misses the
+output delay of ``syn/cbtm.sdc``. Timed by hand with OpenSTA on the 16-slot
+netlist, libraries and SDC of the target, the window registers have
++1,037.1 ps (the grant of the 16-way refill arbiter into a requested flag)
+and the ring RAM's read address +992.5 ps.
