@@ -601,6 +601,7 @@ module cbtm_dispatch
               }
           },
           bounce: !next_paused,
+          pending: next_pending,
           group_eligible: state_eligible
       };
     end
@@ -621,6 +622,7 @@ module cbtm_dispatch
   len_t    out_next_len;
   gen_t    out_group_gen;
   charge_t out_charge;
+  logic    out_pending;
   time_t   stamp;
   time_t   departure;
   time_t   launch_ahead;
@@ -654,6 +656,7 @@ module cbtm_dispatch
       out_next_len  <= next_next_len;
       out_group_gen <= next_group_gen;
       out_charge    <= next_charge;
+      out_pending   <= next_pending;
       out_lane      <= next_lane;
       out_ring      <= next_ring;
       out_slot      <= next_slot;
@@ -732,6 +735,7 @@ module cbtm_dispatch
   logic    update_valid;
   class_t  update_class;
   charge_t update_charge;
+  logic    update_pending;
 
   assign grp.upd_valid = update_valid;
   assign grp.upd_group = written_group;
@@ -739,6 +743,7 @@ module cbtm_dispatch
   assign grp.upd_eligible = written_eligible;
   assign grp.upd_class = update_class;
   assign grp.upd_charge = update_charge;
+  assign grp.upd_pending = update_pending;
 
   // EXACT STATE OF A RUN QUEUE
   logic         lane_late;
@@ -782,6 +787,7 @@ module cbtm_dispatch
   len_t      departed_wire;
   class_t    departed_class;
   charge_t   departed_charge;
+  logic      departed_pending;
   logic      end_valid;
   feedback_t end_data;
 
@@ -802,8 +808,10 @@ module cbtm_dispatch
     departed_wire <= out_entry.wire_len;
     departed_class <= out_entry.cls;
     departed_charge <= out_charge;
+    departed_pending <= out_pending;
     update_class <= departed_class;
     update_charge <= departed_charge;
+    update_pending <= departed_pending;
     if (end_go) begin
       feedback_data <= end_data;
     end else begin

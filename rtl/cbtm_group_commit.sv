@@ -16,8 +16,10 @@ module cbtm_group_commit
     input  group_t                pick_group,
     input  logic                  depart_valid,
     input  group_t                depart_group,
+    input  logic                  depart_pending,  // its lookup saw a commit waiting
     input  logic                  back_valid,
     input  group_t                back_group,
+    input  logic                  back_pending,
     input  logic [NUM_GROUPS-1:0] in_return,
     input  logic [NUM_GROUPS-1:0] visited,  // the scrubber has read the group and not yet written it
 
@@ -70,19 +72,29 @@ module cbtm_group_commit
   } apply_state_e;
 
   // IN-FLIGHT PICKS
+  // Only picks looked up without a pending commit are counted. Dispatch sends
+  // every pick that saw the commit waiting back at its load, so those never
+  // write the group state and the switch need not wait for them.
   logic [NUM_GROUPS-1:0][FLIGHT_W-1:0] in_flight;
   logic [NUM_GROUPS-1:0]               idle;
   logic                                found;
   group_t                              found_group;
+  logic                                counted_pick;
+  logic                                counted_depart;
+  logic                                counted_back;
+
+  assign counted_pick = pick_valid && !pending[pick_group];
+  assign counted_depart = depart_valid && !depart_pending;
+  assign counted_back = back_valid && !back_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_flight <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        in_flight[g] <= in_flight[g] + FLIGHT_W'(pick_valid && pick_group == group_t'(g))
-            - FLIGHT_W'(depart_valid && depart_group == group_t'(g))
-            - FLIGHT_W'(back_valid && back_group == group_t'(g));
+        in_flight[g] <= in_flight[g] + FLIGHT_W'(counted_pick && pick_group == group_t'(g))
+            - FLIGHT_W'(counted_depart && depart_group == group_t'(g))
+            - FLIGHT_W'(counted_back && back_group == group_t'(g));
       end
     end
   end
@@ -136,21 +148,16 @@ module cbtm_group_commit
   );
 
   // SWITCH CUT
-  // A pick or a departure of the group after its selection cuts the switch,
-  // which is then dropped at the write and tried again later. A pick in the
-  // write cycle itself also counts, because its lookup would be outstanding
-  // when the new contract takes effect.
-  logic pick_hit;
-
-  assign pick_hit = pick_valid && pick_group == apply_group;
-
+  // A departure of the group after its selection cuts the switch, which is
+  // then dropped at the write and tried again later. A pick of the group in
+  // that time reads the pending flag, still set in the write cycle, so it
+  // goes back at its load and needs no cut.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apply_cut <= 1'b0;
     end else if (side_read) begin
-      apply_cut <= pick_valid && pick_group == found_group;
-    end else if (state_q != APPLY_IDLE
-        && (pick_hit || (depart_valid && depart_group == apply_group))) begin
+      apply_cut <= depart_valid && depart_group == found_group;
+    end else if (state_q != APPLY_IDLE && depart_valid && depart_group == apply_group) begin
       apply_cut <= 1'b1;
     end
   end
@@ -307,7 +314,7 @@ module cbtm_group_commit
     endcase
   end
 
-  assign write_valid = state_q == APPLY_WRITE && !apply_cut && !pick_hit && idle[apply_group];
+  assign write_valid = state_q == APPLY_WRITE && !apply_cut && idle[apply_group];
   assign write_group = apply_group;
   assign write_s_point = new_s_point;
   assign write_full = keep_full;

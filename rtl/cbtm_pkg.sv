@@ -232,6 +232,7 @@ package cbtm_pkg;
   typedef struct packed {
     sched_entry_t item;
     logic         bounce;  // to the head of its parked list, otherwise to its heap
+    logic         pending;  // its lookup reported a waiting group commit
     time_t        group_eligible;  // exact E_g of the group at the bounce
   } return_t;
 

@@ -113,7 +113,6 @@ module cbtm_dispatch_tb;
   end
 
   assign returned_group.valid = returned.valid && !return_stall;
-  assign returned_group.data = returned.data;
   assign returned.ready = returned_group.ready && !return_stall;
 
   // COMMIT WAIT AT THE LOOKUP
@@ -126,8 +125,25 @@ module cbtm_dispatch_tb;
 
   assign stand_in_pending = pending_line[2];
 
+  // The limiter counts the picks in flight by its own flag at the pick, so
+  // the flag that comes back with a return or a departure update is its own
+  // and not the bench's.
+  logic own_pending[NUM_QUEUES];
+  logic own_pending_departed;
+
+  always @(posedge clk) begin
+    if (grp.check_valid) own_pending[u_dispatch.pick_data.entry.queue] <= u_group.pending[grp.check_group];
+    if (dep_valid) own_pending_departed <= own_pending[queue_t'(dep_queue)];
+  end
+
+  always_comb begin
+    returned_group.data = returned.data;
+    returned_group.data.pending = own_pending[returned.data.item.entry.queue];
+  end
+
   initial begin
     force grp.rsp_pending = stand_in_pending;
+    force grp.upd_pending = own_pending_departed;
   end
 
   // CONFIGURATION

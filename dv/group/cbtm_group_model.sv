@@ -296,7 +296,7 @@ module cbtm_group_model
         s_point[g] = grp.upd_s_point;
         eligible[g] = grp.upd_eligible;
         full[g] = 1'b0;
-        outstanding[g]--;
+        if (!grp.upd_pending) outstanding[g]--;
         if (!list_empty(g) && (!timer_armed[g] || FAULT != 19)) request[g] = 1'b1;
       end
 
@@ -306,7 +306,7 @@ module cbtm_group_model
         group_t g;
         r = returned.data;
         g = r.item.entry.group;
-        outstanding[g]--;
+        if (!r.pending) outstanding[g]--;
         if (r.bounce) begin
           charges[g][r.item.entry.cls] -= r.item.charge;
           if (FAULT == 6) lists[g*NUM_CLASSES+r.item.entry.cls].push_back(r.item);
@@ -349,7 +349,7 @@ module cbtm_group_model
       if (grp.check_valid) begin
         lookups.push_back('{g: grp.check_group, w: grp.check_wire, pending: pending[grp.check_group],
                             due: cycle + 2});
-        outstanding[grp.check_group]++;
+        if (!pending[grp.check_group]) outstanding[grp.check_group]++;
       end
 
       // COMMITS AND STATUS

@@ -77,6 +77,7 @@ module cbtm_group_tb;
     bit           has_rsp;
     logic         enable;
     logic         pending;
+    bit           counted;  // looked up without a pending commit, so it holds back the switch
     time_t        tau;
     product_t     sustain;
     time_t        peak_ceil;
@@ -95,6 +96,7 @@ module cbtm_group_tb;
     charge_t charge;
     logic    enabled;
     time_t   tau;
+    logic    pending;
   } upd_t;
 
   typedef struct {
@@ -227,9 +229,10 @@ module cbtm_group_tb;
   spoint_t upper_s[NUM_GROUPS];
   time_t upper_e[NUM_GROUPS];
 
-  // A commit is applied only while no pick of its group is out, so the
-  // first pick looked up under a new generation reads every earlier
-  // departure and the commit's conversion. The stand-in then takes S_g, E_g
+  // A commit is applied only while no pick of its group looked up without
+  // the commit pending is out, and the others go back, so the first pick
+  // looked up under a new generation reads every earlier departure and the
+  // commit's conversion. The stand-in then takes S_g, E_g
   // and full from that lookup, as dispatch does.
   gen_t disp_gen[NUM_GROUPS];
 
@@ -878,6 +881,15 @@ module cbtm_group_tb;
     p.has_rsp = 1'b1;
     p.enable = grp.rsp_enable;
     p.pending = grp.rsp_pending;
+    // The pick was counted by the pending flag as this bench saw it, and the
+    // answer settles it for the pick made in the cycle of the record.
+    if (p.counted && grp.rsp_pending === 1'b1) begin
+      p.counted = 1'b0;
+      outstanding[g]--;
+    end else if (!p.counted && grp.rsp_pending === 1'b0) begin
+      p.counted = 1'b1;
+      outstanding[g]++;
+    end
     p.tau = grp.rsp_tau;
     p.sustain = grp.rsp_sustain;
     p.peak_ceil = grp.rsp_peak_ceil;
@@ -1106,6 +1118,7 @@ module cbtm_group_tb;
     grp.upd_eligible = '0;
     grp.upd_class = '0;
     grp.upd_charge = '0;
+    grp.upd_pending = 1'b0;
     cfg.global_cfg = '{
         overhead: '0,
         release_lead: RELEASE_LEAD_RESET,
@@ -1174,7 +1187,7 @@ module cbtm_group_tb;
         end else begin
           admit(returned.data.item, SRC_PAUSED, now);
         end
-        outstanding[g]--;
+        if (!returned.data.pending) outstanding[g]--;
         return_busy = 1'b0;
       end
 
@@ -1357,6 +1370,7 @@ module cbtm_group_tb;
         u.charge = stage.item.charge;
         u.enabled = stage.enable;
         u.tau = stage.tau;
+        u.pending = stage.pending;
         upd_line.push_back(u);
         stage_valid = 1'b0;
         departures++;
@@ -1380,6 +1394,7 @@ module cbtm_group_tb;
         grp.upd_eligible <= u.eligible;
         grp.upd_class <= u.cls;
         grp.upd_charge <= u.charge;
+        grp.upd_pending <= u.pending;
         trace(u.group, $sformatf("upd class %0d charge %0d S %0h E %0h enabled %0b", u.cls, u.charge,
                                  u.s_point, u.eligible, u.enabled));
         if (cycle - window_edge[u.group] > SETTLE) begin
@@ -1406,7 +1421,7 @@ module cbtm_group_tb;
           write_edge[u.group] = cycle;
         end
         pristine[u.group] = 1'b0;
-        outstanding[u.group]--;
+        if (!u.pending) outstanding[u.group]--;
       end
 
       // DISPATCH STAND-IN: LOAD
@@ -1434,6 +1449,7 @@ module cbtm_group_tb;
           return_t r;
           r.item = p.item;
           r.bounce = !paused_return;
+          r.pending = p.pending;
           r.group_eligible = disp_full[g] ? now : disp_e[g];  // a full group counts as E_g = now
           returned.valid <= 1'b1;
           returned.data <= r;
@@ -1485,8 +1501,9 @@ module cbtm_group_tb;
               end
               p.check_edge = cycle;
               p.has_rsp = 1'b0;
+              p.counted = !pending[p.item.entry.group];
               picks.push_back(p);
-              outstanding[p.item.entry.group]++;
+              if (p.counted) outstanding[p.item.entry.group]++;
               trace(p.item.entry.group, $sformatf("check q %0d w %0d", p.item.entry.queue,
                                                   p.item.entry.wire_len));
               grp.check_valid <= 1'b1;
@@ -1894,6 +1911,10 @@ module cbtm_group_tb;
     repeat (12) @(posedge clk);
     offer_percent = 0;
     for (int k = 0; k < 12; k++) queue_active[k] = 1'b0;
+    // Admission can take more than the twelve cycles of offers, so the picks
+    // start once the first entries have reached the heap.
+    start = cycle;
+    while (pool[1].size() == 0 && cycle - start < 200) @(posedge clk);
     freeze_picks = 1'b0;
     start = cycle;
     while (pool[1].size() != 0 && cycle - start < 200) @(posedge clk);

@@ -5,6 +5,7 @@ bind cbtm_group cbtm_group_checker u_group_checker (
     .check_valid     (grp.check_valid),
     .check_group     (grp.check_group),
     .rsp_valid       (grp.rsp_valid),
+    .rsp_pending     (grp.rsp_pending),
     .commit_write    (commit_write),
     .depart_write    (depart_write),
     .applied_valid   (applied_valid),

@@ -10,6 +10,7 @@ module cbtm_group_checker
     input logic                                      check_valid,
     input group_t                                    check_group,
     input logic                                      rsp_valid,
+    input logic                                      rsp_pending,
     input logic                                      commit_write,
     input logic                                      depart_write,
     input logic                                      applied_valid,
@@ -102,9 +103,10 @@ module cbtm_group_checker
   assert property (@(posedge clk) disable iff (!rst_n) applied_valid |-> applied_idle)
   else $error("group commit applied with a pick of the group in flight");
 
+  // A pick in the switch cycle reads the old contract, so it must go back.
   assert property (@(posedge clk) disable iff (!rst_n)
-      applied_valid && check_valid |-> check_group != applied_group)
-  else $error("group commit applied in the cycle of a pick of the group");
+      applied_valid && check_valid && check_group == applied_group |-> ##3 rsp_pending)
+  else $error("pick in the cycle of its group's commit switch answered without pending");
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n

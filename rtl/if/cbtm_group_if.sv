@@ -25,6 +25,7 @@ interface cbtm_group_if;
   time_t    upd_eligible;
   class_t   upd_class;  // class and charge of the departed entry, retired from the group's charges
   charge_t  upd_charge;
+  logic     upd_pending;  // the departed command's lookup reported a waiting commit
 
   modport dispatch(
       output check_valid,
@@ -45,7 +46,8 @@ interface cbtm_group_if;
       output upd_s_point,
       output upd_eligible,
       output upd_class,
-      output upd_charge
+      output upd_charge,
+      output upd_pending
   );
   modport group(
       input check_valid,
@@ -66,7 +68,8 @@ interface cbtm_group_if;
       input upd_s_point,
       input upd_eligible,
       input upd_class,
-      input upd_charge
+      input upd_charge,
+      input upd_pending
   );
   modport monitor(
       input check_valid,
@@ -87,6 +90,7 @@ interface cbtm_group_if;
       input upd_s_point,
       input upd_eligible,
       input upd_class,
-      input upd_charge
+      input upd_charge,
+      input upd_pending
   );
 endinterface

@@ -193,6 +193,7 @@ module cbtm_group_formal
   logic         [1:0]             q_due    [NUM_QUEUES];
   sched_entry_t                   q_item   [NUM_QUEUES];  // as sent to its heap
   logic         [1:0]             q_age    [NUM_QUEUES];  // cycles since the pick
+  logic                           q_pending[NUM_QUEUES];  // a commit of the group was pending at the pick
   logic         [NUM_QUEUES-1:0]  q_bounced;  // charge not yet retired
   logic         [NUM_QUEUES-1:0]  q_pushing;  // bounced and not yet pushed
 
@@ -336,7 +337,12 @@ module cbtm_group_formal
 
   always_ff @(posedge clk) begin
     if (back_load) begin
-      back_data <= '{item: q_item[back_queue], bounce: back_bounce, group_eligible: now};
+      back_data <= '{
+          item: q_item[back_queue],
+          bounce: back_bounce,
+          pending: q_pending[back_queue],
+          group_eligible: now
+      };
     end
   end
 
@@ -361,6 +367,7 @@ module cbtm_group_formal
   assign grp.upd_group = q_group[depart_queue];
   assign grp.upd_class = q_class[depart_queue];
   assign grp.upd_charge = q_item[depart_queue].charge;
+  assign grp.upd_pending = q_pending[depart_queue];
   assign grp.upd_eligible = depart_eligible;
   assign grp.upd_s_point = {depart_eligible, FRAC_W'(0)};
 
@@ -528,6 +535,7 @@ module cbtm_group_formal
       if (pick) begin
         state[pick_queue] <= Q_DISPATCH;
         q_age[pick_queue] <= '0;
+        q_pending[pick_queue] <= u_dut.pending[grp.check_group];
       end
       if (depart) begin
         state[depart_queue] <= Q_IDLE;
