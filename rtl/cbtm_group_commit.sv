@@ -79,11 +79,9 @@ module cbtm_group_commit
   logic [NUM_GROUPS-1:0]               idle;
   logic                                found;
   group_t                              found_group;
-  logic                                counted_pick;
   logic                                counted_depart;
   logic                                counted_back;
 
-  assign counted_pick = pick_valid && !pending[pick_group];
   assign counted_depart = depart_valid && !depart_pending;
   assign counted_back = back_valid && !back_pending;
 
@@ -92,7 +90,8 @@ module cbtm_group_commit
       in_flight <= '0;
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        in_flight[g] <= in_flight[g] + FLIGHT_W'(counted_pick && pick_group == group_t'(g))
+        in_flight[g] <= in_flight[g]
+            + FLIGHT_W'(pick_valid && pick_group == group_t'(g) && !pending[g])
             - FLIGHT_W'(counted_depart && depart_group == group_t'(g))
             - FLIGHT_W'(counted_back && back_group == group_t'(g));
       end
