@@ -721,7 +721,9 @@ commands behind it are not held. When the entry is picked again, dispatch
 issues no pop and takes the carried descriptor in place of the pop FIFO's
 head. The group limiter may hold ``returned.ready`` low. The return register
 then keeps its entry, and a command that has to go back waits in the next
-stage, while a command that can be loaded still is.
+stage, while a command that can be loaded still is. The return also
+carries the ``rsp_pending`` of the command's lookup, for the group
+limiter's count of picks in flight.
 
 - A command whose class has been paused for 12 cycles of the registered mask
   when it reaches the next stage is not loaded. It goes back with
@@ -751,8 +753,9 @@ bounces from the written-back state.
 
 Every departure, of an enabled group or not, is reported to the group
 limiter two cycles after its handshake (``upd_valid``), with the class and
-charge of the departed entry, because the limiter counts each group's picks in
-flight and retires charges from these updates. Waiting commands follow the
+charge of the departed entry and the ``rsp_pending`` of its lookup
+(``upd_pending``), because the limiter counts each group's picks in flight
+and retires charges from these updates. Waiting commands follow the
 state writes of enabled groups only. ``grp.hold`` is still read at the pick
 and ``grp.idle`` is still driven.
 
@@ -971,10 +974,11 @@ group limiter → scheduler → dispatch. It cannot deadlock for these reasons:
   every other cycle, and the wheel output drains through the merge.
 - No heap, wheel list or list FIFO can overflow, because each holds at most
   one entry per queue (or node).
-- A group commit is recorded in the cycle before its write response and waits only until no pick of its
-  group is in flight. A pick of the group made while it waits is bounced at
-  its load, and every other pick departs or comes back, so the count drains
-  without any further handshake of the register block.
+- A group commit is recorded in the cycle before its write response and
+  waits only until the picks of its group made up to the record have
+  departed or come back. A pick made while it waits is bounced at its load
+  and not counted, so the count drains without any further handshake of the
+  register block.
 
 Group parking
 -------------
@@ -1015,7 +1019,7 @@ admission hold                 512 bits                    flops  groups that as
 start classes                  512 × 3                     flops  class at which the next return pass of a group starts
 returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
-in-flight picks                512 × 4                     flops  picks looked up and not yet departed or returned
+in-flight picks                512 × 4                     flops  picks looked up with no commit pending and not yet departed or returned
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
 group timers                   ``cbtm_wheel``, 512 nodes   RAMs   a second wheel instance, node number in the queue field
 output FIFOs                   8 × 413, 2                  flops  admission and return sides in front of the scheduler port
@@ -1366,12 +1370,17 @@ A group commit is recorded in the pending RAM in the cycle the register
 block offers it (the cycle before its write response), and the pending flag
 is set, so ``group_commit_ready`` is high whenever the init sweep is done.
 A later commit of the same group replaces it, and the generation grows by one
-at the switch. The limiter counts per group the picks whose lookup was made
-and that have not yet departed (``upd_valid``) or come back (``returned``).
-A pending group with a zero count that is neither in the return pipeline
-nor under a scrub visit is switched, and then put on the request set. The
-search takes such groups in round-robin order from the one after the last
-switched, so a group whose commits follow each other closely cannot hold
+at the switch. The limiter counts per group the picks whose lookup found no
+commit pending and that have not yet departed (``upd_valid``) or come back
+(``returned``). Dispatch carries the lookup's pending flag on both, so the
+count leaves out the picks made while the commit waits. Those go back at
+their load and never write the group state, so the switch does not wait for
+them, and a busy group, or a disabled one with an entry in the heaps for
+every queue, is switched as soon as the commands picked before the record
+have left. A pending group with a zero count that is neither in the return
+pipeline nor under a scrub visit is switched, and then put on the request
+set. The search takes such groups in round-robin order from the one after
+the last switched, so a group whose commits follow each other closely cannot hold
 back the others. A group that stays ready is switched after at most one
 switch of every other pending group, and the specification's commit bound
 allows 8 cycles for each. A commit recorded during its own group's switch
@@ -1379,10 +1388,12 @@ keeps the group pending for another switch.
 
 The switch reads the old state and contract and writes the converted state
 five cycles later. The raised *E_g* is registered before the write, so the
-write port and everything that forwards it start from flops. A pick of the group in that time, including one in the
-write cycle, or a departure of the group drops the write. The group then
-stays pending and is selected again once its count is back to zero. This
-keeps every lookup of the group either before the switch or after it.
+write port and everything that forwards it start from flops. A departure of
+the group in that time drops the write, and the group then stays pending
+and is selected again. A pick in that time, including one in the write
+cycle, reads the pending flag and the old contract, so it goes back at its
+load and needs no cut. Every lookup that can lead to a departure is
+therefore either before the switch or after it.
 
 A lookup takes the pending flag in its pick cycle, which is still set in the
 cycle of the write, so a pick answered with the old contract always reads
@@ -1436,9 +1447,10 @@ entries in stamp order from the head, that every charged send of admission
 (merge ops) and of the return side had *E_p* − ``now`` within *R* on the
 state of its read, and that a group within *R* with parked entries starts a
 pass at least every 2 · ``NUM_GROUPS`` + 64 cycles, not counting cycles in
-which its timer is due and still in the wheel. It also asserts that a commit is switched only with no pick
-of its group in flight and none in the switch cycle. ``cbtm_location_checker``
-follows every queue through the wheel, the group limiter, the parked lists,
+which its timer is due and still in the wheel. It also asserts that a
+commit is switched only with no counted pick of its group in flight, and
+that a pick in the switch cycle is answered with ``rsp_pending``.
+``cbtm_location_checker`` follows every queue through the wheel, the group limiter, the parked lists,
 the heaps and dispatch, and counts a claim of the early lane as the entry's
 arrival in the limiter. ``cbtm_group_admit_checker`` asserts that an early
 op finds its calculator result at stage 5, that no copy of a claimed entry

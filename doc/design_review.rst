@@ -411,7 +411,7 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        that does not wait for the picks in flight needs the generation of
        each command's lookup on dispatch's departure update and return, so
        that writes of commands looked up before the switch can be told
-       apart. Not built.
+       apart. Built in a smaller form, see L20.
      - ``group``, ``group_seeds``, ``top_group_commit_traffic`` (bound met
        with 6 cycles, but up to 130 cycles from the write to the first
        command under the new generation and 86.02 % of the contracts across
@@ -634,6 +634,24 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``top_group_class_share`` runs without a checker error (it fired on
        the earlier RTL) and ``top_park_r2`` now passes (99.79 %, no model
        error)
+   * - L20
+     - The commit that enables a disabled group of 64 backlogged queues
+       (``top_group_commit_traffic``, step 3) waits 81 cycles after its
+       record. Every queue of the disabled group has an entry in its heap,
+       and each is picked after the record and bounced at its load, one
+       return per two cycles, while the in-flight count stays at eight or
+       nine until the heaps hold none of them. The group sends nothing
+       meanwhile and delivers 85.17 % across the commit.
+     - high
+     - Dispatch carries the lookup's ``rsp_pending`` on the return and on the
+       departure update, and the limiter counts only picks looked up with
+       no commit pending. A pick made while the commit waits always goes
+       back and never writes the group state, so the switch no longer waits
+       for it and no pick cuts the switch. The bound is stated from the
+       record and the commands picked up to it.
+     - ``top_group_commit_traffic`` (step 3 switched 13 cycles after its
+       record, 101.55 % across it), ``group``, ``group_seeds``,
+       ``dispatch``
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

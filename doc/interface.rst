@@ -536,22 +536,26 @@ nonconforming.
   stamp beyond the lookahead because of its group.
 - A group commit is recorded in the cycle before its write response, so a
   ``GROUP_STATUS`` read after the response shows it pending or applied. It is
-  applied when no command of the group is picked or presented. A command of
-  the group picked before the record keeps the old generation and can still
-  be presented after the response. Every command of the group picked after
-  the record goes back to its parked list at the load. A commit that disables
-  a group sends its parked entries to their heaps in list order.
+  applied once every command of the group picked up to the record cycle has
+  departed or gone back. Such a command keeps the old generation and can
+  still be presented after the response. Every command of the group picked
+  after the record, up to and including the cycle of the switch, goes back
+  at its load (to its parked list, or to its heap when its class is paused)
+  and is never presented. A commit that disables a group sends its parked
+  entries to their heaps in list order.
 - A pending group commit is applied within 32 cycles from the later of its
-  record and the start of a stretch in which no command of its group is
-  picked (a command counts from its pick to its departure update or its
-  return to the limiter), provided the stretch lasts. Every other group with
-  a commit pending in that time can add 8 cycles, because commits are
-  switched one at a time in turn. The switch writes in a cycle without a
+  record and the departure update or return of the last command of its
+  group picked up to the record cycle. These are at most the eight commands
+  that dispatch holds at the record, and commands picked later never delay
+  the switch, so the bound holds whatever the group's traffic. Every other
+  group with a commit pending in that time can add 8 cycles, because commits
+  are switched one at a time in turn. The switch writes in a cycle without a
   departure update, so the bound also needs departure updates to leave a
-  free cycle in every 8 cycles. How soon a group goes quiet depends on its
-  traffic. Every command of the group picked after the record goes back to
-  its parked list, and a stop or a stalled ``TREADY`` holds a presented
-  command, so no bound is given from the ``GROUP_COMMIT`` write itself.
+  free cycle in every 8 cycles. From the ``GROUP_COMMIT`` write handshake the
+  bound is the wait for the record (30 cycles when the register port is
+  free), the time dispatch takes to present or send back those commands,
+  and the 32 cycles above. A stop or a stalled ``TREADY`` holds a presented
+  command, and with it the switch.
 
 Same-queue runs
 ~~~~~~~~~~~~~~~

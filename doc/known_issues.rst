@@ -31,24 +31,12 @@ Failing tests
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_group_commit_traffic``
-     - Every switch meets the specification's commit bound (6 cycles at
-       most from the record and the group going quiet, against 32), but no
-       bound is given from the write, and two commits miss the 99 % share.
-       A commit is recorded in the cycle before its write response, 30
-       cycles after its write handshake, and switched only once no command
-       of its group is picked, and while it waits the group's commands
-       picked after the record go back to their parked lists. The commit that
-       enables the group after a disable waits 79 cycles after its record
-       for the group to go quiet, its first command under the new generation
-       comes 130 cycles after the write, and the group delivers 86.02 % of
-       its contracts across it. While the group is disabled its entries go
-       straight to their heaps, so more of them are picked and bounced first
-       (by reasoning, not traced). The disabling commit delivers 98.96 %, the
-       other four 99.56 % or more. A switch that does not wait needs the
-       generation of each command's lookup on the departure update and the
-       return of dispatch, so that the limiter can give new lookups the new
-       contract at once and tell the writes of older commands apart. That is
-       not built.
+     - Every switch meets the commit bound and every share is 99 % or more,
+       but the disabling commit gives 14 model EDD errors. Its walks drain
+       at most nine parked heads per pass and a pass starts every 25 cycles,
+       since the return FIFO shares the scheduler port with the group's new
+       entries, so new entries are presented 108 cycles after the switch
+       ahead of older parked ones (order window 102 cycles, traced).
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps).
@@ -294,10 +282,12 @@ Design
   cycle. The specification's commit bound therefore assumes that departure
   updates leave a free cycle in every 8 cycles, and no test checks whether
   its traffic meets that condition or runs longer trains of departures.
-- A commit switch is cancelled and retried when a pick of its group arrives
-  during its five-cycle window, so a group that keeps being picked delays
-  its commit until its picks stop. The specification bounds the switch only
-  from the group going quiet, and gives no bound from the write.
+- In the run slot build a run packet whose lookup saw a pending group commit
+  is not sent back, departs uncounted and can write old-contract group state
+  over the switch. Found by reasoning, the shipped builds have no run slots.
+- The specification gives no cycle figure for the time dispatch takes to
+  present or send back the commands picked before a group commit's record,
+  so the bound from the write handshake has no single number.
 - Dispatch checks a waiting command in every cycle, not only at its load, so
   during a long output stall it can bounce a command that would have been
   within the lookahead once the output freed. A bounce waits while the
@@ -481,8 +471,9 @@ Verification
   of any cycle from the commit handshake to the write.
 - The dispatch test's stand-in scheduler offers entries in script order, so
   priority between classes and due-date order are not checked there. It
-  also replaces the group limiter's ``rsp_pending`` with its own, so the
-  limiter's pending answer at the lookup is not checked there, and only its
+  also replaces the group limiter's ``rsp_pending`` with its own and hands
+  the limiter its own flag back with returns and departure updates, so the
+  pending flags that dispatch carries are not checked there, and only its
   random-traffic phase sends picks through the limiter with nonzero charges.
 - The directed cases of the ``group`` bench for a missed write of the group
   state (an entry offered, or a class resumed, from eight cycles before to

@@ -128,8 +128,9 @@ have bounced, and for an order window after a commit of the group.
 Group commits
 ~~~~~~~~~~~~~
 
-A group commit is recorded in the cycle before its write response and applied when no
-command of the group is picked or presented. The model learns the apply
+A group commit is recorded in the cycle before its write response and
+applied once the commands of the group picked up to the record have departed
+or gone back. The model learns the apply
 from the group generation in TUSER, or from a ``GROUP_STATUS`` read that
 shows it. The apply cycle matters only when the debt limit clamps the
 bucket point, and the model then takes the first cycle that explains the
@@ -362,7 +363,8 @@ Unit tests
        behind ``now`` are committed back and forth for a whole scrub sweep,
        and a lookup must then read full. Pending commits
        are checked through ``GROUP_STATUS`` and ``rsp_pending``, are applied
-       only once no lookup of the group is outstanding, count once when
+       only once no lookup of the group made without the commit pending is
+       outstanding, count once when
        replaced, and a disable drains the parked entries in list order.
        Every lookup is answered three cycles after its check with the
        expected fields, and ``group_commit_ready`` stays high after the init
@@ -477,8 +479,8 @@ checked through bounds and some not at all:
 - The charge of an entry sent within 8 cycles of a commit may follow either
   contract.
 - The commit bound of the specification is checked at ``GROUP_STATUS``
-  reads: 32 cycles after the later of the commit and the group going quiet,
-  and 8 more for every other group whose commit was pending at some time
+  reads: 32 cycles after the later of the commit and the departure or
+  return of the last pick of the group looked up without it pending, and 8 more for every other group whose commit was pending at some time
   from the commit to the read.
 - Timer arming, the return request set and the single read of a head in the
   return pipeline (P1) are seen only through their effect on ``to_sched``.
@@ -665,10 +667,11 @@ Top-level tests
        the 36 Gb/s of 64-byte frames that one group can return today (see
        ``top_park_r2``). The model checks each stamp and the policer each
        departure. Every switch must also meet the commit bound of the
-       specification, counted from the later of the record and the group
-       going quiet, with the group's commands followed inside the design
-       from pick to departure update or return. 37,200 cycles. The commits
-       that disable and enable the group miss the 99 % (listed in
+       specification, counted from the later of the record and the departure
+       update or return of the last command of the group picked up to the
+       record, with those commands followed at the limiter's ports, and no
+       such command may be in flight at the switch. 37,200 cycles. The
+       disabling commit fails the model's EDD order (listed in
        ``dv/known_failures.txt``)
    * - ``top_group_class_share``
      - reduced

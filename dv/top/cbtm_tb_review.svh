@@ -447,10 +447,10 @@ endtask
 // disabled), and GROUP_STATUS must show the commit applied. The model checks
 // every stamp and the policer every departure.
 // Each commit must also meet the bound of doc/interface.rst, "Group parking",
-// counted from the later of its record and the start of the stretch in which
-// no command of the group is picked. The group's commands are followed inside
-// the design, from the pick to the departure update or the return. No bound
-// is specified from the write handshake, which is measured only.
+// counted from the later of its record and the departure update or return of
+// the last command of the group picked up to the record. The group's commands
+// are followed at the limiter's ports, from the pick to the departure update
+// or the return. The time from the write handshake is measured as well.
 localparam int GROUP_COMMIT_BOUND = 32;
 localparam int COMMIT_GROUP = 9;
 localparam int COMMIT_FIRST_QUEUE = 120;
@@ -471,7 +471,8 @@ bit group_commit_on = 0;
 group_departure_t commit_log[$];
 
 // COMMIT BOUND
-int commit_flight = 0;  // commands of the group between pick and departure update or return
+int commit_flight = 0;  // commands of the group picked without a pending commit and not yet departed or returned
+bit commit_pending = 0;  // from the record to the switch, as seen at the ports
 longint unsigned commit_quiet_from = 0;
 longint unsigned commit_record_cycle = 0;
 longint unsigned commit_apply_cycle = 0;
@@ -480,8 +481,10 @@ int commit_worst_quiet = -1;
 
 function automatic void group_commit_cycle();
   longint unsigned from;
+  bit pending_at_pick = commit_pending;  // a pick reads the flag as it stood before this cycle's record or switch
   if (!rst_n) begin
     commit_flight = 0;
+    commit_pending = 0;
     commit_quiet_from = cycle;
     return;
   end
@@ -490,21 +493,25 @@ function automatic void group_commit_cycle();
     commit_apply_cycle = cycle;
     commit_apply_from = from;
     if (commit_flight != 0)
-      tb_error($sformatf("group_commit: commit of group %0d applied with %0d of its commands picked", COMMIT_GROUP,
-                         commit_flight));
+      tb_error($sformatf("group_commit: commit of group %0d applied with %0d of its commands picked before the record",
+                         COMMIT_GROUP, commit_flight));
     if (int'(cycle - from) > commit_worst_quiet) commit_worst_quiet = int'(cycle - from);
     if (cycle - from > GROUP_COMMIT_BOUND)
-      tb_error($sformatf("group_commit: commit applied %0d cycles after its record and the group going quiet, bound %0d",
+      tb_error($sformatf("group_commit: commit applied %0d cycles after its record and the commands picked before it, bound %0d",
                          cycle - from, GROUP_COMMIT_BOUND));
   end
-  if (dut.cfg.group_commit_valid && dut.cfg.group_commit_ready && int'(dut.cfg.group_commit.group) == COMMIT_GROUP)
+  if (dut.u_group.applied_valid && int'(dut.u_group.applied_group) == COMMIT_GROUP) commit_pending = 0;
+  if (dut.cfg.group_commit_valid && dut.cfg.group_commit_ready && int'(dut.cfg.group_commit.group) == COMMIT_GROUP) begin
     commit_record_cycle = cycle;
-  if (dut.grp.check_valid && int'(dut.grp.check_group) == COMMIT_GROUP) commit_flight++;
-  if (dut.grp.upd_valid && int'(dut.grp.upd_group) == COMMIT_GROUP) commit_flight--;
-  if (dut.returned.valid && dut.returned.ready && int'(dut.returned.data.item.entry.group) == COMMIT_GROUP)
+    commit_pending = 1;
+  end
+  if (dut.grp.check_valid && int'(dut.grp.check_group) == COMMIT_GROUP && !pending_at_pick) commit_flight++;
+  if (dut.grp.upd_valid && int'(dut.grp.upd_group) == COMMIT_GROUP && !dut.grp.upd_pending) commit_flight--;
+  if (dut.returned.valid && dut.returned.ready && int'(dut.returned.data.item.entry.group) == COMMIT_GROUP &&
+      !dut.returned.data.pending)
     commit_flight--;
   if (group_commit_on && commit_flight < 0)
-    tb_error("group_commit: more departures and returns of the group than picks");
+    tb_error("group_commit: more departures and returns of the group than picks made without a pending commit");
   if (commit_flight != 0) commit_quiet_from = cycle + 1;
 endfunction
 
@@ -564,7 +571,7 @@ task automatic group_commit_step(int step, longint unsigned sustain, bit enable,
   switch_cycle = group_gen_change_cycle[COMMIT_GROUP];
   if (int'(switch_cycle - issued) > worst_apply) worst_apply = int'(switch_cycle - issued);
   if (int'(status_cycle - responded) > worst_status) worst_status = int'(status_cycle - responded);
-  $display("INFO %s: write handshake in cycle %0d, recorded %0d, recorded and group quiet from %0d, applied %0d, response %0d, first command under generation %0d in cycle %0d, GROUP_STATUS applied by cycle %0d",
+  $display("INFO %s: write handshake in cycle %0d, recorded %0d, recorded and earlier commands gone from %0d, applied %0d, response %0d, first command under generation %0d in cycle %0d, GROUP_STATUS applied by cycle %0d",
            what, issued, commit_record_cycle, commit_apply_from, commit_apply_cycle, responded,
            group_gen_last[COMMIT_GROUP], switch_cycle, status_cycle);
   if (commit_apply_cycle < commit_record_cycle)
@@ -620,7 +627,7 @@ task automatic test_group_commit_traffic();
   group_commit_on = 0;
   $display("MEASURE group_commit_apply worst %0d cycles from the write handshake to the first command under the new generation, GROUP_STATUS applied %0d cycles after the write response",
            worst_apply, worst_status);
-  $display("MEASURE group_commit_bound worst %0d cycles from the record and the group going quiet to the switch, bound %0d",
+  $display("MEASURE group_commit_bound worst %0d cycles from the record and the commands picked before it to the switch, bound %0d",
            commit_worst_quiet, GROUP_COMMIT_BOUND);
   if (commit_worst_quiet < 0) tb_error("group_commit: no commit of the group seen applied");
   wait_cycles(200);

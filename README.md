@@ -99,8 +99,10 @@ and its remainder, from one configuration and SDC
 - Shadow configuration with commits: an idle queue's commit applies at once,
   a busy queue's at the processing of its packet in flight, with the debt
   clamp and the contract generation in TUSER. A group commit is recorded in
-  the cycle before its write response, shows as pending in `GROUP_STATUS` and applies when no pick of the
-  group is in flight, so the AXI4-Lite port never waits for TREADY.
+  the cycle before its write response, shows as pending in `GROUP_STATUS` and applies once the
+  commands of the group picked before the record have left dispatch, so the
+  AXI4-Lite port never waits for TREADY and the group's later traffic never
+  delays it.
 - A three-level timing wheel with an in-order cascade and a release lead.
 - Earliest-due-date heaps per class with FIFO ties under strict priority, one
   insert and one extract per cycle, with paused classes skipped.
@@ -131,8 +133,7 @@ descriptor store returns the second link of a read, but the shipped builds
 keep the slot count at zero because the slots do not yet reach the rate
 targets and break `top_r8_one_class` when in use (`rtl/cbtm_runs.f` is the
 reduced build with them, linted and elaborated only). The full list of open
-items, including the parking throughput cases that miss their targets and a
-group commit that takes effect only once its group's picks stop, is in
+items, including the parking throughput cases that miss their targets, is in
 `doc/known_issues.rst`.
 
 ## Measured results
