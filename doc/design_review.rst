@@ -411,7 +411,7 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        that does not wait for the picks in flight needs the generation of
        each command's lookup on dispatch's departure update and return, so
        that writes of commands looked up before the switch can be told
-       apart. Built in a smaller form, see L20.
+       apart. Built in a smaller form, see L22.
      - ``group``, ``group_seeds``, ``top_group_commit_traffic`` (bound met
        with 6 cycles, but up to 130 cycles from the write to the first
        command under the new generation and 86.02 % of the contracts across
