@@ -95,6 +95,12 @@ Failing tests
        of the group's 150 Gb/s, so the group never has to park them. The
        jumbo rounds do hold the first queue back, for 631 and 639 cycles,
        and every stamp stays within the lookahead.
+   * - ``top_run_burst``, ``top_run_slots``, ``top_run_limits``,
+       ``top_run_due_date``
+     - No run starts in the shipped builds, so queues above 13.44 Gb/s of
+       64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
+       burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
+       checks pass.
 
 Missed targets
 --------------

@@ -208,8 +208,9 @@ rules of the specification ("Same-queue runs"):
   response. The model applies the commit at a departure and takes it back
   when the next packet still carries the old generation.
 
-The run tests in ``dv/top/cbtm_tb_run.svh`` use the reduced build. Each
-drives one fast queue of 64-byte frames, alone on the link during its rate
+The run tests in ``dv/top/cbtm_tb_run.svh`` and
+``dv/top/cbtm_tb_run_plan.svh`` use the reduced build. The first nine each
+drive one fast queue of 64-byte frames, alone on the link during its rate
 windows and backlogged throughout, so the gap between two departures is its
 bucket interval. A window is 2,000 packets unless the table says otherwise.
 Every window fails when its rate misses the target, and also when no packet
@@ -285,6 +286,44 @@ only a run can do.
        queues depart then, no stamp beyond the lookahead during the jumbo
        rounds, rate of the first within 0.01 % while alone and after each
        round
+   * - ``top_run_burst``
+     - 400 frames loaded under a stop into a queue with *I_s* = 128.0,
+       *I_p* = 64.0 and *B* = 8,400 bytes, a second backlog as soon as it
+       drains and a third after 1,000 idle cycles
+     - the peak rate within 0.01 % over frames 2 to 150 of the first and
+       third backlogs and the sustained rate over frames 250 to 400 of
+       every backlog, at least two frames presented in consecutive cycles
+       at the peak rate, which the model checks as every other command
+   * - ``top_run_slots``
+     - fourteen 14 Gb/s queues of class 0, then five 25 Gb/s queues of
+       class 0 beside four 15 Gb/s queues of class 3, which is then paused
+       for 2 ms while a 50 Gb/s queue of class 2 and a 1 Gb/s queue of
+       class 1 with a 200 Gb/s peak and a 100-frame burst are loaded
+     - every queue's rate within 0.01 % over 10,000 packets (class 0 and 2),
+       5,000 (class 3 before the pause), 2,000 (the 1 Gb/s queue after its
+       burst and class 3 after the pause)
+   * - ``top_run_limits``
+     - four 30 Gb/s queues of class 3 with ``QUEUE_LIMIT`` 4, offered one
+       descriptor beyond it, five pauses of class 3, then ``QUEUE_LIMIT`` 8
+       under a ``SHARED_LIMIT`` of 10 with five more pauses
+     - every accept and reject by the model, ``DESC_IN_USE`` equal to the
+       descriptors outstanding in each pause and never above
+       ``SHARED_LIMIT``, two descriptors per queue beyond the limits
+       rejected in each pause, depth and shared rejects both seen, and the
+       rate of each queue within 0.01 % over 1,500 packets before each pause
+       of the first part
+   * - ``top_run_due_date``
+     - a 200 Gb/s queue with *B* = 0 in a 100 Gb/s group, single frames of
+       a class 0 queue whose *D* lies 20,000 ticks after its *E*, TREADY
+       held for 200 cycles three times on the group's queue, then two
+       40 Gb/s queues of class 1 with one contract beside it
+     - order and reported *D* bounds of every command by the model, the
+       rate of the two class 1 queues within 0.01 % over 2,000 packets, and
+       the count of their commands with equal *D* printed
+
+Every top-level test also has a target ``test-runs-NAME`` that builds and
+runs it with the run slots in use (``CBTM_RUNS_ON``) under ``build/runs``.
+These targets are not part of ``make test``.
 
 Unit tests
 ----------

@@ -1428,6 +1428,7 @@ module cbtm_tb #(
 `include "cbtm_tb_rate.svh"
 `include "cbtm_tb_latency.svh"
 `include "cbtm_tb_run.svh"
+`include "cbtm_tb_run_plan.svh"
 `include "cbtm_tb_review.svh"
 `include "cbtm_tb_verify.svh"
 `include "cbtm_tb_tests.svh"

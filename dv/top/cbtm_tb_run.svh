@@ -29,6 +29,7 @@ longint unsigned run_gen_first_new = 0;
 
 function automatic void run_presented(int q);
   longint unsigned gap;
+  plan_presented(q);
   if (q == run_gen_queue && present_gen[q] != run_gen_old && run_gen_first_new == 0) run_gen_first_new = cycle;
   if (q != run_queue) return;
   if (cycle - run_last_seen > run_gap_max) run_gap_max = cycle - run_last_seen;
@@ -688,6 +689,6 @@ task automatic run_same_queue_test(string name, output bit found);
     "top_run_group": test_run_group();
     "top_run_commit_held": test_run_commit_held();
     "top_run_park": test_run_park();
-    default: found = 1'b0;
+    default: run_plan_test(name, found);
   endcase
 endtask

@@ -2,7 +2,8 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_TB_SOURCES := dv/top/cbtm_tb.sv dv/top/cbtm_tb_tests.svh dv/top/cbtm_tb_park.svh dv/top/cbtm_tb_rate.svh \
-	dv/top/cbtm_tb_latency.svh dv/top/cbtm_tb_review.svh dv/top/cbtm_tb_run.svh dv/top/cbtm_tb_verify.svh
+	dv/top/cbtm_tb_latency.svh dv/top/cbtm_tb_review.svh dv/top/cbtm_tb_run.svh dv/top/cbtm_tb_run_plan.svh \
+	dv/top/cbtm_tb_verify.svh
 TOP_MODEL_SOURCES := dv/model/cbtm_model.c dv/model/cbtm_model.h dv/policer/cbtm_policer.h
 TOP_CFLAGS := -std=c11 -O2 -Wall -Wextra -Idv/policer
 
@@ -134,3 +135,14 @@ endef
 $(foreach t,$(TOP_TESTS_reduced),$(eval $(call TOP_RUN,$(t),reduced)))
 $(foreach t,$(TOP_TESTS_wrap),$(eval $(call TOP_RUN,$(t),wrap)))
 $(foreach t,$(TOP_TESTS_default),$(eval $(call TOP_RUN,$(t),default)))
+
+# RUN SLOTS IN USE
+# Every top-level test also runs on builds with the run slots in use, for
+# example make test-runs-top_smoke. The builds go to $(BUILD)/runs and the
+# targets stay out of make test, because the shipped builds keep the slots
+# at zero.
+TOP_RUNS_TESTS := $(addprefix test-runs-,$(TOP_TESTS_reduced) $(TOP_TESTS_wrap) $(TOP_TESTS_default))
+
+.PHONY: $(TOP_RUNS_TESTS)
+$(TOP_RUNS_TESTS): test-runs-%:
+	$(MAKE) --no-print-directory BUILD=$(BUILD)/runs TOP_EXTRA_FLAGS=+define+CBTM_RUNS_ON test-$*
