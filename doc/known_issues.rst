@@ -183,11 +183,22 @@ Not built yet
   traced). On the merged tree with the slots in use (reduced build)
   ``top_smoke`` and ``top_random_reduced`` pass, ``top_run_line_rate`` gives
   the same 85.55 Mpps, and ``top_rate_fast_short`` meets both 50 Gb/s cases
-  and 100 Gb/s at 256 bytes. The other runs-on tests were not run on it.
+  and 100 Gb/s at 256 bytes. On commit ``baba07a`` with the slots in use
+  (``make test-runs-NAME``), 32 of the 34 reduced tests that pass in the
+  shipped build pass, and ``top_park_classes`` (EDD, priority and
+  parked-list order) and ``top_reset_near_pick`` (priority and EDD) fail on
+  model errors. Of the default tests, ``top_park_r2`` fails on parked-list
+  order and on 99.20 % utilization of 64-byte frames. The wrap tests were
+  not run with the slots in use. With the slots in use, the fourteen
+  14 Gb/s queues of ``top_run_slots`` fall to −47.49 % (−4.00 % without),
+  ``top_run_burst`` reaches −70.42 % of its peak and no run frame is
+  presented in the cycle after its predecessor's handshake.
 - The run slots as built lack the ring RAM and its window, picks of one slot
   in consecutive cycles, the chain restart, rewinds at a pause and the run
-  charges in the group limiter's *E_p* of the plan. No test reaches the
-  same-cycle load of a run packet, and no synthesis run has timed it.
+  charges in the group limiter's *E_p* of the plan. ``top_run_burst``
+  requires frames of one run presented in consecutive cycles, each checked
+  by the model, but with the slots in use none is, so the same-cycle load
+  of a run packet is still not reached, and no synthesis run has timed it.
   ``rtl/cbtm_dispatch.sv`` (958 lines) is over the 600-line split. The list
   is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
@@ -390,6 +401,9 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- ``top_run_due_date`` prints how many commands of its two class-1 queues
+  carry the TUSER *D* of the other's last command but does not require one.
+  The shipped build shows none, so the equal-due-date case may not be reached.
 - The ``dispatch`` check of sends against *R* cannot see the decision
   cycle, so it takes the lowest projection over the entry's stay. A parked
   entry whose stay had room and whose list sent nothing ahead of it is
