@@ -316,7 +316,8 @@ only a run can do.
      - a 200 Gb/s queue with *B* = 0 in a 100 Gb/s group, single frames of
        a class 0 queue whose *D* lies 20,000 ticks after its *E*, TREADY
        held for 200 cycles three times on the group's queue, then two
-       40 Gb/s queues of class 1 with one contract beside it
+       40 Gb/s queues of class 1 with one contract beside it and TREADY
+       held once more on one of them
      - order and reported *D* bounds of every command by the model, the
        rate of the two class 1 queues within 0.01 % over 2,000 packets, and
        the count of their commands with equal *D* printed
