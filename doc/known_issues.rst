@@ -187,9 +187,12 @@ Not built yet
   (``make test-runs-NAME``), 32 of the 34 reduced tests that pass in the
   shipped build pass, and ``top_park_classes`` (EDD, priority and
   parked-list order) and ``top_reset_near_pick`` (priority and EDD) fail on
-  model errors. Of the default tests, ``top_park_r2`` fails on parked-list
-  order and on 99.20 % utilization of 64-byte frames. The wrap tests were
-  not run with the slots in use. With the slots in use, the fourteen
+  model errors. Of the default tests, ``top_latency``, ``top_turnaround``,
+  ``top_utilization``, ``top_r7_wheel_level1``, ``top_park_over``,
+  ``top_r8_one_class`` and the 256 and 1,024-queue scale tests pass, and
+  ``top_park_r2`` fails on parked-list order and on 99.20 % utilization of
+  64-byte frames. The other default tests and the wrap tests were not run
+  with the slots in use. With the slots in use, the fourteen
   14 Gb/s queues of ``top_run_slots`` fall to −47.49 % (−4.00 % without),
   ``top_run_burst`` reaches −70.42 % of its peak and no run frame is
   presented in the cycle after its predecessor's handshake.
@@ -611,8 +614,9 @@ Verification
   limit can still end a row on a machine kept busy by other work, which
   fails the mutant run.
 - Tests without a row in ``dv/test_times.tsv`` count as the longest in the
-  scheduler and start ahead of measured long tests. The tests added with the
-  group return, reset and checker fixes have no row yet.
+  scheduler and start ahead of measured long tests. Every test of
+  ``make test`` has a row, but the rows of the run tests added last and of
+  the tests that had none were measured at a load average of 21 to 36.
 
 Timing
 ~~~~~~
