@@ -190,10 +190,9 @@ Not built yet
   model errors. Of the default tests, ``top_latency``, ``top_turnaround``,
   ``top_utilization``, ``top_r6_empty``, ``top_r7_wheel_level1``,
   ``top_r8_one_class``, ``top_one_slot``, ``top_park_over``,
-  ``top_random_default``, ``top_scale_8192_c4`` and the 256 and
-  1,024-queue scale tests pass, and ``top_park_r2`` fails on parked-list order and on
-  99.20 % utilization of 64-byte frames. ``top_scale_8192_c8`` and the wrap
-  tests were not run with the slots in use. With the slots in use, the fourteen
+  ``top_random_default`` and the six scale tests pass, and ``top_park_r2``
+  fails on parked-list order and on 99.20 % utilization of 64-byte frames.
+  The wrap tests were not run with the slots in use. With the slots in use, the fourteen
   14 Gb/s queues of ``top_run_slots`` fall to −47.49 % (−4.00 % without),
   ``top_run_burst`` reaches −70.42 % of its peak and no run frame is
   presented in the cycle after its predecessor's handshake.
