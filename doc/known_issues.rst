@@ -88,6 +88,12 @@ Failing tests
        of the group's 150 Gb/s, so the group never has to park them. The
        jumbo rounds do hold the first queue back, for 631 and 639 cycles,
        and every stamp stays within the lookahead.
+   * - ``top_run_burst``, ``top_run_slots``, ``top_run_limits``,
+       ``top_run_due_date``
+     - No run starts in the shipped builds, so queues above 13.44 Gb/s of
+       64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
+       burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
+       checks pass.
 
 Missed targets
 --------------
@@ -164,11 +170,25 @@ Not built yet
   traced). On the merged tree with the slots in use (reduced build)
   ``top_smoke`` and ``top_random_reduced`` pass, ``top_run_line_rate`` gives
   the same 85.55 Mpps, and ``top_rate_fast_short`` meets both 50 Gb/s cases
-  and 100 Gb/s at 256 bytes. The other runs-on tests were not run on it.
+  and 100 Gb/s at 256 bytes. On commit ``baba07a`` with the slots in use
+  (``make test-runs-NAME``), 32 of the 34 reduced tests that pass in the
+  shipped build pass, and ``top_park_classes`` (EDD, priority and
+  parked-list order) and ``top_reset_near_pick`` (priority and EDD) fail on
+  model errors. Of the default tests, ``top_latency``, ``top_turnaround``,
+  ``top_utilization``, ``top_r6_empty``, ``top_r7_wheel_level1``,
+  ``top_r8_one_class``, ``top_one_slot``, ``top_park_over``,
+  ``top_random_default`` and the six scale tests pass, and ``top_park_r2``
+  fails on parked-list order and on 99.20 % utilization of 64-byte frames.
+  The wrap tests were not run with the slots in use. With the slots in use, the fourteen
+  14 Gb/s queues of ``top_run_slots`` fall to −47.49 % (−4.00 % without),
+  ``top_run_burst`` reaches −70.42 % of its peak and no run frame is
+  presented in the cycle after its predecessor's handshake.
 - The run slots as built lack picks of one slot in consecutive cycles, the
   chain restart with its restart files, rewinds at a pause and the run
-  charges in the group limiter's *E_p* of the plan. No test reaches the
-  same-cycle load of a run packet, and no synthesis run has timed it.
+  charges in the group limiter's *E_p* of the plan. ``top_run_burst``
+  requires frames of one run presented in consecutive cycles, each checked
+  by the model, but with the slots in use none is, so the same-cycle load
+  of a run packet is still not reached, and no synthesis run has timed it.
   ``rtl/cbtm_dispatch.sv`` (958 lines) is over the 600-line split. The list
   is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
@@ -387,6 +407,9 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- ``top_run_due_date`` prints how many commands of its two class-1 queues
+  carry the TUSER *D* of the other's last command but does not require one.
+  The shipped build shows none, so the equal-due-date case may not be reached.
 - The ``dispatch`` check of sends against *R* cannot see the decision
   cycle, so it takes the lowest projection over the entry's stay. A parked
   entry whose stay had room and whose list sent nothing ahead of it is
@@ -604,8 +627,9 @@ Verification
   limit can still end a row on a machine kept busy by other work, which
   fails the mutant run.
 - Tests without a row in ``dv/test_times.tsv`` count as the longest in the
-  scheduler and start ahead of measured long tests. The tests added with the
-  group return, reset and checker fixes have no row yet.
+  scheduler and start ahead of measured long tests. Every test of
+  ``make test`` has a row, but the rows of the run tests added last and of
+  the tests that had none were measured at a load average of 21 to 36.
 
 Timing
 ~~~~~~
