@@ -2023,17 +2023,15 @@ The unit's inputs are registered before any logic, so a load takes two
 cycles to reach the chain registers, and the operands of a step (*P_s*,
 *P_p* and the group bound) are presented two cycles before it. A step in
 cycle *t* gives the next packet's state at *t* + 1 and its *D̃* and gates at
-*t* + 2. The load register adds one cycle to a restart, so the restart bound
-of "The short recurrence" grows by one packet. The lower bound of the
-specification (state no older than packet *k* − 32) has not been rechecked
-against it.
+*t* + 2. The load register adds one cycle to a restart. The restart as built and
+its count against the lower bound of the specification are given under
+"Slot control as built".
 
 ``cbtm_run_rank`` ranks 16 offers by class, then by *D̃* as a signed
 difference, then by slot number, in a four-level tree. It takes its inputs
 from flops and registers the best slot, class and *D̃*. The substitution of
-the following packet's key for a slot picked in the same cycle is not part
-of the unit and must come from flops as well, because the tree leaves little
-room in front of it.
+the following packet's key for a slot picked in the same cycle is made
+inside the unit (see "Slot control as built").
 
 Both units were synthesized alone with ``make synth-unit``, and both close
 at 3,125 ps (``doc/synthesis.rst``, "Run units alone"). Their tests are
@@ -2354,14 +2352,20 @@ leaves at the pick. A step made ahead of the pick takes its floor at
 
 An offer is formed from flops: the head key, its registered lead test, the
 group test (*E_g* within *R*, registered), the head entry and the class
-mask. The ranking takes the offers directly and registers the best slot,
-so a pick follows an offer by one cycle. A slot picked in a cycle still
-shows the key of the packet it gave in the next one, so it sits out that
-cycle and is picked at most every second cycle. The slots differ from the
-plan above in these places:
+mask. Each slot offers the packet behind its head in the same way, from
+the second key and the ring's ``second_valid``. The ranking takes the
+offers directly and registers the best slot, so a pick follows an offer by
+one cycle. The slots differ from the plan above in these places:
 
-- A slot is picked at most once per two cycles. The plan's substitution of
-  the second key for a slot picked in the same cycle is not built.
+- The substitution of the second key is made without the late pick in
+  front of the tree. The ranking keeps the slot it shows in this cycle
+  (the held slot) out of its tree, compares the held slot's head and its
+  second key each with every other offer in parallel with the tree, and
+  registers both outcomes. The pick selects one of them in the next cycle
+  from a flop, so a slot can be picked in every cycle. The pairwise compares
+  take the unit from 4,784 to 15,283 cells, and it closes with +252.5 ps
+  from its inputs and +568.0 ps between registers (``make synth-unit
+  UNIT=cbtm_run_rank``).
 - The ring keeps its entries in flops and takes no window (see "Ring as
   built").
 - The exact lane (``cbtm_dispatch_lane``) works on the presented run
@@ -2378,12 +2382,24 @@ plan above in these places:
   the shipped builds keep the slots at zero. A run packet that reaches the
   next stage after its predecessor departed takes *E* and *S* from that
   departure one cycle back, or from the slot's exact registers.
-- The chain never restarts from the exact registers. It keeps its lower
-  bounds from the start of the run, so a run ends after 30 picks from its
-  slot, which keeps every run packet within 31 packets of the exact state
-  that the chain started from, as the specification's lower bound of the
-  run due date needs. The next run starts from the exact state after one
-  normal-path turnaround.
+- The chain restarts only when a departure shows that its bounds were low.
+  A departure of the slot's queue at a time other than its exact *E* marks
+  a restart. The restart waits until no picked packet of the slot is left
+  undeparted and the head has its key. It then loads the chain with the
+  exact state of the head, from the lane in the cycle of an exact write or
+  from the exact registers otherwise, and steps again from there at one
+  entry per cycle, replacing the keys behind the head in place and
+  appending new ones as before. We do not step picked packets again, as
+  the plan does, because a presented packet can depart before ``now`` and
+  the chain's floor at ``now`` would then raise the packets behind it above
+  the recurrence. While every packet departs at its own *E*, the chain
+  equals the exact state and never restarts.
+- A slot stops after 16 picks with a restart marked. A key is formed at
+  most three entries past the head, with at most nine picked packets
+  undeparted and at most two picks between the departure and the mark, so
+  every key starts from the state after a departure no more than 31
+  packets back, against the 32 of the specification's lower bound. The
+  model checks both bounds of the run due date at every run packet.
 - Run packets are not rewound. A run packet that is paused past the cutoff,
   or whose group is beyond Λ at the load, waits in the next stage, except
   the last outstanding packet of a stopped slot, which goes back on
@@ -2395,8 +2411,9 @@ plan above in these places:
   to *E_p*.
 - One feedback credit is kept back from picks while any slot is in use, so
   a run-end op always finds one. A run-end op takes a cycle without a
-  handshake, which at the line rate of 64-byte frames is about one cycle in
-  14. No run starts while a run-end op waits. In an oversubscribed class
+  handshake, so no command is loaded for presentation while one waits. A
+  full wire would otherwise give it no such cycle, and the queue would have
+  no entry until it did. No run starts while a run-end op waits. In an oversubscribed class
   the waiting heap entries have the earlier due dates, so a run started
   there loses every pick and ends with a run-end op, and its packet costs
   the write path of the queue state table two ops. With a run started at
@@ -2519,7 +2536,7 @@ Timing paths
 Path                                          Treatment
 ============================================  ===============================================================
 slot against root at the pick                 slot gates and ranking registered ahead, one class compare and one 48-bit signed compare against flops, then the existing pick muxes
-16-way slot ranking                           a four-level tree of class and *D̃* compares in one cycle, fed from flops, +383.0 ps alone (``make synth-unit UNIT=cbtm_run_rank``)
+16-way slot ranking                           a four-level tree of class and *D̃* compares in one cycle, fed from flops, with the held slot's two keys compared pairwise beside it, +252.5 ps alone (``make synth-unit UNIT=cbtm_run_rank``)
 chain step                                    one-cycle loop, operands formed a cycle ahead, *Ẽ* − τ and *Ẽ* − *S̃* carried as registers, *D̃* one stage later, +458.2 ps alone (``make synth-unit UNIT=cbtm_run_chain``)
 stamp maximum with the queue lane             two more terms, the wire end dropped when the queue's own peak end is present, pairs of terms that do not depend on TREADY reduced one cycle early
 TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp

@@ -809,3 +809,17 @@ plan includes the fixes, and none of them is built yet.
        files through the RAM wrapper (the wrapper change of H3).
      - not yet covered (planned: cells per layout block in ``make synth
        SYNTH_FILELIST=rtl/cbtm_reduced.f`` once the slots are built)
+   * - W5
+     - With the slots in use, a 100 Gb/s queue of 64-byte frames beside
+       1,000 backlogged 100 Mb/s queues of its class (``top_rate_s2``). Its
+       slot finds no descriptor read, because every heap pick pops and a read
+       waits in a cycle with a pop, so the slot idles for 16 cycles and
+       stops with nothing outstanding. Its run-end op waits for a cycle
+       without a handshake, which the full wire does not give for up to 75
+       cycles, and the queue has no entry meanwhile, so heap roots with later
+       due dates are presented (four EDD errors of the model).
+     - high
+     - No command is loaded for presentation while a run-end op waits. The
+       read starvation itself is not fixed (``doc/known_issues.rst``).
+     - ``top_rate_s2`` with ``CBTM_RUNS_ON`` (no model error, rate still
+       missed)

@@ -168,21 +168,18 @@ Not built yet
   ``top_latency``, ``top_turnaround`` and ``top_utilization`` pass on the
   default build. On the slot side ``top_smoke``, ``top_random_reduced``,
   ``top_reset``, ``top_random_rejects`` and ``top_random_default`` pass, and
-  the run and rate tests fail on their rates only: a run ends after 30 picks
-  and the next starts after a normal-path turnaround, so a lone 200 Gb/s
-  queue of 64-byte frames reaches 85.55 Mpps (−71.26 %,
-  ``top_run_line_rate``), the 100 Gb/s queues of the run tests and
-  ``top_r1_rate`` miss by −42.3 % to −49.5 %, and ``top_rate_s2`` misses by
-  −51.66 % with 4 EDD errors (queue 1000 left behind its due dates, not
-  traced). On the merged tree with the slots in use (reduced build)
-  ``top_smoke`` and ``top_random_reduced`` pass, ``top_run_line_rate`` gives
-  the same 85.55 Mpps, and ``top_rate_fast_short`` meets both 50 Gb/s cases
-  and 100 Gb/s at 256 bytes. The other runs-on tests were not run on it.
-- The run slots as built lack the ring RAM and its window, picks of one slot
-  in consecutive cycles, the chain restart, rewinds at a pause and the run
-  charges in the group limiter's *E_p* of the plan. No test reaches the
-  same-cycle load of a run packet, and no synthesis run has timed it.
-  ``rtl/cbtm_dispatch.sv`` (958 lines) is over the 600-line split. The list
+  the run and rate tests fail on their rates only. With the chain restart
+  and picks of one slot in consecutive cycles, a lone 200 Gb/s queue of
+  64-byte frames reaches 101.36 Mpps (−65.94 %, ``top_run_line_rate``, no
+  model error), and ``top_smoke`` and ``top_random_reduced`` pass.
+  ``top_rate_s2`` missed by −51.66 % with four EDD errors because its slot
+  found no descriptor read beside the heap pops, stopped idle, and its
+  run-end op then waited up to 75 cycles for a cycle without a handshake
+  while the queue had no entry (row W5 of ``doc/design_review.rst``).
+- The run slots as built lack the ring RAM and its window, rewinds at a
+  pause and the run charges in the group limiter's *E_p* of the plan. No
+  synthesis run has timed the same-cycle load of a run packet.
+  ``rtl/cbtm_dispatch.sv`` (962 lines) is over the 600-line split. The list
   is under "Slot control as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
@@ -365,14 +362,19 @@ Design
   "Ring depth").
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
-  has a fifth candidate for it. No test has loaded one yet, because a slot
-  picks at most once per four cycles, and neither path has been synthesized,
-  because the shipped builds keep the run slots at zero.
-- The run chain registers its inputs, so a restart from the exact
-  registers takes one cycle more than "The short recurrence" of
-  ``doc/architecture.rst`` counts. The bound of the specification on the run
-  due date (state no older than packet *k* − 32) has not been rechecked
-  with it.
+  has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
+  loads such packets, but neither path has been synthesized, because the
+  shipped builds keep the run slots at zero.
+- A chain restart waits until every picked packet of its slot has
+  departed, and a slot stops after 16 picks with a restart marked
+  (``doc/architecture.rst``, "Slot control as built"). A queue whose
+  packets keep departing after their *E* therefore ends runs that the
+  plan's restart would keep. The count against the specification's lower
+  bound of the run due date is by reasoning, and the model checks the bound.
+- A run slot's descriptor read waits in every cycle with a heap pop, so a
+  slot beside heap roots that take most picks runs out of read entries,
+  idles for 16 cycles and ends its run. This was traced in ``top_rate_s2``
+  with the slots in use.
 - The run chain holds 1,851 flops, against about 520 in the plan, so the 16
   run slots come to about 84,400 flops where the review counted 62,000
   (``doc/synthesis.rst``, "Run slot flops").

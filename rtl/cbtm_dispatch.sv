@@ -90,6 +90,8 @@ module cbtm_dispatch
   logic         carried;
   logic         runs_busy;
   logic         end_go;
+  logic         end_valid;
+  feedback_t    end_data;
   sched_entry_t pick_data;
   run_command_t pick_run;
 
@@ -554,7 +556,9 @@ module cbtm_dispatch
   assign lane_stuck = next_lane && !(handback_allowed[next_slot] && !lane_wait);
   assign next_pending_live = next_pending && !lane_stuck;
 
-  assign presentable = next_valid && !next_paused && !next_stopped;
+  // A run-end op needs a cycle without a handshake, which a full wire never
+  // gives, so no command is loaded while one waits.
+  assign presentable = next_valid && !next_paused && !next_stopped && !end_valid;
   assign state_bounce = next_pending_live || state_beyond;
   assign chain_bounce = next_pending_live || chain_beyond;
   assign return_free = !return_valid || returned.ready;
@@ -782,8 +786,6 @@ module cbtm_dispatch
   len_t      departed_wire;
   class_t    departed_class;
   charge_t   departed_charge;
-  logic      end_valid;
-  feedback_t end_data;
 
 
   always_ff @(posedge clk) begin
@@ -918,6 +920,7 @@ module cbtm_dispatch
       .exact_slot          (lane_1_slot),
       .exact_times         (lane_1_times),
       .exact_eligible      (lane_1_eligible),
+      .exact_departure     (feedback_data.departure),
       .handback_valid      (handback_valid),
       .handback_slot       (next_slot),
       .handback_ring       (next_ring),

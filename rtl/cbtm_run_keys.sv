@@ -10,38 +10,47 @@ module cbtm_run_keys
     input logic [LEAD_W-1:0] lead,
     input logic              clear,
 
-    input logic        push,
-    input run_offset_t push_due,
-    input run_offset_t push_eligible,
-    input logic        push_close,
-    input logic        pop,
+    // Key of the entry at a place from the head, counted after this cycle's pop
+    input logic                       write,
+    input logic [$clog2(DEPTH+1)-1:0] write_place,
+    input run_offset_t                write_due,
+    input run_offset_t                write_eligible,
+    input logic                       write_close,
+    input logic                       pop,
 
     output logic                              head_valid,
     output run_offset_t                       head_due,
-    output logic                              head_ready,  // E~ within the lead
+    output logic                              head_ready,    // E~ within the lead
     output logic                              head_close,
+    output logic                              second_valid,
+    output run_offset_t                       second_due,
+    output logic                              second_ready,
     output logic        [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam run_offset_t STEP = RUN_OFFSET_W'(TICKS_PER_CYCLE);
 
   typedef logic [$clog2(DEPTH+1)-1:0] count_t;
-  typedef logic [$clog2(DEPTH)-1:0] index_t;
 
   run_offset_t             due                                                       [DEPTH];
   run_offset_t             eligible                                                  [DEPTH];
   logic        [DEPTH-1:0] close;
   count_t                  count_q;
-  logic                    ready_q;
+  logic        [      1:0] ready_q;
 
   // NEXT CONTENTS
-  // Every held offset loses one cycle, the head leaves at a pop and a push
-  // goes behind the last entry left.
+  // Every held offset loses one cycle and the head leaves at a pop. A write
+  // at the place behind the last entry left appends, and a write at an
+  // earlier place replaces that entry's key, which a chain restart does.
   run_offset_t             due_next                                                  [DEPTH];
   run_offset_t             eligible_next                                             [DEPTH];
   logic        [DEPTH-1:0] close_next;
   count_t                  count_next;
-  index_t                  push_place;  // never DEPTH, the caller keys fewer entries
+  count_t                  count_left;
+  logic                    append;
+
+  assign count_left = count_q - count_t'(pop);
+  assign append = write && write_place == count_left;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -54,23 +63,25 @@ module cbtm_run_keys
         eligible_next[i] = eligible[i] - STEP;
         close_next[i]    = close[i];
       end
+      if (write && write_place == count_t'(i)) begin
+        due_next[i]      = write_due - STEP;
+        eligible_next[i] = write_eligible - STEP;
+        close_next[i]    = write_close;
+      end
     end
-    push_place = index_t'(count_q - count_t'(pop));
-    if (push) begin
-      due_next[push_place]      = push_due - STEP;
-      eligible_next[push_place] = push_eligible - STEP;
-      close_next[push_place]    = push_close;
-    end
-    count_next = clear ? '0 : count_q - count_t'(pop) + count_t'(push);
+    count_next = clear ? '0 : count_left + count_t'(append);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q <= '0;
-      ready_q <= 1'b0;
+      ready_q <= '0;
     end else begin
       count_q <= count_next;
-      ready_q <= eligible_next[0] <= $signed(RUN_OFFSET_W'(lead));
+      ready_q <= {
+        eligible_next[1] <= $signed(RUN_OFFSET_W'(lead)),
+        eligible_next[0] <= $signed(RUN_OFFSET_W'(lead))
+      };
     end
   end
 
@@ -82,8 +93,11 @@ module cbtm_run_keys
 
   assign head_valid = count_q != '0;
   assign head_due = due[0];
-  assign head_ready = ready_q;
+  assign head_ready = ready_q[0];
   assign head_close = close[0];
+  assign second_valid = count_q > count_t'(1);
+  assign second_due = due[1];
+  assign second_ready = ready_q[1];
   assign count = count_q;
 
 endmodule

@@ -21,6 +21,14 @@ module cbtm_run_slot
     input logic      start_group_enable,
     input time_t     start_group_eligible,
     input logic      finish,
+    // Restart of the chain from the exact state of a ring entry
+    input logic          restart,
+    input ring_pointer_t restart_entry,
+    input run_point_t    restart_point,  // S as an offset from now
+    input logic          restart_full,
+    input time_t         restart_eligible,
+    output logic         restarting,  // entries keyed before the restart are not stepped again yet
+    output logic         restart_ok,
     input logic      active,
     input logic      free,
     input tau_t      tau,
@@ -58,6 +66,10 @@ module cbtm_run_slot
     output run_offset_t key_due,
     output logic        key_ready,
     output logic        key_close,
+    output logic        next_valid,  // the entry behind the head is complete
+    output logic        next_key_valid,
+    output run_offset_t next_key_due,
+    output logic        next_key_ready,
     input  logic        pick,
 
     // Pop and release responses, departures
@@ -72,6 +84,7 @@ module cbtm_run_slot
 );
 
   localparam int KEY_COUNT_W = $clog2(KEYS + 1);
+  localparam int ISSUE_STAGES = 4;  // issue to key write
   localparam run_offset_t STEP = RUN_OFFSET_W'(TICKS_PER_CYCLE);
 
   function automatic run_offset_t to_offset(time_t x);
@@ -82,7 +95,10 @@ module cbtm_run_slot
   // The chain runs ahead of the picks. A step is issued two cycles before
   // it is made, with the products of the entry behind the last one keyed,
   // while fewer than KEYS entries from the head on are keyed or on their
-  // way. Its due date and gates are kept until the entry is picked.
+  // way. Its due date and gates are kept until the entry is picked. A
+  // restart loads the chain with the exact state of an entry that has not
+  // departed, steps it again from there and replaces the keys of the
+  // entries that are not yet picked.
 
   ring_pointer_t issue_pointer;  // ring entry keyed by the next step
   ring_pointer_t picked_pointer;
@@ -92,6 +108,12 @@ module cbtm_run_slot
   logic          issue;
   logic    [1:0] issue_pipe;  // step in two cycles, in one cycle
   logic    [1:0] key_pipe;  // key in two cycles, in one cycle
+  ring_pointer_t key_entry[ISSUE_STAGES];  // entry keyed by each step in flight
+  ring_pointer_t restart_edge;  // next entry to key when the restart came
+  ring_pointer_t look_pointer;
+  logic signed [RING_INDEX_W:0] keyed_ahead;
+  logic signed [RING_INDEX_W:0] key_place;
+  logic          key_write;
   run_offset_t   key_eligible;
   logic          chain_due_valid;
   run_offset_t   chain_due;
@@ -105,7 +127,6 @@ module cbtm_run_slot
   logic [KEY_COUNT_W-1:0] key_count;  // for the checker
   logic          head_popped;  // no rewinds yet
   ring_index_t   head_index;
-  logic          second_valid;
   logic          chain_valid;  // chain state below is not read here
   logic          chain_stepped;
   run_point_t    chain_point;
@@ -147,9 +168,9 @@ module cbtm_run_slot
       .head_next_len  (head_next_len),
       .head_sustain   (head_sustain),
       .head_peak      (head_peak),
-      .second_valid   (second_valid),
+      .second_valid   (next_valid),
       .pick           (pick),
-      .look_pointer   (issue_pointer - 1'b1),
+      .look_pointer   (look_pointer),
       .look_valid     (look_valid),
       .look_sustain   (look_sustain),
       .look_peak      (look_peak),
@@ -166,13 +187,25 @@ module cbtm_run_slot
 
   // Step issue
   // The first step, with the starting packet's products, is issued at
-  // the allocation and keys ring entry 0.
+  // the allocation and keys ring entry 0. A restart issues its first step
+  // in its own cycle when the entry's products are in, and steps in flight
+  // are dropped.
+  assign look_pointer = restart ? restart_entry : issue_pointer - 1'b1;
+  assign keyed_ahead = $signed(issue_pointer - picked_pointer);
   assign issue = start || (active && look_valid
-      && (issue_pointer - picked_pointer) < ring_pointer_t'(KEYS));
+      && (restart || keyed_ahead < $signed((RING_INDEX_W + 1)'(KEYS))));
+  assign restarting = $signed(restart_edge - issue_pointer) > 0;
+
+  // A restart waits until every picked packet of the slot has departed. A
+  // presented packet can depart before now, so stepping it again with the
+  // floor at now would raise its successors above the recurrence. The head
+  // keeps its key, because a restart never forms its own entry's key.
+  assign restart_ok = key_valid && restart_entry == picked_pointer;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_pointer <= '0;
+      restart_edge  <= '0;
       issue_pipe    <= '0;
       key_pipe      <= '0;
     end else begin
@@ -180,13 +213,30 @@ module cbtm_run_slot
       key_pipe   <= {key_pipe[0], issue_pipe[1]};
       if (start) begin
         issue_pointer <= ring_pointer_t'(1);
+        restart_edge  <= ring_pointer_t'(1);
+      end else if (restart) begin
+        issue_pointer <= restart_entry + ring_pointer_t'(1) + ring_pointer_t'(issue);
+        restart_edge  <= issue_pointer;
       end else if (issue) begin
         issue_pointer <= issue_pointer + 1'b1;
       end
-      if (start || free) begin
-        issue_pipe <= {1'b0, start};
+      if (start || restart || free) begin
+        issue_pipe <= {1'b0, start || (restart && issue)};
         key_pipe   <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      key_entry[0] <= '0;
+    end else if (restart) begin
+      key_entry[0] <= restart_entry + 1'b1;
+    end else begin
+      key_entry[0] <= issue_pointer;
+    end
+    for (int i = 1; i < ISSUE_STAGES; i++) begin
+      key_entry[i] <= key_entry[i-1];
     end
   end
 
@@ -207,10 +257,10 @@ module cbtm_run_slot
       .rst_n           (rst_n),
       .tau             (start ? start_seed.tau : tau),
       .lead            (lead),
-      .load            (start),
-      .load_point      (start_point),
-      .load_full       (start_seed.full),
-      .load_eligible   (to_offset(start_entry.eligible - now)),
+      .load            (start || restart),
+      .load_point      (start ? start_point : restart_point),
+      .load_full       (start ? start_seed.full : restart_full),
+      .load_eligible   (to_offset((start ? start_entry.eligible : restart_eligible) - now)),
       .step            (issue_pipe[1]),
       .next_sustain    (op_sustain),
       .next_peak       (op_peak),
@@ -238,6 +288,13 @@ module cbtm_run_slot
 
   assign keyed = issue_pointer - picked_pointer;
 
+  // A key goes to its entry's place counted from the head after this
+  // cycle's pick, and is dropped when that entry is picked already.
+  assign key_place = $signed(key_entry[ISSUE_STAGES-1] - picked_pointer) - $signed(
+      (RING_INDEX_W + 1)'(pick)
+  );
+  assign key_write = key_pipe[1] && chain_due_valid && key_place >= 0;
+
   cbtm_run_keys #(
       .DEPTH(KEYS)
   ) u_keys (
@@ -245,16 +302,20 @@ module cbtm_run_slot
       .rst_n        (rst_n),
       .lead         (lead),
       .clear        (start || free),
-      .push         (key_pipe[1] && chain_due_valid),
-      .push_due     (chain_due),
-      .push_eligible(key_eligible - STEP),
-      .push_close   (chain_close),
-      .pop          (pick),
-      .head_valid   (key_valid),
-      .head_due     (key_due),
-      .head_ready   (key_ready),
-      .head_close   (key_close),
-      .count        (key_count)
+      .write         (key_write),
+      .write_place   (KEY_COUNT_W'(key_place)),
+      .write_due     (chain_due),
+      .write_eligible(key_eligible - STEP),
+      .write_close   (chain_close),
+      .pop           (pick),
+      .head_valid    (key_valid),
+      .head_due      (key_due),
+      .head_ready    (key_ready),
+      .head_close    (key_close),
+      .second_valid  (next_key_valid),
+      .second_due    (next_key_due),
+      .second_ready  (next_key_ready),
+      .count         (key_count)
   );
 
 endmodule

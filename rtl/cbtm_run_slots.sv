@@ -72,6 +72,7 @@ module cbtm_run_slots
     input run_slot_t    exact_slot,
     input queue_times_t exact_times,
     input time_t        exact_eligible,
+    input time_t        exact_departure,
     input logic         handback_valid,
     input run_slot_t    handback_slot,
     input logic         handback_ring,
@@ -109,12 +110,11 @@ module cbtm_run_slots
 
   localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
   localparam int IDLE_LIMIT = 16;
-  // The chain never restarts from the exact state, so its due dates stay
-  // within the specification's lower bound only for the 31 packets after the
-  // start. A run ends after 30 picks, and the next one starts from the
-  // exact state.
-  localparam int PICK_LIMIT = 30;
-  localparam int PICKS_W = 5;
+  // A marked restart can wait for the slot's picked packets to depart. A slot
+  // stops after 16 picks with a restart marked, so that every key stays
+  // within the specification's lower bound of the run due date.
+  localparam int STALE_LIMIT = 16;
+  localparam int STALE_W = 5;
   localparam int OUT_W = 4;  // picked and not departed, at most nine
   localparam int IDLE_W = 5;
   localparam int RUN_KEYS = 4;  // due dates formed ahead of the picks of one slot
@@ -178,11 +178,20 @@ module cbtm_run_slots
   time_t                       slot_group_e [RUN_SLOTS];
   logic         [OUT_W-1:0]    slot_out     [RUN_SLOTS];
   logic         [ IDLE_W-1:0]  slot_idle    [RUN_SLOTS];
-  logic         [PICKS_W-1:0]  slot_picks   [RUN_SLOTS];
+  ring_pointer_t               exact_entry  [RUN_SLOTS];  // entry held in the exact registers
+  logic         [STALE_W-1:0]  slot_stale   [RUN_SLOTS];  // picks since a restart was marked
   more_t                       slot_more    [RUN_SLOTS];
   len_t                        slot_next_len[RUN_SLOTS];
   logic        [RUN_SLOTS-1:0] group_ok;  // E_g within the lead in this cycle
-  logic        [RUN_SLOTS-1:0] last_pick;  // picked in the last cycle, so its key is stale
+  logic        [RUN_SLOTS-1:0] restart_pending;
+  logic        [RUN_SLOTS-1:0] restart;
+  logic        [RUN_SLOTS-1:0] restarting;
+  logic        [RUN_SLOTS-1:0] restart_ok;
+  logic        [RUN_SLOTS-1:0] exact_now;
+  ring_pointer_t               restart_entry   [RUN_SLOTS];
+  run_point_t                  restart_point   [RUN_SLOTS];
+  logic        [RUN_SLOTS-1:0] restart_full;
+  time_t                       restart_eligible[RUN_SLOTS];
 
   logic        [RUN_SLOTS-1:0] ring_idle;
   logic        [RUN_SLOTS-1:0] ring_read_valid;
@@ -205,6 +214,11 @@ module cbtm_run_slots
   run_offset_t [RUN_SLOTS-1:0] key_due;
   logic        [RUN_SLOTS-1:0] key_ready;
   logic        [RUN_SLOTS-1:0] key_close;
+  logic        [RUN_SLOTS-1:0] next_valid;
+  logic        [RUN_SLOTS-1:0] next_key_valid;
+  run_offset_t [RUN_SLOTS-1:0] next_key_due;
+  logic        [RUN_SLOTS-1:0] next_key_ready;
+  logic        [RUN_SLOTS-1:0] next_offer;
 
   logic        [RUN_SLOTS-1:0] slot_pick;
   logic        [RUN_SLOTS-1:0] slot_alloc;
@@ -272,6 +286,13 @@ module cbtm_run_slots
           .start_group_enable  (start_group_enable),
           .start_group_eligible(start_group_eligible),
           .finish              (state[s] != SLOT_FREE && next_free[s]),
+          .restart             (restart[s]),
+          .restart_entry       (restart_entry[s]),
+          .restart_point       (restart_point[s]),
+          .restart_full        (restart_full[s]),
+          .restart_eligible    (restart_eligible[s]),
+          .restarting          (restarting[s]),
+          .restart_ok          (restart_ok[s]),
           .active              (state[s] == SLOT_ACTIVE),
           .free                (state[s] == SLOT_FREE),
           .tau                 (slot_tau[s]),
@@ -303,6 +324,10 @@ module cbtm_run_slots
           .key_due             (key_due[s]),
           .key_ready           (key_ready[s]),
           .key_close           (key_close[s]),
+          .next_valid          (next_valid[s]),
+          .next_key_valid      (next_key_valid[s]),
+          .next_key_due        (next_key_due[s]),
+          .next_key_ready      (next_key_ready[s]),
           .pick                (slot_pick[s]),
           .more_valid          (pick_rsp_valid && pick_rsp_slot == run_slot_t'(s)),
           .more                (pick_rsp_more),
@@ -335,6 +360,12 @@ module cbtm_run_slots
       assign key_due[s] = '0;
       assign key_ready[s] = 1'b0;
       assign key_close[s] = 1'b0;
+      assign next_valid[s] = 1'b0;
+      assign next_key_valid[s] = 1'b0;
+      assign next_key_due[s] = '0;
+      assign next_key_ready[s] = 1'b0;
+      assign restarting[s] = 1'b0;
+      assign restart_ok[s] = 1'b0;
     end
   end
 
@@ -369,13 +400,16 @@ module cbtm_run_slots
   );
 
   // OFFERS
-  // Every term of an offer comes from flops. A slot picked in the last
-  // cycle still shows the key of the packet it gave, so it sits out the
-  // ranking of that cycle and the pick after it.
+  // Every term of an offer comes from flops. Each slot also offers the
+  // packet behind its head, which the ranking puts in place of the head
+  // when the slot is picked in this cycle.
   always_comb begin
     for (int s = 0; s < RUN_SLOTS; s++) begin
       offer[s] = (s < SLOTS) && state[s] == SLOT_ACTIVE && key_valid[s] && key_ready[s]
-          && (!slot_grouped[s] || group_ok[s]) && head_valid[s] && !last_pick[s]
+          && (!slot_grouped[s] || group_ok[s]) && head_valid[s]
+          && !class_paused[slot_class[s]];
+      next_offer[s] = (s < SLOTS) && state[s] == SLOT_ACTIVE && next_key_valid[s]
+          && next_key_ready[s] && (!slot_grouped[s] || group_ok[s]) && next_valid[s]
           && !class_paused[slot_class[s]];
       offer_class[s] = slot_class[s];
     end
@@ -383,10 +417,8 @@ module cbtm_run_slots
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_pick <= '0;
-      group_ok  <= '0;
+      group_ok <= '0;
     end else begin
-      last_pick <= slot_pick;
       for (int s = 0; s < RUN_SLOTS; s++) begin
         group_ok[s] <= time_diff(slot_group_e[s], now + STEP) <= $signed(TIME_W'(lead));
       end
@@ -403,11 +435,14 @@ module cbtm_run_slots
       .rst_n     (rst_n),
       .offer     (offer),
       .cls       (offer_class),
-      .due       (key_due),
-      .best_valid(rank_valid),
-      .best_slot (rank_slot),
-      .best_class(rank_class),
-      .best_due  (rank_due)
+      .due         (key_due),
+      .second_offer(next_offer),
+      .second_due  (next_key_due),
+      .pick        (pick),
+      .best_valid  (rank_valid),
+      .best_slot   (rank_slot),
+      .best_class  (rank_class),
+      .best_due    (rank_due)
   );
 
   // The ranking registers its result one cycle after the offer, so its due
@@ -416,7 +451,7 @@ module cbtm_run_slots
 
   assign rank_due_abs = now - STEP + TIME_W'($unsigned(rank_due));
 
-  assign best_valid = rank_valid && state[rank_slot] == SLOT_ACTIVE && !last_pick[rank_slot]
+  assign best_valid = rank_valid && state[rank_slot] == SLOT_ACTIVE
       && head_valid[rank_slot] && !class_paused[rank_class] && !stop_now[rank_slot];
   assign best_slot = rank_slot;
   assign best_class = rank_class;
@@ -462,7 +497,7 @@ module cbtm_run_slots
           || (key_valid[s] && !key_close[s])
           || (slot_grouped[s] && key_valid[s] && !group_ok[s])
           || slot_idle[s] >= IDLE_W'(unsigned'(IDLE_LIMIT))
-          || slot_picks[s] >= PICKS_W'(unsigned'(PICK_LIMIT)));
+          || slot_stale[s] >= STALE_W'(unsigned'(STALE_LIMIT)));
       // The exact registers take the last departure one cycle after it
       end_want[s] = state[s] == SLOT_STOPPING && slot_out[s] == '0
           && !(exact_valid && exact_slot == run_slot_t'(s));
@@ -529,20 +564,15 @@ module cbtm_run_slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < RUN_SLOTS; s++) begin
-        slot_out[s]   <= '0;
-        slot_idle[s]  <= '0;
-        slot_picks[s] <= '0;
+        slot_out[s]  <= '0;
+        slot_idle[s] <= '0;
       end
     end else begin
       for (int s = 0; s < RUN_SLOTS; s++) begin
         if (slot_alloc[s]) begin
-          slot_out[s]   <= OUT_W'(1);
-          slot_idle[s]  <= '0;
-          slot_picks[s] <= '0;
+          slot_out[s]  <= OUT_W'(1);
+          slot_idle[s] <= '0;
         end else begin
-          if (slot_pick[s]) begin
-            slot_picks[s] <= slot_picks[s] + 1'b1;
-          end
           slot_out[s] <= slot_out[s] + OUT_W'(slot_pick[s])
               - OUT_W'(depart_valid && depart_slot == run_slot_t'(s))
               - OUT_W'(handback_valid && handback_slot == run_slot_t'(s));
@@ -589,6 +619,65 @@ module cbtm_run_slots
         if (pick_rsp_valid && pick_rsp_slot == run_slot_t'(s)) begin
           slot_more[s]     <= pick_rsp_more;
           slot_next_len[s] <= pick_rsp_next_len;
+        end
+      end
+    end
+  end
+
+  // CHAIN RESTART
+  // A departure that leaves later than its exact E shows that the chain's
+  // departure bounds were low from that packet on, so the chain restarts from
+  // the exact state after it. A restart waits until the one before it has
+  // stepped again every entry keyed before it. The exact state of this
+  // cycle's departure is taken straight from the lane, and otherwise the
+  // exact registers hold the state of the next entry to depart.
+  always_comb begin
+    for (int s = 0; s < RUN_SLOTS; s++) begin
+      exact_now[s] = exact_valid && exact_slot == run_slot_t'(s);
+      if (exact_now[s]) begin
+        restart_entry[s] = exact_entry[s] + 1'b1;
+        restart_point[s] = run_point_t'($signed(exact_times.s_point - {now, FRAC_W'(0)}));
+        restart_full[s] = exact_times.full;
+        restart_eligible[s] = exact_eligible;
+      end else begin
+        restart_entry[s] = exact_entry[s];
+        restart_point[s] = run_point_t'($signed(slot_exact[s].s_point - {now, FRAC_W'(0)}));
+        restart_full[s] = slot_exact[s].full;
+        restart_eligible[s] = slot_eligible[s];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < RUN_SLOTS; s++) begin
+      restart[s] = (s < SLOTS) && state[s] == SLOT_ACTIVE && restart_pending[s]
+          && !restarting[s] && restart_ok[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_pending <= '0;
+      for (int s = 0; s < RUN_SLOTS; s++) begin
+        exact_entry[s] <= '1;
+        slot_stale[s]  <= '0;
+      end
+    end else begin
+      for (int s = 0; s < RUN_SLOTS; s++) begin
+        if (slot_alloc[s] || restart[s]) begin
+          restart_pending[s] <= 1'b0;
+        end else if (exact_now[s] && exact_departure != slot_eligible[s]) begin
+          restart_pending[s] <= 1'b1;
+        end
+        if (slot_alloc[s]) begin
+          exact_entry[s] <= '1;
+        end else if (exact_now[s]) begin
+          exact_entry[s] <= exact_entry[s] + 1'b1;
+        end
+        if (slot_alloc[s] || restart[s] || !restart_pending[s]) begin
+          slot_stale[s] <= '0;
+        end else if (slot_pick[s] && slot_stale[s] != '1) begin
+          slot_stale[s] <= slot_stale[s] + 1'b1;
         end
       end
     end

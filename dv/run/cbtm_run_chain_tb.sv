@@ -120,6 +120,7 @@ module cbtm_run_chain_tb;
   longint checks;
   longint steps_made;
   longint loads_made;
+  longint steps_with_load;
   longint restarts_seen;
   longint peaks_seen;
   longint group_bounds_seen;
@@ -399,6 +400,7 @@ module cbtm_run_chain_tb;
     checks = 0;
     steps_made = 0;
     loads_made = 0;
+    steps_with_load = 0;
     restarts_seen = 0;
     peaks_seen = 0;
     group_bounds_seen = 0;
@@ -437,6 +439,15 @@ module cbtm_run_chain_tb;
       load = 1'b0;
       step = 1'b0;
       if (load_at <= cycle && (steps_left == 0 || !in_window(cur, now))) begin
+        // A restart reloads the chain while the step issued before it is
+        // still being made, under the old tau.
+        if (cur.valid && in_window(cur, now) && $urandom_range(0, 3) == 0) begin
+          step = 1'b1;
+          reference_step();
+          step_at = cycle + 1;
+          steps_made++;
+          steps_with_load++;
+        end
         draw_load(loads_made < CORNER_LOADS ? int'(loads_made) : CORNER_LOADS);
         load = 1'b1;
         loaded = '{
@@ -477,11 +488,11 @@ module cbtm_run_chain_tb;
     end
 
     $display(
-        "run_chain: %0d cycles, %0d loads, %0d steps, %0d restarts, %0d peak terms, %0d group bounds, %0d checks, %0d errors",
-        cycles, loads_made, steps_made, restarts_seen, peaks_seen, group_bounds_seen, checks,
-        errors);
+        "run_chain: %0d cycles, %0d loads (%0d beside a step), %0d steps, %0d restarts, %0d peak terms, %0d group bounds, %0d checks, %0d errors",
+        cycles, loads_made, steps_with_load, steps_made, restarts_seen, peaks_seen,
+        group_bounds_seen, checks, errors);
     if (errors != 0 || steps_made < cycles / 4 || restarts_seen == 0 || peaks_seen == 0
-        || group_bounds_seen == 0) begin
+        || group_bounds_seen == 0 || steps_with_load == 0) begin
       $fatal(1, "run_chain: FAIL");
     end
     $display("run_chain: PASS");

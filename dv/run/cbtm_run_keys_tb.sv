@@ -10,15 +10,19 @@ module cbtm_run_keys_tb;
   logic rst_n = 1'b0;
   logic [LEAD_W-1:0] lead;
   logic clear;
-  logic push;
-  run_offset_t push_due;
-  run_offset_t push_eligible;
-  logic push_close;
+  logic write;
+  logic [$clog2(DEPTH+1)-1:0] write_place;
+  run_offset_t write_due;
+  run_offset_t write_eligible;
+  logic write_close;
   logic pop;
   logic head_valid;
   run_offset_t head_due;
   logic head_ready;
   logic head_close;
+  logic second_valid;
+  run_offset_t second_due;
+  logic second_ready;
   logic [$clog2(DEPTH+1)-1:0] count;
 
   cbtm_run_keys #(
@@ -28,16 +32,20 @@ module cbtm_run_keys_tb;
       .rst_n        (rst_n),
       .lead         (lead),
       .clear        (clear),
-      .push         (push),
-      .push_due     (push_due),
-      .push_eligible(push_eligible),
-      .push_close   (push_close),
-      .pop          (pop),
-      .head_valid   (head_valid),
-      .head_due     (head_due),
-      .head_ready   (head_ready),
-      .head_close   (head_close),
-      .count        (count)
+      .write         (write),
+      .write_place   (write_place),
+      .write_due     (write_due),
+      .write_eligible(write_eligible),
+      .write_close   (write_close),
+      .pop           (pop),
+      .head_valid    (head_valid),
+      .head_due      (head_due),
+      .head_ready    (head_ready),
+      .head_close    (head_close),
+      .second_valid  (second_valid),
+      .second_due    (second_due),
+      .second_ready  (second_ready),
+      .count         (count)
   );
 
   always #5 clk = ~clk;
@@ -54,9 +62,12 @@ module cbtm_run_keys_tb;
   key_t keys[$];
   longint cycles;
   longint cycle;
+  int left;
   int seed;
   int errors;
   longint pushes;
+  longint replaces;
+  longint seconds_seen;
   longint pops;
   longint clears;
   longint ready_seen;
@@ -73,17 +84,20 @@ module cbtm_run_keys_tb;
     void'($urandom(seed));
     errors = 0;
     pushes = 0;
+    replaces = 0;
+    seconds_seen = 0;
     pops = 0;
     clears = 0;
     ready_seen = 0;
     not_ready_seen = 0;
     lead = LEAD_W'(160_000);
     clear = 1'b0;
-    push = 1'b0;
+    write = 1'b0;
+    write_place = '0;
     pop = 1'b0;
-    push_due = '0;
-    push_eligible = '0;
-    push_close = 1'b0;
+    write_due = '0;
+    write_eligible = '0;
+    write_close = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -104,14 +118,30 @@ module cbtm_run_keys_tb;
         if (head_ready) ready_seen++;
         else not_ready_seen++;
       end
+      if (second_valid !== (keys.size() > 1)) fail_at("second valid");
+      if (keys.size() > 1) begin
+        longint eligible_now;
+        eligible_now = keys[1].eligible - cycle * STEP;
+        seconds_seen++;
+        if (longint'(second_due) !== keys[1].due - cycle * STEP)
+          fail_at($sformatf("second due %0d, model %0d", second_due, keys[1].due - cycle * STEP));
+        if (second_ready !== (eligible_now <= longint'(lead)))
+          fail_at($sformatf("second ready %b, eligible %0d", second_ready, eligible_now));
+      end
 
-      // Stimulus within the depth, with eligible times around the lead
+      // Stimulus within the depth, with eligible times around the lead. A
+      // write appends behind the entries left after the pop or replaces one
+      // of them.
       clear = $urandom_range(0, 199) == 0;
       pop = keys.size() > 0 && $urandom_range(0, 2) == 0;
-      push = (keys.size() - (pop ? 1 : 0)) < DEPTH && $urandom_range(0, 1) == 0;
-      push_due = run_offset_t'($signed(64'($urandom_range(0, 4_000_000)) - 64'd1_000_000));
-      push_eligible = run_offset_t'($signed(64'(longint'(lead)) + 64'($urandom_range(0, 400_000)) - 64'd200_000));
-      push_close = $urandom_range(0, 1);
+      left = keys.size() - (pop ? 1 : 0);
+      write = $urandom_range(0, 1) == 0 && (left < DEPTH || $urandom_range(0, 1) == 0);
+      if (left < DEPTH && $urandom_range(0, 2) != 0) write_place = ($bits(write_place))'(left);
+      else write_place = ($bits(write_place))'($urandom_range(0, left > 0 ? left - 1 : 0));
+      if (left == 0) write_place = '0;
+      write_due = run_offset_t'($signed(64'($urandom_range(0, 4_000_000)) - 64'd1_000_000));
+      write_eligible = run_offset_t'($signed(64'(longint'(lead)) + 64'($urandom_range(0, 400_000)) - 64'd200_000));
+      write_close = $urandom_range(0, 1);
 
       // Model update for the next cycle
       if (clear) begin
@@ -122,11 +152,19 @@ module cbtm_run_keys_tb;
           void'(keys.pop_front());
           pops++;
         end
-        if (push) begin
-          keys.push_back('{due: longint'(push_due) + cycle * STEP,
-                           eligible: longint'(push_eligible) + cycle * STEP,
-                           close: push_close});
-          pushes++;
+        if (write) begin
+          key_t k;
+          k = '{due: longint'(write_due) + cycle * STEP,
+                eligible: longint'(write_eligible) + cycle * STEP,
+                close: write_close};
+          if (int'(write_place) < keys.size()) begin
+            keys.delete(int'(write_place));
+            keys.insert(int'(write_place), k);
+            replaces++;
+          end else begin
+            keys.push_back(k);
+            pushes++;
+          end
         end
       end
 
@@ -134,9 +172,10 @@ module cbtm_run_keys_tb;
       #1;
     end
 
-    $display("run_keys: %0d cycles, %0d pushes, %0d pops, %0d clears, %0d ready and %0d not ready heads, %0d errors",
-             cycles, pushes, pops, clears, ready_seen, not_ready_seen, errors);
-    if (errors != 0 || pushes < cycles / 4 || ready_seen == 0 || not_ready_seen == 0) begin
+    $display("run_keys: %0d cycles, %0d appends, %0d replaces, %0d pops, %0d clears, %0d ready and %0d not ready heads, %0d second keys, %0d errors",
+             cycles, pushes, replaces, pops, clears, ready_seen, not_ready_seen, seconds_seen, errors);
+    if (errors != 0 || pushes < cycles / 8 || replaces < cycles / 20 || seconds_seen < cycles / 4
+        || ready_seen == 0 || not_ready_seen == 0) begin
       $fatal(1, "run_keys: FAIL");
     end
     $display("run_keys: PASS");

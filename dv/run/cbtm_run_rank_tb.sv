@@ -16,6 +16,9 @@ module cbtm_run_rank_tb;
   logic [RUN_SLOTS-1:0] offer;
   class_t [RUN_SLOTS-1:0] cls;
   run_offset_t [RUN_SLOTS-1:0] due;
+  logic [RUN_SLOTS-1:0] second_offer;
+  run_offset_t [RUN_SLOTS-1:0] second_due;
+  logic pick;
   logic best_valid;
   run_slot_t best_slot;
   class_t best_class;
@@ -26,11 +29,14 @@ module cbtm_run_rank_tb;
       .rst_n     (rst_n),
       .offer     (offer),
       .cls       (cls),
-      .due       (due),
-      .best_valid(best_valid),
-      .best_slot (best_slot),
-      .best_class(best_class),
-      .best_due  (best_due)
+      .due         (due),
+      .second_offer(second_offer),
+      .second_due  (second_due),
+      .pick        (pick),
+      .best_valid  (best_valid),
+      .best_slot   (best_slot),
+      .best_class  (best_class),
+      .best_due    (best_due)
   );
 
   always #5 clk = ~clk;
@@ -41,6 +47,7 @@ module cbtm_run_rank_tb;
   int errors;
   longint picks;
   longint ties;
+  longint substitutions;
   int expected;
   int expected_next;
   class_t expected_class;
@@ -48,6 +55,17 @@ module cbtm_run_rank_tb;
   class_t class_next;
   run_offset_t due_next;
   run_offset_t base;
+
+  // A slot's next packet is due at or after its head, and sometimes ties
+  // with it or with other offers.
+  function automatic run_offset_t draw_second(run_offset_t head);
+    case ($urandom_range(0, 3))
+      0: return head;
+      1: return base + run_offset_t'($urandom_range(0, 3));
+      2: return head + run_offset_t'($urandom_range(0, 20_000));
+      default: return head - run_offset_t'($urandom_range(0, 20_000));
+    endcase
+  endfunction
 
   // Due dates near a moving base, from a small set half of the time so that
   // classes and due dates tie often, and spread over 2^46 ticks otherwise.
@@ -65,6 +83,10 @@ module cbtm_run_rank_tb;
             - (run_offset_t'(1) << 45);
       end
     end
+    for (int i = 0; i < RUN_SLOTS; i++) begin
+      second_offer[i] = offer[i] ? $urandom_range(0, 7) != 0 : $urandom_range(0, 7) == 0;
+      second_due[i] = draw_second(due[i]);
+    end
     if ($urandom_range(0, 15) == 0) begin
       base = base + run_offset_t'(longint'({$urandom(), $urandom()}));
     end
@@ -77,6 +99,10 @@ module cbtm_run_rank_tb;
     errors = 0;
     picks = 0;
     ties = 0;
+    substitutions = 0;
+    pick = 1'b0;
+    second_offer = '0;
+    second_due = '0;
     expected = -1;
     base = '0;
     offer = '0;
@@ -107,14 +133,22 @@ module cbtm_run_rank_tb;
         end
       end
 
+      // The slot shown now is picked about half of the time, and the model
+      // then ranks its next packet in place of its head.
       draw_offers();
+      pick = expected >= 0 && $urandom_range(0, 1) == 1;
       for (int i = 0; i < RUN_SLOTS; i++) begin
-        run_rank_set(i, int'(offer[i]), int'(cls[i]), 64'(due[i]));
+        if (pick && i == expected) begin
+          run_rank_set(i, int'(second_offer[i]), int'(cls[i]), 64'(second_due[i]));
+          substitutions++;
+        end else begin
+          run_rank_set(i, int'(offer[i]), int'(cls[i]), 64'(due[i]));
+        end
       end
       expected_next = run_rank_best();
       if (expected_next >= 0) begin
         class_next = cls[expected_next];
-        due_next   = due[expected_next];
+        due_next   = (pick && expected_next == expected) ? second_due[expected_next] : due[expected_next];
         for (int i = 0; i < RUN_SLOTS; i++) begin
           if (i != expected_next && offer[i] && cls[i] == class_next && due[i] == due_next) ties++;
         end
@@ -127,9 +161,9 @@ module cbtm_run_rank_tb;
       #1;
     end
 
-    $display("run_rank: %0d cycles, %0d picks checked, %0d tied keys, %0d errors", cycles, picks,
-             ties, errors);
-    if (errors != 0 || picks < cycles / 2 || ties == 0) begin
+    $display("run_rank: %0d cycles, %0d picks checked, %0d tied keys, %0d substitutions, %0d errors",
+             cycles, picks, ties, substitutions, errors);
+    if (errors != 0 || picks < cycles / 2 || ties == 0 || substitutions < cycles / 8) begin
       $fatal(1, "run_rank: FAIL");
     end
     $display("run_rank: PASS");

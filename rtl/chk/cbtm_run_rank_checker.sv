@@ -8,6 +8,9 @@ module cbtm_run_rank_checker
     input logic        [RUN_SLOTS-1:0] offer,
     input class_t      [RUN_SLOTS-1:0] cls,
     input run_offset_t [RUN_SLOTS-1:0] due,
+    input logic        [RUN_SLOTS-1:0] second_offer,
+    input run_offset_t [RUN_SLOTS-1:0] second_due,
+    input logic                        pick,
     input logic                        best_valid,
     input run_slot_t                   best_slot,
     input class_t                      best_class,
@@ -15,6 +18,19 @@ module cbtm_run_rank_checker
 );
 
   // OFFERS OF THE LAST CYCLE
+  // The slot shown as best and picked enters with its next packet.
+  logic        [RUN_SLOTS-1:0] offer_in;
+  run_offset_t [RUN_SLOTS-1:0] due_in;
+
+  always_comb begin
+    offer_in = offer;
+    due_in   = due;
+    if (pick && best_valid) begin
+      offer_in[best_slot] = second_offer[best_slot];
+      due_in[best_slot]   = second_due[best_slot];
+    end
+  end
+
   logic        [RUN_SLOTS-1:0] offer_q;
   class_t      [RUN_SLOTS-1:0] cls_q;
   run_offset_t [RUN_SLOTS-1:0] due_q;
@@ -26,9 +42,9 @@ module cbtm_run_rank_checker
     end else begin
       seen_q <= 1'b1;
     end
-    offer_q <= offer;
+    offer_q <= offer_in;
     cls_q   <= cls;
-    due_q   <= due;
+    due_q   <= due_in;
   end
 
   // No offered slot of the last cycle beats the best one
@@ -50,8 +66,10 @@ module cbtm_run_rank_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(offer))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({offer, second_offer, pick}))
   else $error("run rank: unknown offer");
+  assert property (@(posedge clk) disable iff (!rst_n) pick |-> best_valid)
+  else $error("run rank: pick without a best slot");
   assert property (@(posedge clk) disable iff (!rst_n) seen_q |-> best_valid == |offer_q)
   else $error("run rank: best valid does not follow the offers");
   assert property (@(posedge clk) disable iff (!rst_n) best_valid |-> offer_q[best_slot])

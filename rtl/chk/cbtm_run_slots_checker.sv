@@ -49,7 +49,7 @@ module cbtm_run_slots_checker
         assert (count_of(run_slot_t'(s)) <= OUT_W'(unsigned'(MOST_OUTSTANDING)))
         else $error("run slot %0d has %0d packets outstanding", s, count_of(run_slot_t'(s)));
         // The key FIFO holds every entry keyed from the head on
-        assert (!active[s] || keyed[s] <= KEYED_W'(unsigned'(KEYS)))
+        assert (!active[s] || $signed(keyed[s]) <= $signed(KEYED_W'(KEYS)))
         else $error("run slot %0d keyed %0d entries ahead", s, keyed[s]);
       end
     end
