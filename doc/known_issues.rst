@@ -169,13 +169,19 @@ Not built yet
   default build. On the slot side ``top_smoke``, ``top_random_reduced``,
   ``top_reset``, ``top_random_rejects`` and ``top_random_default`` pass, and
   the run and rate tests fail on their rates only. With the chain restart
-  and picks of one slot in consecutive cycles, a lone 200 Gb/s queue of
-  64-byte frames reaches 101.36 Mpps (−65.94 %, ``top_run_line_rate``, no
-  model error), and ``top_smoke`` and ``top_random_reduced`` pass.
-  ``top_rate_s2`` missed by −51.66 % with four EDD errors because its slot
-  found no descriptor read beside the heap pops, stopped idle, and its
-  run-end op then waited up to 75 cycles for a cycle without a handshake
-  while the queue had no entry (row W5 of ``doc/design_review.rst``).
+  and picks of one slot in consecutive cycles, ``top_smoke``,
+  ``top_random_reduced``, ``top_random_default``, ``top_latency`` and
+  ``top_turnaround`` pass, and the run and rate tests report no model or
+  bench error. A lone 200 Gb/s queue of 64-byte frames reaches 101.36 Mpps
+  (−65.94 %, ``top_run_line_rate``), the 100 Gb/s queues of the run tests
+  about 101.4 Mpps (−31.85 %), ``top_r1_rate`` −47.40 % and
+  ``top_rate_fast_short`` −71.62 % (200 Gb/s, 64 bytes) to −6.77 %
+  (200 Gb/s, 256 bytes), with its other three cases met. ``top_rate_s2``
+  misses by −54.04 %. It missed by −51.66 % with four EDD errors before,
+  because its slot found no descriptor read beside the heap pops, stopped
+  idle, and its run-end op waited up to 75 cycles for a cycle without a
+  handshake while the queue had no entry (row W5 of
+  ``doc/design_review.rst``).
 - The run slots as built lack the ring RAM and its window, rewinds at a
   pause and the run charges in the group limiter's *E_p* of the plan. No
   synthesis run has timed the same-cycle load of a run packet.
