@@ -2411,9 +2411,8 @@ one cycle. The slots differ from the plan above in these places:
   to *E_p*.
 - One feedback credit is kept back from picks while any slot is in use, so
   a run-end op always finds one. A run-end op takes a cycle without a
-  handshake, so no command is loaded for presentation while one waits. A
-  full wire would otherwise give it no such cycle, and the queue would have
-  no entry until it did. No run starts while a run-end op waits. In an oversubscribed class
+  handshake, which at the line rate of 64-byte frames is about one cycle in
+  14. No run starts while a run-end op waits. In an oversubscribed class
   the waiting heap entries have the earlier due dates, so a run started
   there loses every pick and ends with a run-end op, and its packet costs
   the write path of the queue state table two ops. With a run started at

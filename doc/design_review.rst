@@ -819,7 +819,9 @@ plan includes the fixes, and none of them is built yet.
        cycles, and the queue has no entry meanwhile, so heap roots with later
        due dates are presented (four EDD errors of the model).
      - high
-     - No command is loaded for presentation while a run-end op waits. The
-       read starvation itself is not fixed (``doc/known_issues.rst``).
-     - ``top_rate_s2`` with ``CBTM_RUNS_ON`` (no model error, rate still
-       missed)
+     - None yet. Holding presentation while a run-end op waits removed the
+       four errors (``top_rate_s2`` −54.04 %, no model error) but took
+       ``top_r8_one_class`` with the slots in use from 297.63 to
+       190.24 Mpps, so it was taken out. The read starvation is not fixed
+       either (``doc/known_issues.rst``).
+     - not yet covered (``top_rate_s2`` with ``CBTM_RUNS_ON`` shows it)

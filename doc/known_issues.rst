@@ -176,12 +176,14 @@ Not built yet
   (−65.94 %, ``top_run_line_rate``), the 100 Gb/s queues of the run tests
   about 101.4 Mpps (−31.85 %), ``top_r1_rate`` −47.40 % and
   ``top_rate_fast_short`` −71.62 % (200 Gb/s, 64 bytes) to −6.77 %
-  (200 Gb/s, 256 bytes), with its other three cases met. ``top_rate_s2``
-  misses by −54.04 %. It missed by −51.66 % with four EDD errors before,
-  because its slot found no descriptor read beside the heap pops, stopped
-  idle, and its run-end op waited up to 75 cycles for a cycle without a
-  handshake while the queue had no entry (row W5 of
-  ``doc/design_review.rst``).
+  (200 Gb/s, 256 bytes), with its other three cases met. These figures
+  were taken with presentation held while a run-end op waits, which is not
+  in the branch (row W5 of ``doc/design_review.rst``). Before the restart
+  ``top_rate_s2`` missed by −51.66 % with four EDD errors of the model,
+  because its slot finds no descriptor read beside the heap pops and stops
+  idle, and its run-end op then waits up to 75 cycles for a cycle without a
+  handshake while the queue has no entry. It has not been run on the branch
+  as it stands.
 - The run slots as built lack the ring RAM and its window, rewinds at a
   pause and the run charges in the group limiter's *E_p* of the plan. No
   synthesis run has timed the same-cycle load of a run packet.

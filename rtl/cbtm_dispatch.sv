@@ -556,9 +556,7 @@ module cbtm_dispatch
   assign lane_stuck = next_lane && !(handback_allowed[next_slot] && !lane_wait);
   assign next_pending_live = next_pending && !lane_stuck;
 
-  // A run-end op needs a cycle without a handshake, which a full wire never
-  // gives, so no command is loaded while one waits.
-  assign presentable = next_valid && !next_paused && !next_stopped && !end_valid;
+  assign presentable = next_valid && !next_paused && !next_stopped;
   assign state_bounce = next_pending_live || state_beyond;
   assign chain_bounce = next_pending_live || chain_beyond;
   assign return_free = !return_valid || returned.ready;
