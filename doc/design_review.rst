@@ -885,6 +885,22 @@ W3 in another form, and W4 is not.
        STAT_FILELIST=rtl/cbtm_runs.f`` and the mapped unit of ``make
        synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f`` (63,742
        flops, 96,256 RAM bits, ``doc/synthesis.rst``, "Run slot flops")
+   * - W6
+     - With the slots in use, a 100 Gb/s queue of 64-byte frames beside
+       1,000 backlogged 100 Mb/s queues of its class (``top_rate_s2``). Its
+       slot finds no descriptor read, because every heap pick pops and a read
+       waits in a cycle with a pop, so the slot idles for 16 cycles and
+       stops with nothing outstanding. Its run-end op waits for a cycle
+       without a handshake, which the full wire does not give for up to 75
+       cycles, and the queue has no entry meanwhile, so heap roots with later
+       due dates are presented (four EDD errors of the model).
+     - high
+     - None yet. Holding presentation while a run-end op waits removed the
+       four errors (``top_rate_s2`` −54.04 %, no model error) but took
+       ``top_r8_one_class`` with the slots in use from 297.63 to
+       190.24 Mpps, so it was taken out. The read starvation is not fixed
+       either (``doc/known_issues.rst``).
+     - not yet covered (``top_rate_s2`` with ``CBTM_RUNS_ON`` shows it)
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -90,6 +90,8 @@ module cbtm_dispatch
   logic         carried;
   logic         runs_busy;
   logic         end_go;
+  logic         end_valid;
+  feedback_t    end_data;
   sched_entry_t pick_data;
   run_command_t pick_run;
 
@@ -791,8 +793,6 @@ module cbtm_dispatch
   class_t    departed_class;
   charge_t   departed_charge;
   logic      departed_pending;
-  logic      end_valid;
-  feedback_t end_data;
 
 
   always_ff @(posedge clk) begin
@@ -929,6 +929,7 @@ module cbtm_dispatch
       .exact_slot          (lane_1_slot),
       .exact_times         (lane_1_times),
       .exact_eligible      (lane_1_eligible),
+      .exact_departure     (feedback_data.departure),
       .handback_valid      (handback_valid),
       .handback_slot       (next_slot),
       .handback_ring       (next_ring),
