@@ -319,7 +319,7 @@ module cbtm_run_slot
       .lead         (lead),
       .clear        (start || free),
       .write         (key_write),
-      .write_place   (KEY_COUNT_W'(key_place)),
+      .write_place   (KEY_COUNT_W'(unsigned'(key_place))),
       .write_due     (chain_due),
       .write_eligible(key_eligible - STEP),
       .write_close   (chain_close),

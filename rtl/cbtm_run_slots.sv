@@ -226,6 +226,7 @@ module cbtm_run_slots
   logic        [RUN_SLOTS-1:0] next_offer;
 
   logic        [RUN_SLOTS-1:0] slot_pick;
+  logic        [RUN_SLOTS-1:0] last_pick;  // picked in the last cycle, first for a refill
   logic        [RUN_SLOTS-1:0] slot_alloc;
   logic        [RUN_SLOTS-1:0] offer;
   class_t      [RUN_SLOTS-1:0] offer_class;
@@ -429,6 +430,14 @@ module cbtm_run_slots
       .refill_word_pointer (refill_word_pointer),
       .refill_word         (refill_word)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_pick <= '0;
+    end else begin
+      last_pick <= slot_pick;
+    end
+  end
 
   // OFFERS
   // Every term of an offer comes from flops. Each slot also offers the
