@@ -146,58 +146,27 @@ Missed targets
 Not built yet
 -------------
 
-- Same-queue runs in the shipped builds. The slot control
-  (``cbtm_run_slots``, ``cbtm_dispatch_lane``) is built and wired through
+- Same-queue runs in the shipped builds. The slot control is wired through
   dispatch to the top level, but the shipped builds keep the slot count at
-  zero (``RUN_SLOTS_BUILT``), so a queue still goes around the whole feedback
-  loop between two of its packets and a lone fast queue of small frames is
-  capped by the 16-cycle turnaround (design review R2, second review S2).
-  The plan has been reviewed three times (rows U1 to U5, R11, R12 and W1 to
-  W4 of ``doc/design_review.rst``), and the descriptor store returns the
-  second link of a read.
-  With the slots in use (``CBTM_RUNS_ON``), the slot side and the dispatch
-  side were measured apart, each beside the other's earlier half. On the
-  dispatch side ``top_r8_one_class`` (297.63 Mpps, no model error),
-  ``top_latency``, ``top_turnaround`` and ``top_utilization`` pass on the
-  default build. On the slot side ``top_smoke``, ``top_random_reduced``,
-  ``top_reset``, ``top_random_rejects`` and ``top_random_default`` pass, and
-  the run and rate tests fail on their rates only. With the chain restart
-  and picks of one slot in consecutive cycles, ``top_smoke``,
-  ``top_random_reduced``, ``top_random_default``, ``top_latency`` and
-  ``top_turnaround`` pass, and the run and rate tests report no model or
-  bench error. A lone 200 Gb/s queue of 64-byte frames reaches 101.36 Mpps
-  (−65.94 %, ``top_run_line_rate``), the 100 Gb/s queues of the run tests
-  about 101.4 Mpps (−31.85 %), ``top_r1_rate`` −47.40 % and
-  ``top_rate_fast_short`` −71.62 % (200 Gb/s, 64 bytes) to −6.77 %
-  (200 Gb/s, 256 bytes), with its other three cases met. These figures
-  were taken with presentation held while a run-end op waits, which is not
-  in the branch (row W6 of ``doc/design_review.rst``). Before the restart
-  ``top_rate_s2`` missed by −51.66 % with four EDD errors of the model,
-  because its slot finds no descriptor read beside the heap pops and stops
-  idle, and its run-end op then waits up to 75 cycles for a cycle without a
-  handshake while the queue has no entry. It has not been run on the branch
-  as it stands.
-  Before the restart and the consecutive picks, on commit ``baba07a`` with the slots in use
-  (``make test-runs-NAME``), 32 of the 34 reduced tests that pass in the
-  shipped build pass, and ``top_park_classes`` (EDD, priority and
-  parked-list order) and ``top_reset_near_pick`` (priority and EDD) fail on
-  model errors. Of the default tests, ``top_latency``, ``top_turnaround``,
-  ``top_utilization``, ``top_r6_empty``, ``top_r7_wheel_level1``,
-  ``top_r8_one_class``, ``top_one_slot``, ``top_park_over``,
-  ``top_random_default`` and the six scale tests pass, and ``top_park_r2``
-  fails on parked-list order and on 99.20 % utilization of 64-byte frames.
-  The wrap tests were not run with the slots in use. With the slots in use, the fourteen
-  14 Gb/s queues of ``top_run_slots`` fall to −47.49 % (−4.00 % without),
-  ``top_run_burst`` reaches −70.42 % of its peak and no run frame is
-  presented in the cycle after its predecessor's handshake.
-- The run slots as built lack the restart files, rewinds at a pause and
-  the run charges in the group limiter's *E_p* of the plan. No synthesis run
-  has timed the same-cycle load of a run packet. ``top_run_burst`` requires
-  frames of one run presented in consecutive cycles, each checked by the
-  model. None was on ``baba07a``, and it has not been rerun with the
-  consecutive picks. ``rtl/cbtm_dispatch.sv`` (962 lines) is over the
-  600-line split. The list
-  is under "Slot control as built" in ``doc/architecture.rst``.
+  zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
+  by the 16-cycle turnaround (design review R2, S2).
+- With the slots in use (``make test-runs-NAME``) on commit ``9ab2cfd``,
+  ``top_smoke`` passes and ``top_run_line_rate`` reaches 101.36 Mpps
+  (−65.94 %) with no model error, presenting 4,212 of its 10,001 frames in
+  the cycle after the handshake before. ``top_park_classes`` fails on model
+  priority and EDD errors. On the run branch before the merge, the 100 Gb/s
+  queues of the run tests reached about −31.85 % and ``top_r1_rate``
+  −47.40 %, measured with presentation held while a run-end op waits, which
+  was then taken out (row W6). On ``baba07a``, before the restart and the
+  consecutive picks, ``top_reset_near_pick`` and ``top_park_r2`` also drew
+  model errors, and the fourteen 14 Gb/s queues of ``top_run_slots`` fell
+  to −47.49 % (−4.00 % without slots). The other passing tests were not
+  rerun with the slots in use on the merged tree.
+- The run slots lack the restart files, rewinds at a pause and the run
+  charges in the group limiter's *E_p* of the plan, and no synthesis run has
+  timed the same-cycle load of a run packet. ``rtl/cbtm_dispatch.sv``
+  (962 lines) is over the 600-line split. The list is under "Slot control as
+  built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
   every block and the slack across every block boundary, but no layout run
@@ -401,8 +370,10 @@ Design
   bound of the run due date is by reasoning, and the model checks the bound.
 - A run slot's descriptor read waits in every cycle with a heap pop, so a
   slot beside heap roots that take most picks runs out of read entries,
-  idles for 16 cycles and ends its run. This was traced in ``top_rate_s2``
-  with the slots in use.
+  idles for 16 cycles and ends its run. Its run-end op then waits for a
+  cycle without a handshake (up to 75 cycles in ``top_rate_s2`` with the
+  slots in use), and meanwhile heap roots with later due dates are
+  presented (row W6).
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
   rings in RAM the run slot unit still holds 63,742 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
