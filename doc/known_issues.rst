@@ -564,12 +564,11 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- A return pass arms a group timer with an offset from the ``now`` of its
-  read, which the timer unit adds to the ``now`` of the arm, so a timer set
-  from the charges fires four cycles, and one more per walk step, after its
-  group could send. ``group`` (seed 1, cycle 16,547) and ``top_park_s5``
-  then wait 10 counted cycles against the return-pass bound of 9, so the
-  group checker keeps its bound of 2 · ``NUM_GROUPS`` + 64 cycles.
+- The group checker keeps its pass bound of 2 · ``NUM_GROUPS`` + 64 cycles.
+  With the return-pass bound of ``doc/interface.rst`` it stops ``group``
+  (seed 1, cycle 6,631, group 12, 10 counted cycles against 9, no pass of
+  another group), where walks of four heads each are followed by the next
+  take only once their heads have left the return FIFO.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero. A check against the charges of

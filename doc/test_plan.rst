@@ -354,7 +354,10 @@ Unit tests
        behind the charge of a class 0 jumbo frame of a group with a burst
        tolerance must come back within 64 + 8 · ``NUM_GROUPS`` cycles of its
        *E_p* coming within *R*, although the jumbo's departure raises *E_g*
-       by its peak term only.
+       by its peak term only. A class 1 entry parked behind a class 0 charge
+       of 24 cycles, while *E_g* lies ahead of ``now`` within *R*, gets a
+       group timer set from the charges, whose time must not lie after the
+       model's *E_p* (``+phase=charge_timer`` runs this case alone).
        An entry offered once ``GROUP_STATUS`` shows applied a commit that
        takes the burst tolerance away from a group in debt must stay parked,
        and entries parked under one contract and sent after a commit must

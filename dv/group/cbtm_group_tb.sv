@@ -190,6 +190,9 @@ module cbtm_group_tb;
   // directed timing: held departure updates, an entry offered and a class
   // resumed in a chosen cycle
   bit upd_hold = 1'b0;
+  int timer_watch = -1;  // group whose timer inserts are checked against E_p, or -1
+  int timer_watch_class = 0;
+  int timer_watch_inserts = 0;
   int upd_release_cycle = -1;
   int inject_cycle = -1;
   int inject_queue = -1;
@@ -1180,6 +1183,31 @@ module cbtm_group_tb;
 
       // TO_SCHED
       if (to_sched.valid === 1'b1 && to_sched.ready) check_leave(to_sched.data, now);
+
+`ifndef GROUP_MODEL
+      // TIMER OF THE WATCHED GROUP
+      // A timer must not be set later than E_p of the model, because the group
+      // can send from then on and the timer is what asks for its pass.
+      if (timer_watch >= 0 && u_group.u_timer.timer_in.valid && u_group.u_timer.timer_in.ready
+          && group_t'(u_group.u_timer.timer_in.data.queue) == group_t'(timer_watch)) begin
+        group_t g;
+        longint unsigned q;
+        time_t e_p;
+        longint late;
+        g = group_t'(timer_watch);
+        q = 0;
+        for (int k = 0; k <= timer_watch_class; k++) q += charges[g][k];
+        e_p = time_max(lim_e[g], now) + time_t'(q);
+        late = ahead(u_group.u_timer.timer_in.data.eligible, e_p);
+        timer_watch_inserts++;
+        trace(g, $sformatf("timer set at %0h, E_p of the model %0h, %0d ticks later", u_group.u_timer.timer_in.data.eligible,
+                           e_p, late));
+        if (!floor_known[g]) fail($sformatf("timer from the charges: E_g of group %0d unknown at the timer insert", g));
+        else if (late > 0)
+          fail($sformatf("timer from the charges: group %0d timer set %0d ticks (%0d cycles) after E_p at cycle %0d",
+                         g, late, late / CYCLE_TICKS, cycle));
+      end
+`endif
 
       // LOOKUP RESPONSES
       if (grp.rsp_valid === 1'b1) begin
@@ -2327,6 +2355,66 @@ module cbtm_group_tb;
     set_map_default();
   endtask
 
+  // A class 0 jumbo departs and leaves E_g 48 cycles ahead. Once E_g comes
+  // within R, a class 0 entry goes to the heap, where it stays, and a class 1
+  // entry parks behind its charge of 24 cycles. The pass that finds no room
+  // arms the group timer from the charges, which must be set at E_p.
+  task automatic phase_charge_timer();
+    group_t g;
+    int start;
+    int open_cycle;
+    g = group_t'(12 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k == 2 ? 1 : 0);
+    end
+    commit_group(g, contract(1'b1, 24, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+
+    // first departure puts E_g ahead by two frame times
+    start = cycle;
+    frame_override = 168;
+    inject(0, cycle);
+    while (write_edge[g] < start && cycle - start < 300) @(posedge clk);
+    if (write_edge[g] < start) fail("timer from the charges: the first entry did not depart");
+    frame_override = 84;
+    while (ahead(lim_e[g], tm.now) > LEAD - 2 * CYCLE_TICKS && cycle - start < 300) @(posedge clk);
+
+    // class 0 entry held in the heap, class 1 entry parked behind it
+    freeze_picks = 1'b1;
+    timer_watch = g;
+    timer_watch_class = 1;
+    timer_watch_inserts = 0;
+    start = cycle;
+    inject(1, cycle);
+    while (leave_cycle[1] <= start && cycle - start < 100) @(posedge clk);
+    start = cycle;
+    inject(2, cycle);
+    wait_held_or_left(2, start, 100);
+    repeat (DECIDE + 2) @(posedge clk);
+    if (!held[2].valid) fail("timer from the charges: the class 1 entry was not parked");
+
+    // the entry leaves once E_p comes within R
+    while (held[2].valid && live_excess(g, class_t'(1), tm.now) > 0 && cycle - start < 1000) @(posedge clk);
+    open_cycle = cycle;
+    while (held[2].valid && cycle - open_cycle < 1000) @(posedge clk);
+    $display("INFO timer from the charges: %0d timer inserts, the parked entry left %0d cycles after E_p came within R",
+             timer_watch_inserts, cycle - open_cycle);
+    if (held[2].valid) fail("timer from the charges: the parked entry did not come back within 1,000 cycles");
+`ifndef GROUP_MODEL
+    if (timer_watch_inserts == 0) fail("timer from the charges: no timer was set for the group");
+`endif
+    timer_watch = -1;
+    freeze_picks = 1'b0;
+    drain("timer from the charges", 5000);
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
   // A commit that takes away the burst tolerance of a group in debt moves E_g
   // far ahead. An entry that reaches the limiter once GROUP_STATUS shows the
   // commit applied must stay parked until E_g comes within R.
@@ -2621,6 +2709,8 @@ module cbtm_group_tb;
     phase_stale_return(1'b1);
     $display("cycle %0d: return after a burst", cycle);
     phase_burst_return();
+    $display("cycle %0d: timer from the charges", cycle);
+    phase_charge_timer();
     $display("cycle %0d: sweep read of the merge register's group", cycle);
     phase_sweep_read();
   endtask
@@ -2633,11 +2723,16 @@ module cbtm_group_tb;
              NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
     repeat (4) @(posedge clk);
     do_reset(4);
-    // +phase=class_share runs that phase alone
+    // +phase=class_share or +phase=charge_timer runs that phase alone
     if ($value$plusargs("phase=%s", only_phase)) begin
-      if (only_phase != "class_share") fail($sformatf("unknown phase %s", only_phase));
-      phase_class_share(96.0);
-      phase_class_share(91.2);
+      if (only_phase == "class_share") begin
+        phase_class_share(96.0);
+        phase_class_share(91.2);
+      end else if (only_phase == "charge_timer") begin
+        phase_charge_timer();
+      end else begin
+        fail($sformatf("unknown phase %s", only_phase));
+      end
     end else begin
       run_phases();
     end
