@@ -1019,7 +1019,7 @@ in-flight picks                512 × 4                     flops  picks looked 
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
 group timers                   ``cbtm_wheel``, 512 nodes   RAMs   a second wheel instance, node number in the queue field
 output FIFOs                   8 × 413, 2                  flops  admission and return sides in front of the scheduler port
-arm skid buffer                2 × 105                     flops  timers of the return side in front of the timer wheel
+arm skid buffer                2 × 57                      flops  timers of the return side in front of the timer wheel
 =============================  ==========================  =====  ============================================================
 
 Every list holds queue numbers and a queue has at most one entry, so no list
@@ -1343,17 +1343,13 @@ field, and the wheel releases the timer the release lead ahead, as for
 queues. Only the return side arms timers, from its pipeline and from
 departure updates. The armed flag is set when a
 timer enters the arm skid buffer and cleared at its release, which puts the
-group on the request set. A timer waits in the skid buffer as an offset
-and the ``now`` it counts from, and gets its time when it leaves it, so the
-adder stays off the arming path. A pass arms four or more cycles after its
-read, so its timer counts from the ``now`` of stage 1, which the pipeline
-carries with the offset of *E_g*, and the timer lies at *E_p* or *E_g* as
-read. A departure arms with the ``now`` of its update. The timer then waits
-in an insert register, which fixes its time as it is loaded and holds the
-offer to the wheel stable until the wheel takes it. A timer that the wheel
-takes late fires early at worst, and the return pass it starts checks the
-projection again. The offset is capped at 2\ :sup:`43` − 1 ticks, inside
-the wheel's reach.
+group on the request set. A timer waits in the skid buffer as an offset from
+``now`` and gets its time when it leaves it, so a wait there can only make it
+later. It then waits in an insert register, which fixes its time as it is
+loaded and holds the offer to the wheel stable until the wheel takes it. A
+timer that the wheel takes late fires early at worst, and the return pass it
+starts checks the projection again. The offset is capped at
+2\ :sup:`43` − 1 ticks, inside the wheel's reach.
 
 Scheduler port
 ~~~~~~~~~~~~~~

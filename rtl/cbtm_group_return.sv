@@ -75,7 +75,6 @@ module cbtm_group_return
     // Timers
     output logic                                      arm_valid,
     output group_t                                    arm_group,
-    output time_t                                     arm_base,
     output time_t                                     arm_offset,
     input  logic                                      arm_space,
 
@@ -522,18 +521,12 @@ module cbtm_group_return
 
   // STAGE 2: E_G AHEAD OF NOW
   // The offset of E_g is taken as the projection takes it, and a pass that
-  // fails arms its timer from it while it lies beyond the lead. The now of
-  // the read goes along with it, so that a timer counts its offset from the
-  // same now and not from the later one of the arm.
+  // fails arms its timer from it while it lies beyond the lead.
   time_t  offset_1;
   time_t  base_2;
   time_t  base_3;
   time_t  base_4;
   time_t  base_5;
-  time_t  read_now_2;
-  time_t  read_now_3;
-  time_t  read_now_4;
-  time_t  read_now_5;
   logic   far_3;
   logic   far_4;
   logic   far_5;
@@ -541,19 +534,15 @@ module cbtm_group_return
   assign offset_1 = read_eligible - now;
 
   always_ff @(posedge clk) begin
-    base_2     <= (read_full || offset_1 >= AHEAD_WINDOW) ? '0 : offset_1;
-    read_now_2 <= now;
-    base_3     <= base_2;
-    read_now_3 <= read_now_2;
-    far_3      <= base_2 > TIME_W'(release_lead);
+    base_2 <= (read_full || offset_1 >= AHEAD_WINDOW) ? '0 : offset_1;
+    base_3 <= base_2;
+    far_3  <= base_2 > TIME_W'(release_lead);
     if (!spawn) begin
-      base_4     <= base_3;
-      read_now_4 <= read_now_3;
-      far_4      <= far_3;
+      base_4 <= base_3;
+      far_4  <= far_3;
     end
-    base_5     <= base_4;
-    read_now_5 <= read_now_4;
-    far_5      <= far_4;
+    base_5 <= base_4;
+    far_5  <= far_4;
   end
 
   // WALK STEP
@@ -788,11 +777,9 @@ module cbtm_group_return
   always_comb begin
     arm_valid  = pass_arm || depart_arm;
     arm_group  = pass_5.group;
-    arm_base   = read_now_5;
     arm_offset = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
     if (!pass_arm) begin
       arm_group  = depart_group;
-      arm_base   = now;
       arm_offset = depart_offset;
     end
   end
