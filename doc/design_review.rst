@@ -645,15 +645,15 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        ("Group parking"). ``top_park_s5`` (seed 191) shows the same wait for
        its group 3.
      - medium
-     - The return pipeline carries the ``now`` of its read to stage 5, and
-       the timer unit adds the offset to that ``now`` instead of the one of
-       the insert, so the timer lies at the *E_p* or *E_g* of the read. A
-       departure arms with the ``now`` of its update.
-     - the ``group`` phase "timer from the charges" (``+phase=charge_timer``),
-       which finds the timer 5 cycles after *E_p* on the earlier RTL. With
-       the checker's return-pass bound, ``top_park_s5`` now passes (longest
-       wait 7 counted cycles), but ``group`` stops at another case, so that
-       bound is not in the checker yet (``doc/known_issues.rst``)
+     - Not fixed. Carrying the ``now`` of the read to the arm puts the timer
+       at *E_p*, and with it ``top_park_s5`` passes the return-pass bound
+       (longest wait 7 counted cycles), but ``group_short_resets_seeds``
+       fails on seed 9 through the round-robin skip of
+       ``doc/known_issues.rst``.
+     - ``group_charge_timer`` (fails, the timer lies 5 cycles after
+       *E_p*), and the group checker with the return-pass bound, which
+       stops ``group`` and ``top_park_s5`` and is therefore not in the
+       checker yet (``doc/known_issues.rst``)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

@@ -609,7 +609,7 @@ dispatch, and early ops are left to the projection check of
 ``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
 cycles, not counting the cycles in which the group's timer is due and still
 in the wheel. It is not the bound of ``doc/interface.rst``, because
-``group`` exceeds that bound (``doc/known_issues.rst``).
+``group`` and ``top_park_s5`` exceed that bound (``doc/known_issues.rst``).
 The checker runs in the ``group`` unit bench and in every top-level test.
 As a one-off by hand, a copy of the sources whose return side sends a head
 with the charge stored at admission instead of the one added at its send, a

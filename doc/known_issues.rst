@@ -53,6 +53,10 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
+   * - ``group_charge_timer``
+     - The timer that a return pass sets from the charges is inserted 5
+       cycles after the model's *E_p*, because the timer unit adds the
+       offset of the read to the ``now`` of the insert (see Verification).
    * - ``top_group_class_share``
      - Class 1 of group 7 reaches 51.47 Gb/s against the test's 53.25 Gb/s,
        which assumes class 0 at exactly 96 Gb/s. Class 0 takes 98.85 Gb/s,
@@ -564,11 +568,18 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- The group checker keeps its pass bound of 2 · ``NUM_GROUPS`` + 64 cycles.
-  With the return-pass bound of ``doc/interface.rst`` it stops ``group``
-  (seed 1, cycle 6,631, group 12, 10 counted cycles against 9, no pass of
-  another group), where walks of four heads each are followed by the next
-  take only once their heads have left the return FIFO.
+- A return pass arms a group timer with an offset from the ``now`` of its
+  read, which the timer unit adds to the ``now`` of the insert, so a timer
+  set from the charges fires four cycles, and one more per walk step, after
+  its group could send. ``group_charge_timer`` finds it 5 cycles late, and
+  ``group`` (seed 1, cycle 16,547) and ``top_park_s5`` wait 10 counted
+  cycles against the return-pass bound of 9, so the group checker keeps its
+  bound of 2 · ``NUM_GROUPS`` + 64 cycles.
+- A group that asks for a return pass while admission holds a send of it
+  is skipped when the round-robin pointer passes it and waits a whole round.
+  With the timer counted from the ``now`` of the read, this made
+  ``group_short_resets_seeds`` (seed 9, group 17) wait 192 cycles behind a
+  refusing port, so that change is not in the design.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero. A check against the charges of

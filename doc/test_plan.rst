@@ -354,10 +354,7 @@ Unit tests
        behind the charge of a class 0 jumbo frame of a group with a burst
        tolerance must come back within 64 + 8 · ``NUM_GROUPS`` cycles of its
        *E_p* coming within *R*, although the jumbo's departure raises *E_g*
-       by its peak term only. A class 1 entry parked behind a class 0 charge
-       of 24 cycles, while *E_g* lies ahead of ``now`` within *R*, gets a
-       group timer set from the charges, whose time must not lie after the
-       model's *E_p* (``+phase=charge_timer`` runs this case alone).
+       by its peak term only.
        An entry offered once ``GROUP_STATUS`` shows applied a commit that
        takes the burst tolerance away from a group in debt must stay parked,
        and entries parked under one contract and sent after a commit must
@@ -376,6 +373,12 @@ Unit tests
        with every group over its rate (printed, not judged)
    * - ``group_seeds``
      - the ``group`` bench with seeds 2 to 11, one log per seed
+   * - ``group_charge_timer``
+     - the ``group`` bench with ``+phase=charge_timer`` alone. A class 1
+       entry parks behind a class 0 charge of 24 cycles while *E_g* lies
+       ahead of ``now`` within *R*. The timer that the failing return pass
+       sets from the charges must not lie after the model's *E_p*, and the
+       entry must come back within 1,000 cycles.
    * - ``group_short_resets``, ``group_short_resets_seeds``
      - the ``group`` bench on seed 1, and on seeds 2 to 11, with twelve
        resets of one to four cycles that start zero to two cycles after a

@@ -2709,8 +2709,6 @@ module cbtm_group_tb;
     phase_stale_return(1'b1);
     $display("cycle %0d: return after a burst", cycle);
     phase_burst_return();
-    $display("cycle %0d: timer from the charges", cycle);
-    phase_charge_timer();
     $display("cycle %0d: sweep read of the merge register's group", cycle);
     phase_sweep_read();
   endtask

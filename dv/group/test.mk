@@ -1,7 +1,8 @@
 # Group limiter alone in the reduced build, with stand-ins for the scheduler,
 # dispatch, the register block and the time base
 
-TESTS += group group_seeds group_model group_model_faults group_short_resets group_short_resets_seeds
+TESTS += group group_seeds group_model group_model_faults group_short_resets group_short_resets_seeds \
+	group_charge_timer
 
 GROUP_BUILD := $(BUILD)/group
 GROUP_SEED ?= 1
@@ -27,7 +28,7 @@ group_run = $(1) $(GROUP_RUN_ARGS) $(3) > $(GROUP_BUILD)/$(2).log 2>&1; \
 	[[ $$status -eq 0 ]] && grep -q '^PASS group:' $(GROUP_BUILD)/$(2).log
 
 .PHONY: test-group test-group_seeds test-group_model test-group_model_faults \
-	test-group_short_resets test-group_short_resets_seeds
+	test-group_short_resets test-group_short_resets_seeds test-group_charge_timer
 
 test-group: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group)
@@ -46,6 +47,10 @@ test-group_seeds: $(GROUP_BUILD)/Vcbtm_group_tb
 	  fi; \
 	done; \
 	if [[ -n "$$failed" ]]; then echo "failing seeds:$$failed"; exit 1; fi
+
+# A group timer set from the charges, alone
+test-group_charge_timer: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group_charge_timer,+phase=charge_timer)
 
 test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	$(call group_run,$<,group_model)
