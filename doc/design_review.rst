@@ -645,12 +645,15 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        ("Group parking"). ``top_park_s5`` (seed 191) shows the same wait for
        its group 3.
      - medium
-     - Not fixed, because the return walk is being changed elsewhere. The
-       offset would have to be taken against the ``now`` of the arm, or
-       reduced by the cycles since the read.
-     - the group checker with the return-pass bound, which stops ``group``
-       and ``top_park_s5`` and is therefore not in the checker yet
-       (``doc/known_issues.rst``)
+     - Not fixed. Carrying the ``now`` of the read to the arm puts the timer
+       at *E_p*, and with it ``top_park_s5`` passes the return-pass bound
+       (longest wait 7 counted cycles), but ``group_short_resets_seeds``
+       fails on seed 9 through the round-robin skip of
+       ``doc/known_issues.rst``.
+     - ``group_charge_timer`` (fails, the timer lies 5 cycles after
+       *E_p*), and the group checker with the return-pass bound, which
+       stops ``group`` and ``top_park_s5`` and is therefore not in the
+       checker yet (``doc/known_issues.rst``)
    * - L21
      - The reduced build fails timing by -105.2 ps at 4 bits of the wire
        unit's ``pending`` (``25029d8``). The match of the next command's

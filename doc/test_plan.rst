@@ -415,6 +415,12 @@ Unit tests
        with every group over its rate (printed, not judged)
    * - ``group_seeds``
      - the ``group`` bench with seeds 2 to 11, one log per seed
+   * - ``group_charge_timer``
+     - the ``group`` bench with ``+phase=charge_timer`` alone. A class 1
+       entry parks behind a class 0 charge of 24 cycles while *E_g* lies
+       ahead of ``now`` within *R*. The timer that the failing return pass
+       sets from the charges must not lie after the model's *E_p*, and the
+       entry must come back within 1,000 cycles.
    * - ``group_short_resets``, ``group_short_resets_seeds``
      - the ``group`` bench on seed 1, and on seeds 2 to 11, with twelve
        resets of one to four cycles that start zero to two cycles after a
