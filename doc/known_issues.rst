@@ -39,7 +39,7 @@ Failing tests
        ahead of older parked ones (order window 102 cycles, traced).
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       98.20 % utilization and 292.63 Mpps (targets 99.5 % and 297.6 Mpps).
+       98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
    * - ``group_charge_timer``
      - The timer that a return pass sets from the charges is inserted 5
@@ -118,13 +118,15 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with 512 over-rate groups (S3)
      - 99.5 %
-     - 98.20 % (292.63 Mpps)
+     - 98.57 % (293.87 Mpps)
      - ``make test-top_park_s3``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
      - 37.32 % and 86.02 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
-       80.63 % (one 200 Gb/s group)
+       80.63 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
+       94.15 % and 100 %, the last with the group checker's send check
+       changed and ``top_park_classes`` failing
      - ``make test-top_group_util_4x50g_peak50``,
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
