@@ -577,7 +577,9 @@ Verification
   its group could send. ``group_charge_timer`` finds it 5 cycles late, and
   ``group`` (seed 1, cycle 16,547) and ``top_park_s5`` wait 10 counted
   cycles against the return-pass bound of 9, so the group checker keeps its
-  bound of 2 · ``NUM_GROUPS`` + 64 cycles.
+  bound of 2 · ``NUM_GROUPS`` + 64 cycles. With the timer fixed, ``group``
+  (seed 1, cycle 6,631, group 12) still waits 10, because a group's next
+  take waits until the heads of its last pass leave the return FIFO.
 - A group that asks for a return pass while admission holds a send of it
   is skipped when the round-robin pointer passes it and waits a whole round.
   With the timer counted from the ``now`` of the read, this made
