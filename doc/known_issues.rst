@@ -625,8 +625,9 @@ Verification
   fails the mutant run.
 - Tests without a row in ``dv/test_times.tsv`` count as the longest in the
   scheduler and start ahead of measured long tests. Every test of
-  ``make test`` has a row, but the rows of the run tests added last and of
-  the tests that had none were measured at a load average of 21 to 36.
+  ``make test`` but ``group_charge_timer`` has a row, and the rows of the
+  run tests added last and of the tests that had none were measured at a
+  load average of 21 to 36.
 
 Timing
 ~~~~~~
