@@ -144,7 +144,7 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 1,373 s on 8 cores, inside both, and on 2 cores inside 120 minutes
+     - 1,339 s on 8 cores, inside both, and on 2 cores inside 120 minutes
        but short of the one-hour aim on an earlier tree, not measured on the
        present one (``doc/test_plan.rst``, "Measured CI runs")
      - ``.ci/run``

@@ -2213,16 +2213,13 @@ The latest 8-core run on a clean clone with an empty HOME (commit
 proofs (now with the two group limiter tasks) and the mutants (31 killed,
 2 waived) beside. That is 11 s over the 35-minute aim.
 
-The two latest 8-core runs on a clean clone with an empty HOME passed.
-On commit ``1d83a90`` it took 1,537 s (simulator builds 311 s, ``make
-test`` 1,081 s with 88 passed and 20 listed failures), while other builds
-and simulations of the same session ran on the machine. On commit
-``3bdc620`` it took 1,373 s (simulator builds 323 s, ``make test`` 998 s
-with 89 passed and 19 listed failures, the proofs with the three return-side
-tasks, and the mutants with 31 killed and 2 waived), with other work on the
-machine only in its first minutes. Both started the longest tests first,
-because ``dv/test_times.tsv`` then had a row for every test but the ones
-added with them.
+The latest 8-core run on a clean clone with an empty HOME passed on commit
+``a031e4c`` in 1,339 s: simulator builds 264 s, ``make test`` 1,029 s with
+89 passed and 24 listed failures, the 18 proofs before it and the mutants
+(31 killed, 2 waived) beside it. Another clone's tests and builds shared the
+machine in its first minutes. The run on ``9ab2cfd`` before it took 1,959 s
+with runs-on tests and another helper's builds beside it for most of its
+length.
 
 An 8-core run of this scheme was made earlier on a clean clone with an empty
 HOME (commit ``7c0f47f``, all 8 cores, one full-size synthesis process at
