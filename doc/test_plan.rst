@@ -2216,8 +2216,7 @@ proofs (now with the two group limiter tasks) and the mutants (31 killed,
 The latest 8-core run on a clean clone with an empty HOME passed on commit
 ``a031e4c`` in 1,339 s: simulator builds 264 s, ``make test`` 1,029 s with
 89 passed and 24 listed failures, the 18 proofs before it and the mutants
-(31 killed, 2 waived) beside it. Another clone's tests and builds shared the
-machine in its first minutes. The run on ``9ab2cfd`` before it took 1,959 s
+(31 killed, 2 waived) beside it, with nothing else running. The run on ``9ab2cfd`` before it took 1,959 s
 with runs-on tests and another helper's builds beside it for most of its
 length.
 
