@@ -160,7 +160,8 @@ Not built yet
   ``top_smoke`` passes and ``top_run_line_rate`` reaches 101.36 Mpps
   (−65.94 %) with no model error, presenting 4,212 of its 10,001 frames in
   the cycle after the handshake before. ``top_park_classes`` fails on model
-  priority and EDD errors. On the run branch before the merge, the 100 Gb/s
+  priority and EDD errors, and ``top_rate_s2`` draws two model errors
+  beside its rate. On the run branch before the merge, the 100 Gb/s
   queues of the run tests reached about −31.85 % and ``top_r1_rate``
   −47.40 %, measured with presentation held while a run-end op waits, which
   was then taken out (row W6). On ``baba07a``, before the restart and the
