@@ -206,10 +206,12 @@ starts at *T* + 2, so every departure and drop with its port event before
 access lane and counts every event that enters after its epoch write, two
 cycles later. An event in between is cleared or counted as a whole. The cut
 of a clear therefore lies within a few cycles of its later write handshake,
-inside the specification's margin of 64 cycles for bytes and drops. For late
-departures the margin holds only while the queue state table reports a late
-departure within 64 cycles of its handshake, which is not bounded by any
-proof today.
+inside the specification's margin of 64 cycles for bytes and drops. Late
+departures are cut where the queue state table reports them, which has no
+bound from the handshake: a feedback waits in the queue state table's
+feedback FIFO behind commits, status reads and urgent scrubs, and one that
+forms an entry also waits for room in the route FIFOs, which drain only as
+fast as the wheel and the group limiter take entries.
 
 Descriptor store
 ~~~~~~~~~~~~~~~~

@@ -1009,14 +1009,21 @@ of the packet, and the port event of a drop is the enqueue handshake of the
 descriptor. Counting lags behind the port events, so reads and clears are
 ordered against them with a margin of 64 cycles:
 
-- A read returns a count that includes every event whose port event came at
-  least 64 cycles before the read address handshake, and no event whose port
-  event came after the read data handshake.
+- A read returns a count that includes every byte count and drop whose port
+  event came at least 64 cycles before the read address handshake, and no
+  event whose port event came after the read data handshake.
 - A clear splits the events of each of the three counters, in the order of
   their port events, into earlier ones that are cleared and later ones that
-  are counted. No event is counted twice. Every event whose port event came
-  at least 64 cycles before the later of the two write handshakes is cleared,
-  and every event whose port event came after the write response is counted.
+  are counted. No event is counted twice. Every byte count and drop whose
+  port event came at least 64 cycles before the later of the two write
+  handshakes is cleared, and every event whose port event came after the
+  write response is counted.
+
+A late departure is counted once the queue state table has processed it, with
+no bound from its dispatch handshake. A read includes it, and a clear cuts
+it, only from that point, so a late departure whose dispatch handshake came
+long before a read or a clear can still be missing from the read, or be
+counted after the clear.
 
 The cut of a clear can fall at a different point for each of the three
 counters, because drops and late departures reach the counters over paths of
@@ -1040,7 +1047,6 @@ and updated one cycle after the status changes.
 
 ``REJECT`` is set no later than 64 cycles after the enqueue handshake of the
 rejected descriptor, and ``COMMIT_REFUSED`` by the first cycle of the refused
-commit's SLVERR response. ``LATE`` is set once the queue state table has
-processed the late departure, and no bound is given from the dispatch
-handshake, because the departure's update can wait in the queue state table
-(see ``doc/known_issues.rst``).
+commit's SLVERR response. ``LATE`` follows the rule of ``COUNTER_LATE``
+("Counters"): it is set once the queue state table has processed the late
+departure, with no bound from its dispatch handshake.

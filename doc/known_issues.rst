@@ -216,11 +216,10 @@ Design
 - The counter RAMs are held twice, so that register accesses have a read
   port of their own (about 1 Mbit more in the default build), and the six
   8,192 × 1 clear-epoch RAMs match no ASAP7 macro shape.
-- The 64-cycle ordering rule of the counters holds for late departures only
-  while the queue state table reports a late departure within 64 cycles of
-  its dispatch handshake. It takes 11 cycles when nothing waits, but the
-  feedback FIFO allows longer and nothing bounds it, so the specification
-  gives no bound for ``IRQ_STATUS.LATE`` either.
+- A late departure is counted, and sets ``IRQ_STATUS.LATE``, only once the
+  queue state table has processed it, which has no bound from its dispatch
+  handshake because the feedback can wait for the write path and for entry
+  credit.
 - A counter clear does not cut the three counters at one common point,
   because drops and late events reach the counters later than departures, so
   the specification states the clear rule per counter.
@@ -475,6 +474,12 @@ Verification
   The specification gives no formation bound.
 - Drop-counter reads with undecided rejects are checked exactly only at the
   end of a test.
+- The model's counter check takes every late departure whose dispatch
+  handshake came 64 cycles before a read's address handshake as counted, a
+  bound the specification does not give. ``top_counters_live``,
+  ``top_counter_load`` and ``top_counter_behind_commit`` read
+  ``COUNTER_LATE`` under traffic with that check, so a design that meets the
+  specification can fail them when a feedback waits longer.
 - ``COUNTER_BYTES_HI`` is checked at the top level only to read 0 and to keep
   its captured value, because no run reaches 2^32 bytes. The counter wrap
   and high-word tests in ``dv/regs`` set counter words through a testbench
