@@ -488,41 +488,12 @@ A picked packet is presented with its stamp and departs at its handshake.
 Packets of one queue depart in enqueue order, and each descriptor departs
 exactly once.
 
-Picked commands are presented in pick order, with one exception that fills
-an idle wire. The floor of a command is max(*E_q*, *E_g*), where *E_g* is its
-group's eligible time after every earlier departure of the group, left out
-for a disabled or full group. A command *X* of wire length *w_X* may be
-presented ahead of older picked commands that have not been presented, of
-any class, when all of the following hold in the cycle before its
-presentation, with ``now`` of that cycle and ``wire_free`` after a handshake
-in that cycle:
-
-- at most three picked commands older than *X* have not been presented;
-- none of them belongs to the group of *X*, whether the group is enabled or
-  not;
-- *X* is not a run packet;
-- the floor of *X* is not beyond *p_X* = max(``wire_free``, ``now`` +
-  5,000), which is then its stamp;
-- *p_X* + 64 *w_X* is not beyond the floor of any of those older commands.
-
-The rule allows a pass and never requires one. The passed commands keep the
-stamps they would have had in pick order, so while ``TREADY`` is high no
-command departs later than it would in pick order. All other rules of
-presentation (the stamp, the group check, pause and stop) apply to *X* as to
-any command.
-
 Group parking
 ~~~~~~~~~~~~~
 
 Parking only decides which entries sit in the heaps. Group conformance
 holds by the stamp floor, so no parking rule can make a departure
 nonconforming.
-
-A command whose group cannot yet send can be passed at presentation by a
-later pick of another group, under the rule of "Scheduling" above, when that
-pick ends on the wire by the floor of the passed command. A command is never
-passed by a later one of its own group, so parked lists and queues leave in
-order.
 
 - An entry of an enabled group waits in the parked list of its group and class
   while its group cannot send it within *R*, or while older entries of that
