@@ -469,9 +469,11 @@ A dense word releases one slot per cycle, and a lagging scan only delays
 releases.
 
 When *R* is lowered the budget turns negative and the scan stops at its
-point until the horizon catches up. The point never moves back, because the
-level-1 and level-2 positions are kept within a lap of it, so an insert whose
-slot lies behind the point is bypassed at once. This early release is bounded
+point until the horizon catches up. A jump chosen in the cycle before still
+completes, and no onward jump follows it while the limit is below its
+target. The point never moves back, because the level-1 and level-2
+positions are kept within a lap of it, so an insert whose slot lies behind
+the point is bypassed at once. This early release is bounded
 by the previous *R* and is stated in the specification.
 
 The drain walks one list at a time through the link RAM and reads each

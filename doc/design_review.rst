@@ -687,6 +687,26 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``top_group_commit_traffic`` (step 3 switched 13 cycles after its
        record, 101.55 % across it), ``group``, ``group_seeds``,
        ``dispatch``
+   * - L23
+     - ``RELEASE_LEAD`` is raised to 600,000 to 3,000,000 ticks and lowered
+       to 200,000 or less a few cycles later, while entries wait in wheel
+       levels 0 and 1. The scan bounds its onward jump by the limit less the
+       registered target, and a lowered *R* leaves the limit below the
+       target, so the unsigned difference wraps. The scan then jumps to the
+       next occupied word, or a whole lap of 4,096 slots in every cycle while
+       level 0 is empty, and level-1 slots cascade behind the point as late.
+       In ``wheel_lead_spike`` a level-1 entry left with its *E* 26.2
+       million ticks beyond the largest ``now`` + *R* since reset. The queue
+       wheel and the group timer wheel share the scan.
+     - high
+     - The borrow of the difference, from the subtractor already there,
+       allows no onward jump. A jump chosen in the cycle before the lowering
+       still completes and ends at or before the horizon of that cycle.
+     - ``wheel_lead_spike`` (on the earlier RTL the wheel checker stops its
+       sparse phase at cycle 32,220, and the bench finds the same early
+       releases), ``top_release_lead_spike`` (872 presentations judged,
+       207 of them with *E* beyond ``now`` + *R*, none beyond the rule; not
+       run on the earlier RTL)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

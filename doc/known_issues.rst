@@ -631,7 +631,8 @@ Verification
   fails the mutant run.
 - Tests without a row in ``dv/test_times.tsv`` count as the longest in the
   scheduler and start ahead of measured long tests. Every test of
-  ``make test`` but ``group_charge_timer`` has a row, and the rows of the
+  ``make test`` but ``group_charge_timer``, ``wheel_lead_spike`` and
+  ``top_release_lead_spike`` has a row, and the rows of the
   run tests added last and of the tests that had none were measured at a
   load average of 21 to 36.
 

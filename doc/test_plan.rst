@@ -496,6 +496,14 @@ Unit tests
        them between the new horizon and the old one. No release before the
        largest ``now`` + *R* since reset, and the release bound from the
        lead in force (L17)
+   * - ``wheel_lead_spike``
+     - ``RELEASE_LEAD`` raised to 600,000 to 3,000,000 ticks and lowered to
+       200,000 or less 1 to 12 cycles later, while nodes wait 0.5 to 2.2
+       million ticks ahead in level 0 and 9 to 60 million ticks ahead in
+       level 1. 80 rounds with sixteen level-0 nodes and a reset just after
+       a raise, then 120 rounds with three level-0 nodes that pause up to
+       400 cycles, so level 0 is often empty. No release before the largest
+       ``now`` + *R* since reset (L23)
    * - ``sched``, ``sched_reduced``, ``sched_rate``
      - class heaps against a reference: due-date and insertion order, reset,
        back-to-back extracts from one class (R8)
@@ -792,6 +800,17 @@ Top-level tests
        departed after it), and its *E* must then lie no more than the new
        lead ahead of ``now`` (``doc/interface.rst``, "Scheduling": the wheel
        releases no entry before *E* − *R*)
+   * - ``top_release_lead_spike``
+     - default
+     - ``LOOKAHEAD`` 4,000,000, queues 6100 to 6115 with 64-byte frames at
+       0.5 to 2 Gb/s and 6116 to 6119 with 1,500-byte frames at 100 Mb/s
+       (*B* = 0, three descriptors each). 40 rounds in which
+       ``RELEASE_LEAD`` is raised to 600,000 to 3,000,000 and lowered to
+       200,000 or less 0 to 12 cycles after the raise's write response.
+       With *R* taken as the higher value until four cycles after a
+       lowering's response, every presented *E* lies at or below the largest
+       ``now`` + *R* since reset, and the end of the wire passes it by no
+       more than Λ plus one 1,500-byte wire time (L23)
    * - ``top_turnaround``
      - default
      - normal-path turnaround, 16 cycles or fewer. The median over eight

@@ -151,6 +151,7 @@ module cbtm_wheel_scan
 
   logic [JUMP_W-1:0] limit_words;
   logic [JUMP_W-1:0] stay_words;
+  logic [  JUMP_W:0] onward_limit;  // limit less target, borrow on top
   logic [JUMP_W-1:0] onward_words;
 
   always_comb begin
@@ -166,8 +167,12 @@ module cbtm_wheel_scan
   assign stay_words = smaller(
       words_to_next(summary, word_index, insert_valid, insert_word), limit_words
   );
-  assign onward_words = smaller(
-      words_to_next(summary, target_index, insert_valid, insert_word), limit_words - target_words
+  // A lowered lead can leave the limit below the target taken a cycle
+  // earlier. The borrow of the difference then allows no onward jump, because
+  // the wrapped difference would send the scan a whole lap past the horizon.
+  assign onward_limit = {1'b0, limit_words} - {1'b0, target_words};
+  assign onward_words = onward_limit[JUMP_W] ? '0 : smaller(
+      words_to_next(summary, target_index, insert_valid, insert_word), onward_limit[JUMP_W-1:0]
   );
 
   // JUMP

@@ -92,11 +92,13 @@ function automatic void verify_cycle();
   end
   if (m_axis_disp_tvalid && m_axis_disp_tready && m_axis_disp_tdata[31:0] == RESET_HANDLE) reset_enq_dispatched = 1;
   lone_enqueued();
+  spike_cycle();
 endfunction
 
 function automatic void verify_presented();
   verify_presentations++;
   lead_presented();
+  spike_presented();
   lone_presented();
 endfunction
 
@@ -512,6 +514,125 @@ task automatic test_release_lead_lowered();
   end_of_test();
 endtask
 
+// RELEASE LEAD RAISED AND LOWERED AGAIN
+// With LOOKAHEAD at 4,000,000, queues 6100 to 6115 send 64-byte frames at 0.5
+// to 2 Gb/s, so their entries wait 0.5 to 2.2 million ticks ahead in wheel
+// level 0, and queues 6116 to 6119 send 1,500-byte frames at 100 Mb/s, whose
+// entries wait about 195 million ticks ahead in level 1. RELEASE_LEAD is
+// raised to 600,000 to 3,000,000 and lowered to 200,000 or less 0 to 12
+// cycles after the raise's write response, so that it often falls while the
+// wheel still releases what the raise made due.
+//
+// The largest now + R since reset is tracked with R taken high: a raise
+// counts from its write request, and a lowering only from four cycles after
+// its write response. Every presented E must lie at or below it, and the end
+// of the wire may pass it by no more than Λ plus the wire time of a
+// 1,500-byte frame.
+localparam int SPIKE_FIRST = 6100;
+localparam int SPIKE_FAST = 16;
+localparam int SPIKE_SLOW = 4;
+localparam int SPIKE_DEPTH = 3;
+localparam int SPIKE_ROUNDS = 40;
+localparam longint unsigned SPIKE_LOOKAHEAD = 4000000;
+localparam longint unsigned SPIKE_WIRE_MAX = 64 * (1500 + 20);
+localparam longint unsigned SPIKE_LEAD_RESET = 160000;
+
+bit spike_on = 0;
+longint unsigned spike_lead = 0;  // R in force, taken high
+longint unsigned spike_horizon = 0;  // largest now + R since reset, absolute ticks
+longint unsigned spike_judged = 0;
+longint unsigned spike_beyond_lead = 0;  // E beyond now + R, allowed only by an earlier horizon
+longint unsigned spike_errors = 0;
+longint signed spike_wire_worst = 0;
+
+function automatic void spike_cycle();
+  longint unsigned horizon = cycle * TICKS_PER_CYCLE + spike_lead;
+  if (spike_on && horizon > spike_horizon) spike_horizon = horizon;
+endfunction
+
+function automatic void spike_presented();
+  int q = int'(m_axis_disp_tdata[63:48]);
+  longint unsigned eligible = abs_of(m_axis_disp_tuser[47:0]);
+  longint unsigned start = abs_of(m_axis_disp_tdata[127:80]);
+  longint unsigned wire_end;
+  longint signed beyond;
+  if (!spike_on) return;
+  if (start < cycle * TICKS_PER_CYCLE) start = cycle * TICKS_PER_CYCLE;
+  wire_end = start + 64 * longint'(wire_of(int'(m_axis_disp_tdata[47:32])));
+  beyond = longint'(wire_end) - longint'(spike_horizon);
+  if (beyond > spike_wire_worst) spike_wire_worst = beyond;
+  spike_judged++;
+  if (eligible > cycle * TICKS_PER_CYCLE + spike_lead) spike_beyond_lead++;
+  if (eligible > spike_horizon || beyond > longint'(SPIKE_LOOKAHEAD + SPIKE_WIRE_MAX)) begin
+    spike_errors++;
+    if (spike_errors <= 5)
+      tb_error($sformatf("queue %0d presented with E %0d and wire end %0d ticks ahead of now, largest now + lead %0d ahead",
+                         q, longint'(eligible) - longint'(cycle * TICKS_PER_CYCLE),
+                         longint'(wire_end) - longint'(cycle * TICKS_PER_CYCLE),
+                         longint'(spike_horizon) - longint'(cycle * TICKS_PER_CYCLE)));
+    else tb_errors++;
+  end
+endfunction
+
+task automatic spike_feed();
+  int next = 0;
+  while (!feed_stop) begin
+    @(negedge clk);
+    if (enq_list.size() < 2) begin
+      for (int tries = 0; tries < SPIKE_FAST + SPIKE_SLOW; tries++) begin
+        int q = SPIKE_FIRST + next;
+        next = (next + 1) % (SPIKE_FAST + SPIKE_SLOW);
+        if (!queue_busy[q] && outstanding[q] + in_list[q] < SPIKE_DEPTH) begin
+          push_desc(q, (q < SPIKE_FIRST + SPIKE_FAST) ? 64 : 1500);
+          break;
+        end
+      end
+    end
+  end
+endtask
+
+task automatic spike_write(longint unsigned value);
+  if (value > spike_lead) spike_lead = value;
+  reg_write(REG_RELEASE_LEAD, 32'(value));
+  if (value < spike_lead) begin
+    while (cycle <= last_b_cycle + GLOBAL_WRITE_DELAY) @(posedge clk);
+    spike_lead = value;
+  end
+endtask
+
+task automatic test_release_lead_spike();
+  bring_up();
+  spike_lead = longint'(SPIKE_LEAD_RESET);
+  spike_horizon = 0;
+  spike_on = 1;
+  set_backpressure(100, 100);
+  reg_write(REG_OVERHEAD, 32'd0);
+  reg_write(REG_LOOKAHEAD, 32'(SPIKE_LOOKAHEAD));
+  for (int i = 0; i < SPIKE_FAST; i++) begin
+    real mbps = 500.0 * (4.0 ** (real'(i) / real'(SPIKE_FAST - 1)));
+    setup_queue(SPIKE_FIRST + i, mbps, 200000.0, 0, i % NC, 0, 4);
+  end
+  for (int i = 0; i < SPIKE_SLOW; i++) setup_queue(SPIKE_FIRST + SPIKE_FAST + i, 100.0, 200000.0, 0, i % NC, 0, 4);
+  wait_writes();
+  feed_stop = 0;
+  fork
+    spike_feed();
+  join_none
+  wait_cycles(3000);
+  for (int round = 0; round < SPIKE_ROUNDS; round++) begin
+    wait_cycles($urandom_range(400, 20));
+    spike_write(longint'($urandom_range(3000000, 600000)));
+    wait_cycles($urandom_range(12));
+    spike_write(longint'($urandom_range(200000)));
+  end
+  spike_write(longint'(SPIKE_LEAD_RESET));
+  $display("MEASURE release_lead_spike rounds %0d, presentations judged %0d, %0d of them with E beyond now + lead, wire end beyond the largest now + lead by up to %0d ticks, beyond the rule %0d",
+           SPIKE_ROUNDS, spike_judged, spike_beyond_lead, spike_wire_worst, spike_errors);
+  if (spike_judged < 500) tb_error($sformatf("release_lead_spike: only %0d presentations judged", spike_judged));
+  end_of_test();
+  spike_on = 0;
+endtask
+
 // LONE QUEUE TURNAROUND
 // A sample runs from the handshake of packet k to the first TVALID cycle of
 // packet k + 1, and is taken when packet k + 1 was enqueued two or more
@@ -571,6 +692,7 @@ task automatic run_verify_test(string name, output bit found);
     "top_counter_behind_commit": test_counter_behind_commit();
     "top_reset_near_pick": test_reset_near_pick();
     "top_release_lead_lowered": test_release_lead_lowered();
+    "top_release_lead_spike": test_release_lead_spike();
     default: found = 1'b0;
   endcase
 endtask

@@ -817,6 +817,107 @@ module cbtm_wheel_tb
     end
   endtask
 
+  // RELEASE LEAD RAISED AND LOWERED AGAIN
+  // A few nodes stand for the queues of a shaped link. Each is inserted again
+  // after it leaves, the near ones 500,000 to 2,200,000 ticks ahead of now in
+  // level 0 and four far ones 9 to 60 million ticks ahead in level 1. R is
+  // raised to 600,000 to 3,000,000 ticks and lowered to 200,000 or less 1 to
+  // 12 cycles later, so that it often falls while the scan still walks
+  // towards the raised horizon. The dense phase keeps sixteen near nodes in
+  // level 0 and resets the wheel halfway, just after a raise, with R back at
+  // its reset value as the register has it. The sparse phase has three near
+  // nodes that pause up to 400 cycles between inserts, so level 0 is often
+  // empty, as in the group timer wheel.
+  localparam int SPIKE_FIRST = 100;
+  localparam int SPIKE_FAR = 4;
+  localparam int SPIKE_HIGH_MIN = 600_000;
+  localparam int SPIKE_HIGH_MAX = 3_000_000;
+  localparam int SPIKE_LOW_MAX = 200_000;
+  localparam longint unsigned SPIKE_FAR_AHEAD = 64'd9_000_000;
+
+  int spike_near;
+  int spike_pause;
+  bit spike_resting[NODES];
+  longint spike_next[NODES];
+  int spike_far_inserts;
+
+  task automatic spike_feed();
+    for (int q = SPIKE_FIRST; q < SPIKE_FIRST + spike_near + SPIKE_FAR; q++) begin
+      if (!busy[q] && !spike_resting[q]) begin
+        spike_resting[q] = 1'b1;
+        spike_next[q] = cycle + ((q < SPIKE_FIRST + spike_near) ? $urandom_range(spike_pause, 0) : 0);
+      end
+      if (!busy[q] && cycle >= spike_next[q]) begin
+        spike_resting[q] = 1'b0;
+        if (q < SPIKE_FIRST + spike_near) begin
+          queue_insert(q, tm.now + TIME_W'(500_000 + $urandom % 1_700_000));
+        end else begin
+          queue_insert(q, tm.now + TIME_W'(SPIKE_FAR_AHEAD) + random_within(64'd51_000_000));
+          spike_far_inserts++;
+        end
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic phase_lead_spikes(string phase, int rounds, int near, int pause, bit with_reset);
+    logic [TIME_W-1:0] reached;
+    longint released_before = out_total;
+    int behind = 0;
+    int lowered = 0;
+    int waiting;
+    insert_percent = 100;
+    ready_percent = 90;
+    spike_near = near;
+    spike_pause = pause;
+    spike_far_inserts = 0;
+    for (int q = 0; q < NODES; q++) begin
+      spike_resting[q] = 1'b0;
+      spike_next[q] = 0;
+    end
+    repeat (3000) spike_feed();
+    for (int round = 0; round < rounds; round++) begin
+      repeat ($urandom_range(400, 20)) spike_feed();
+      lead = LEAD_W'($urandom_range(SPIKE_HIGH_MAX, SPIKE_HIGH_MIN));
+      lead_changes++;
+      model_lead_change(tm.now);
+      repeat ($urandom_range(12, 1)) spike_feed();
+      if (with_reset && round == rounds / 2) begin
+        lead = RELEASE_LEAD_RESET;
+        reset_dut(tm.now + TIME_W'(64'd3_000_000_000));
+        continue;
+      end
+
+      // Entries that only the raise made due and that still wait
+      reached = horizon_in_force(tm.now);
+      lead = LEAD_W'($urandom_range(SPIKE_LOW_MAX, 0));
+      lead_changes++;
+      lowered++;
+      model_lead_change(tm.now);
+      waiting = 0;
+      for (int q = SPIKE_FIRST; q < SPIKE_FIRST + near + SPIKE_FAR; q++) begin
+        if (in_model[q] && time_diff(slot_end(stored_entry[q].eligible), reached) <= 0
+            && time_diff(slot_end(stored_entry[q].eligible), horizon_now()) > 0) begin
+          waiting++;
+        end
+      end
+      if (waiting > 0) begin
+        behind++;
+      end
+    end
+    lead = RELEASE_LEAD_RESET;
+    model_lead_change(tm.now);
+    wait_drained(phase);
+    $display("%s: R lowered %0d times, %0d of them with entries due only by the raise waiting",
+             phase, lowered, behind);
+    $display("%s: %0d entries released, %0d inserted into level 1", phase,
+             out_total - released_before, spike_far_inserts);
+    if (behind < rounds / 8) begin
+      fail($sformatf("%s: only %0d lowerings found entries due only by the raise waiting", phase,
+                     behind));
+    end
+  endtask
+
   initial begin
     string test;
     cycle = 0;
@@ -860,6 +961,9 @@ module cbtm_wheel_tb
       reset_dut(TIME_W'(NEAR_WRAP));
       random_traffic(5000, 80, 75);
       wait_drained("after lead changes");
+    end else if (test == "wheel_lead_spike") begin
+      phase_lead_spikes("lead spikes, dense level 0", 80, 16, 0, 1'b1);
+      phase_lead_spikes("lead spikes, sparse level 0", 120, 3, 400, 1'b0);
     end else if (test == "wheel_coarse") begin
       phase_coarse_spread();
       phase_cascade_order();

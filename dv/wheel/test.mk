@@ -1,4 +1,4 @@
-TESTS += wheel wheel_reduced wheel_coarse wheel_groups wheel_lead
+TESTS += wheel wheel_reduced wheel_coarse wheel_groups wheel_lead wheel_lead_spike
 
 WHEEL_DIR := $(BUILD)/wheel
 WHEEL_SOURCES := rtl/cbtm_pkg.sv rtl/cbtm_run_pkg.sv rtl/if/cbtm_entry_if.sv rtl/if/cbtm_cfg_if.sv \
@@ -30,7 +30,8 @@ wheel_run = $(1) $(WHEEL_RUN_FLAGS) +test=$(2) > $(WHEEL_DIR)/$(2).log 2>&1; \
 	status=$$?; cat $(WHEEL_DIR)/$(2).log; \
 	[[ $$status -eq 0 ]] && grep -q '^PASS $(2):' $(WHEEL_DIR)/$(2).log
 
-.PHONY: test-wheel test-wheel_reduced test-wheel_coarse test-wheel_groups test-wheel_lead
+.PHONY: test-wheel test-wheel_reduced test-wheel_coarse test-wheel_groups test-wheel_lead \
+	test-wheel_lead_spike
 
 test-wheel: $(WHEEL_DIR)/default/Vcbtm_wheel_tb
 	$(call wheel_run,$<,wheel)
@@ -47,3 +48,7 @@ test-wheel_groups: $(WHEEL_DIR)/groups/Vcbtm_wheel_tb
 # RELEASE_LEAD written to random values while entries wait
 test-wheel_lead: $(WHEEL_DIR)/default/Vcbtm_wheel_tb
 	$(call wheel_run,$<,wheel_lead)
+
+# RELEASE_LEAD raised and lowered again within 12 cycles while entries wait in levels 0 and 1
+test-wheel_lead_spike: $(WHEEL_DIR)/default/Vcbtm_wheel_tb
+	$(call wheel_run,$<,wheel_lead_spike)
