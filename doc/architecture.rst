@@ -1027,7 +1027,7 @@ in-flight picks                512 × 4                     flops  picks looked 
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
 group timers                   ``cbtm_wheel``, 512 nodes   RAMs   a second wheel instance, node number in the queue field
 output FIFOs                   8 × 413, 2                  flops  admission and return sides in front of the scheduler port
-arm skid buffer                2 × 57                      flops  timers of the return side in front of the timer wheel
+arm skid buffer                2 × 105                     flops  timers of the return side in front of the timer wheel
 =============================  ==========================  =====  ============================================================
 
 Every list holds queue numbers and a queue has at most one entry, so no list
@@ -1096,8 +1096,8 @@ return's class counts for the admission entry, the admission entry parks and
 asks for a return pass. Two passes of one group are never in the return
 pipeline together, so returns need no such rule. No send of a group is
 decided while a pass of it is in stages 1 to 4, because admission parks the
-group's entries and a group is taken only when none of its heads is in
-flight. The return side therefore leaves the late charges out of its stage 5
+group's entries and a group is taken only when none of its heads is in the
+pipeline up to stage 6. The return side therefore leaves the late charges out of its stage 5
 registers, which keeps the admission decision off its carry chains, and a
 pass that sees a late charge all the same is held as over.
 
@@ -1223,7 +1223,7 @@ A group is put on the return request set by:
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests of groups that are not in the pipeline, in the return FIFO, pending or locked, read the return copies of *E_g* and both charge sums, take the non-empty row and the start class
+0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a group held for admission first, read the return copies of *E_g* and both charge sums, take the non-empty row and the start class
 1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one, read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
@@ -1306,13 +1306,15 @@ charges compares the stage 5 slack (*R* plus that offset less the total)
 with the head's charge, as the room test does.
 
 A group is not taken while it is in the pipeline, while one of its heads
-waits in stage 6 or in the return FIFO, or while admission holds a charged
-send of it in its output FIFO (a ring of the groups of those sends), so a
-later entry of the same list cannot reach the scheduler first through a
-return. A head's charge is added in stage 6,
-and a read in the next cycle sees it, so a new pass never misses the charges
-of the group's earlier heads. For admission a group is busy over the same time and
-for eight cycles more, because admission decides five cycles after its read.
+waits in stage 6, or while admission holds a charged send of it in its
+output FIFO (a ring of the groups of those sends), so a later entry of the
+same list cannot reach the scheduler first through a return. A head's
+charge is added in stage 6, and a read in the next cycle sees it, so a new
+pass never misses the charges of the group's earlier heads. Heads that wait
+in the return FIFO do not hold back the next pass, whose heads enter the
+same FIFO behind them. For admission a group is busy until its heads have
+left the return FIFO and for eight cycles more, because admission decides
+five cycles after its read.
 Admission sees every list of a busy group as non-empty, so a new entry of the
 group is appended behind the heads on their way to the scheduler instead of
 overtaking them or missing their charges, and it leaves a return request or
@@ -1324,6 +1326,9 @@ Otherwise admission can send entries of one class of the group back to back,
 and the ring then keeps the group out of the return pipeline while its
 other classes stay parked within *R*. With the group busy, no new send of
 it enters the admission FIFO, and the pass is taken once its sends have left.
+The round-robin pointer may have passed the group in that time, so a held
+group that is ready is taken ahead of the others, and that take leaves the
+pointer where it is.
 
 An append that meets the removal of the last entry of the same list in
 stage 5 becomes the new head, and the list stays non-empty. The head of a
@@ -1351,13 +1356,17 @@ field, and the wheel releases the timer the release lead ahead, as for
 queues. Only the return side arms timers, from its pipeline and from
 departure updates. The armed flag is set when a
 timer enters the arm skid buffer and cleared at its release, which puts the
-group on the request set. A timer waits in the skid buffer as an offset from
-``now`` and gets its time when it leaves it, so a wait there can only make it
-later. It then waits in an insert register, which fixes its time as it is
-loaded and holds the offer to the wheel stable until the wheel takes it. A
-timer that the wheel takes late fires early at worst, and the return pass it
-starts checks the projection again. The offset is capped at
-2\ :sup:`43` − 1 ticks, inside the wheel's reach.
+group on the request set. A timer waits in the skid buffer as an offset
+and the ``now`` it counts from, and gets its time when it leaves it, so the
+adder stays off the arming path. A pass arms four or more cycles after its
+read, so its timer counts from the ``now`` of stage 1, which the pipeline
+carries with the offset of *E_g*, and the timer lies at *E_p* or *E_g* as
+read. A departure arms with the ``now`` of its update. The timer then waits
+in an insert register, which fixes its time as it is loaded and holds the
+offer to the wheel stable until the wheel takes it. A timer that the wheel
+takes late fires early at worst, and the return pass it starts checks the
+projection again. The offset is capped at 2\ :sup:`43` − 1 ticks, inside
+the wheel's reach.
 
 Scheduler port
 ~~~~~~~~~~~~~~
@@ -1450,8 +1459,9 @@ port carries all the charge still decided for it, that lists give up their
 entries in stamp order from the head, that every charged send of admission
 (merge ops) and of the return side had *E_p* − ``now`` within *R* on the
 state of its read, and that a group within *R* with parked entries starts a
-pass at least every 2 · ``NUM_GROUPS`` + 64 cycles, not counting cycles in
-which its timer is due and still in the wheel. It also asserts that a
+pass within the return-pass bound of ``doc/interface.rst``, with the cycles
+in which a walk of the group sends a head left uncounted as well. It also
+asserts that a
 commit is switched only with no counted pick of its group in flight, and
 that a pick in the switch cycle is answered with ``rsp_pending``.
 ``cbtm_location_checker`` follows every queue through the wheel, the group limiter, the parked lists,
@@ -1479,10 +1489,10 @@ Departures from the reviewed plan
   different groups overlap, and a pass walks on along its list only while
   the head in stage 4 leaves room for the next one, so no failing element is
   needed after a send.
-- A group whose heads are in the return pipeline or the return FIFO is not
-  taken again, and admission parks its new entries until eight cycles after
-  the last of them is inserted, so that no decision misses a charge and no
-  entry overtakes an older one of its list.
+- A group whose heads are in the return pipeline up to stage 6 is not
+  taken again, so that no pass misses a charge, and admission parks its new
+  entries until eight cycles after the last of them is inserted, so that no
+  decision misses a charge and no entry overtakes an older one of its list.
 - A timer is never set from a projection that a later departure can bring
   forward by more than *R*. It is set at *E_g* while *E_g* lies beyond *R*,
   at the projection only while the charges are at most *R*, and not at all

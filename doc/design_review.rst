@@ -645,15 +645,8 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        ("Group parking"). ``top_park_s5`` (seed 191) shows the same wait for
        its group 3.
      - medium
-     - Not fixed. Carrying the ``now`` of the read to the arm puts the timer
-       at *E_p*, and with it ``top_park_s5`` passes the return-pass bound
-       (longest wait 7 counted cycles), but ``group_short_resets_seeds``
-       fails on seed 9 through the round-robin skip of
-       ``doc/known_issues.rst``.
-     - ``group_charge_timer`` (fails, the timer lies 5 cycles after
-       *E_p*), and the group checker with the return-pass bound, which
-       stops ``group`` and ``top_park_s5`` and is therefore not in the
-       checker yet (``doc/known_issues.rst``)
+     - Fixed, see L24.
+     - ``group_charge_timer``, ``group``
    * - L21
      - The reduced build fails timing by -105.2 ps at 4 bits of the wire
        unit's ``pending`` (``25029d8``). The match of the next command's
@@ -687,6 +680,40 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``top_group_commit_traffic`` (step 3 switched 13 cycles after its
        record, 101.55 % across it), ``group``, ``group_seeds``,
        ``dispatch``
+   * - L24
+     - A timer that a return pass sets from the charges lies 5 cycles after
+       *E_p* (``group_charge_timer``), because the timer unit adds the
+       offset, taken against the ``now`` of the pass's read, to the ``now``
+       of the insert four or more cycles later (row L20).
+     - medium
+     - The pipeline carries the ``now`` of its read to the arm, and the
+       timer unit adds the offset to it on the way out of its skid buffer.
+       A departure arms with the ``now`` of its update.
+     - ``group_charge_timer`` (fails on the earlier RTL, passes), ``group``,
+       ``group_seeds``
+   * - L25
+     - A group that asks for a return pass while admission holds a charged
+       send of it is held for admission, and the round-robin pointer passes
+       it while the send drains. Once ready it waits for every requesting
+       group above the pointer (``group_short_resets_seeds``, seed 9, group
+       17, 192 cycles with the timer of L24 in place).
+     - medium
+     - A held group that is ready is taken ahead of the round, and its take
+       does not move the pointer.
+     - ``group_short_resets_seeds``. No directed case
+       (``doc/known_issues.rst``)
+   * - L26
+     - A group is taken again only once the heads of its last pass have
+       left the return FIFO, so a pass that fills the FIFO while the port
+       refuses is followed by the next one only after the port has taken
+       all of its heads (``group``, seed 1, cycle 6,631, group 12, 10
+       counted cycles against 9).
+     - medium
+     - The take waits only for a head of the group in stage 6, whose charge
+       a read in the next cycle sees. Heads in the FIFO keep their order
+       ahead of the next pass's heads, and admission still parks the group
+       until they have left.
+     - ``group`` (seed 1) with the return-pass bound in the group checker
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

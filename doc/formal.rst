@@ -606,10 +606,10 @@ limiter's ports and its send, retire, park and return events. Three things
 differ from the harness. The charges retired by departures are taken from
 the update port, because the checker does not follow a pick through
 dispatch, and early ops are left to the projection check of
-``cbtm_group_admit_checker``. The pass bound is 2 · ``NUM_GROUPS`` + 64
-cycles, not counting the cycles in which the group's timer is due and still
-in the wheel. It is not the bound of ``doc/interface.rst``, because
-``group`` and ``top_park_s5`` exceed that bound (``doc/known_issues.rst``).
+``cbtm_group_admit_checker``. The pass bound is the 9 + 2 · *n* counted
+cycles of ``doc/interface.rst``, with the counted cycles of the harness,
+except that a cycle in which the return side decides a send of the group
+is not counted (``doc/known_issues.rst``).
 The checker runs in the ``group`` unit bench and in every top-level test.
 As a one-off by hand, a copy of the sources whose return side sends a head
 with the charge stored at admission instead of the one added at its send, a

@@ -41,10 +41,6 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
-   * - ``group_charge_timer``
-     - The timer that a return pass sets from the charges is inserted 5
-       cycles after the model's *E_p*, because the timer unit adds the
-       offset of the read to the ``now`` of the insert (see Verification).
    * - ``top_group_class_share``
      - Class 1 of group 7 reaches 51.47 Gb/s against the test's 53.25 Gb/s,
        which assumes class 0 at exactly 96 Gb/s. Class 0 takes 98.85 Gb/s,
@@ -278,8 +274,7 @@ Design
   classes between them (at most *R*) past its own *E_p* − *R*, unless a
   departure asks for a pass first. Found by reasoning, not seen in a test.
 - Classes of a group whose lists both stay non-empty take turns at the
-  group's return passes, and a group is taken again only after its heads
-  have left the return FIFO. With the scheduler port ready in 75 % of cycles
+  group's return passes. With the scheduler port ready in 75 % of cycles
   the "class share" case of ``group`` (``+share_ready=75``) gives class 0
   67.6 of its 96 Gb/s and the group 118.2 of 150 Gb/s. Found by a probe.
 - A heap entry that EDD keeps from being picked holds back its group's parked
@@ -572,20 +567,28 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- A return pass arms a group timer with an offset from the ``now`` of its
-  read, which the timer unit adds to the ``now`` of the insert, so a timer
-  set from the charges fires four cycles, and one more per walk step, after
-  its group could send. ``group_charge_timer`` finds it 5 cycles late, and
-  ``group`` (seed 1, cycle 16,547) and ``top_park_s5`` wait 10 counted
-  cycles against the return-pass bound of 9, so the group checker keeps its
-  bound of 2 · ``NUM_GROUPS`` + 64 cycles. With the timer fixed, ``group``
-  (seed 1, cycle 6,631, group 12) still waits 10, because a group's next
-  take waits until the heads of its last pass leave the return FIFO.
-- A group that asks for a return pass while admission holds a send of it
-  is skipped when the round-robin pointer passes it and waits a whole round.
-  With the timer counted from the ``now`` of the read, this made
-  ``group_short_resets_seeds`` (seed 9, group 17) wait 192 cycles behind a
-  refusing port, so that change is not in the design.
+- The return-pass bound of ``doc/interface.rst`` counts the cycles in
+  which a walk of the group is sending its heads, one per cycle, so a walk
+  of more than about five heads with more parked entries of the group
+  within *R* behind it exceeds the bound while the group is served at the
+  full rate of the return side. In ``group`` (seed 1) the walk of group 6
+  taken at cycle 17,074 sends a class 0 head in every cycle from 17,079,
+  with class 0 and class 1 entries still parked within *R*, and the count
+  reaches 10 at cycle 17,085 with no pass of another group. The group
+  checker therefore does not count a cycle in which the return side
+  decides a send of the group. This is an exception to the stated bound,
+  kept until the bound is restated. The heads of other groups that the
+  port takes are counted, so many long walks of other groups can exceed
+  9 + 2 · *n* in the same way. Found by reasoning, not seen in a test.
+- A group that was passed over while admission held a send of it goes
+  ahead of the round-robin order once it is ready. Groups that keep being
+  held in this way can delay the others, which the *n* term of the
+  return-pass bound allows but which is not fair. Found by reasoning.
+- No directed case of the group bench shows the round-robin skip of a
+  group held by admission. Every pass of another group taken while the held
+  group waits adds 2 to its return-pass bound, so such a case needs passes
+  of other groups that each cost more than two counted cycles, and none was
+  built.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero. A check against the charges of

@@ -630,6 +630,7 @@ module cbtm_group
   // TIMERS
   logic   return_arm_valid;
   group_t return_arm_group;
+  time_t  return_arm_base;
   time_t  return_arm_offset;
   logic   return_arm_space;
   logic   timer_valid;
@@ -640,6 +641,7 @@ module cbtm_group
       .rst_n       (rst_n),
       .arm_valid   (return_arm_valid),
       .arm_group   (return_arm_group),
+      .arm_base    (return_arm_base),
       .arm_offset  (return_arm_offset),
       .arm_space   (return_arm_space),
       .armed       (armed),
@@ -814,6 +816,7 @@ module cbtm_group
       .list_item          (return_list_item),
       .arm_valid          (return_arm_valid),
       .arm_group          (return_arm_group),
+      .arm_base           (return_arm_base),
       .arm_offset         (return_arm_offset),
       .arm_space          (return_arm_space),
       .sent_valid         (return_send_valid),

@@ -75,6 +75,7 @@ module cbtm_group_return
     // Timers
     output logic                                      arm_valid,
     output group_t                                    arm_group,
+    output time_t                                     arm_base,
     output time_t                                     arm_offset,
     input  logic                                      arm_space,
 
@@ -241,13 +242,17 @@ module cbtm_group_return
   end
 
   // HEADS IN FLIGHT
-  // A head enters the charge sums at its insert, and a read made in the
-  // cycle after the insert sees it, so a group is not taken again while one
-  // of its heads waits in the output FIFO. Admission decides five cycles
-  // after its read, so it parks the group's entries for RECENT cycles more,
-  // and no new entry overtakes a returned head or misses its charge.
+  // A head enters the charge sums in stage 6, and a read made in the next
+  // cycle sees it, so a group is not taken again while one of its heads is
+  // in stage 6. Heads in the output FIFO keep their order ahead of the next
+  // pass's heads and need no wait. Admission parks the group's entries
+  // until its heads have left the FIFO and for RECENT cycles more, because
+  // it decides five cycles after its read, so no new entry overtakes a
+  // returned head or misses its charge.
   logic                        send_5;
   logic                        send_6;
+  group_t                      group_6;
+  logic   [NUM_GROUPS-1:0]     charging_set;
   pass_t                       pass_5;
   logic                        pop;
   group_t                      flight_group[OUT_DEPTH];
@@ -288,6 +293,15 @@ module cbtm_group_return
     for (int r = 1; r < RECENT; r++) begin
       recent_group[r] <= recent_group[r-1];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    group_6 <= pass_5.group;
+  end
+
+  always_comb begin
+    charging_set = '0;
+    charging_set[group_6] = send_6;
   end
 
   always_comb begin
@@ -376,10 +390,15 @@ module cbtm_group_return
 
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
-  // within one round.
+  // within one round. A group held for admission was passed over while its
+  // admission sends drained, so it goes ahead of the round as soon as it is
+  // ready, and its take leaves the pointer where it is.
   logic [NUM_GROUPS-1:0] ready_set;
   logic [NUM_GROUPS-1:0] upper_set;
+  logic [NUM_GROUPS-1:0] held_set;
   group_t                pointer;
+  logic                  held_found;
+  group_t                held_group;
   logic                  upper_found;
   group_t                upper_group;
   logic                  any_found;
@@ -389,7 +408,8 @@ module cbtm_group_return
   logic [STAGES:1] stage_valid;
   pass_t stage_pass[STAGES+1];
 
-  assign ready_set = request & ~in_pass & ~flight_set & ~admit_set & ~pending & ~locked;
+  assign ready_set = request & ~in_pass & ~charging_set & ~admit_set & ~pending & ~locked;
+  assign held_set  = ready_set & admit_hold;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -403,6 +423,14 @@ module cbtm_group_return
       .bits (upper_set),
       .found(upper_found),
       .index(upper_group)
+  );
+
+  cbtm_first_set #(
+      .WIDTH(NUM_GROUPS)
+  ) u_held_first (
+      .bits (held_set),
+      .found(held_found),
+      .index(held_group)
   );
 
   cbtm_first_set #(
@@ -421,14 +449,23 @@ module cbtm_group_return
   end
 
   assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
-  assign take_group = upper_found ? upper_group : any_group;
+  always_comb begin
+    if (held_found) begin
+      take_group = held_group;
+    end else if (upper_found) begin
+      take_group = upper_group;
+    end else begin
+      take_group = any_group;
+    end
+  end
+
   assign read_valid = take;
   assign read_group = take_group;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
-    end else if (take) begin
+    end else if (take && !held_found) begin
       pointer <= take_group + 1'b1;
     end
   end
@@ -521,12 +558,18 @@ module cbtm_group_return
 
   // STAGE 2: E_G AHEAD OF NOW
   // The offset of E_g is taken as the projection takes it, and a pass that
-  // fails arms its timer from it while it lies beyond the lead.
+  // fails arms its timer from it while it lies beyond the lead. The now of
+  // the read goes along with it, so that a timer counts its offset from the
+  // same now and not from the later one of the arm.
   time_t  offset_1;
   time_t  base_2;
   time_t  base_3;
   time_t  base_4;
   time_t  base_5;
+  time_t  read_now_2;
+  time_t  read_now_3;
+  time_t  read_now_4;
+  time_t  read_now_5;
   logic   far_3;
   logic   far_4;
   logic   far_5;
@@ -534,15 +577,19 @@ module cbtm_group_return
   assign offset_1 = read_eligible - now;
 
   always_ff @(posedge clk) begin
-    base_2 <= (read_full || offset_1 >= AHEAD_WINDOW) ? '0 : offset_1;
-    base_3 <= base_2;
-    far_3  <= base_2 > TIME_W'(release_lead);
+    base_2     <= (read_full || offset_1 >= AHEAD_WINDOW) ? '0 : offset_1;
+    read_now_2 <= now;
+    base_3     <= base_2;
+    read_now_3 <= read_now_2;
+    far_3      <= base_2 > TIME_W'(release_lead);
     if (!spawn) begin
-      base_4 <= base_3;
-      far_4  <= far_3;
+      base_4     <= base_3;
+      read_now_4 <= read_now_3;
+      far_4      <= far_3;
     end
-    base_5 <= base_4;
-    far_5  <= far_4;
+    base_5     <= base_4;
+    read_now_5 <= read_now_4;
+    far_5      <= far_4;
   end
 
   // WALK STEP
@@ -777,9 +824,11 @@ module cbtm_group_return
   always_comb begin
     arm_valid  = pass_arm || depart_arm;
     arm_group  = pass_5.group;
+    arm_base   = read_now_5;
     arm_offset = (wait_5 > ARM_CAP) ? TIME_W'(ARM_CAP) : TIME_W'(wait_5);
     if (!pass_arm) begin
       arm_group  = depart_group;
+      arm_base   = now;
       arm_offset = depart_offset;
     end
   end

@@ -6,7 +6,8 @@ module cbtm_group_timer
     input  logic                  rst_n,
     input  logic                  arm_valid,
     input  group_t                arm_group,
-    input  time_t                 arm_offset,  // from now
+    input  time_t                 arm_base,  // time the offset counts from
+    input  time_t                 arm_offset,
     output logic                  arm_space,
     output logic [NUM_GROUPS-1:0] armed,
     output logic                  fire_valid,
@@ -16,13 +17,14 @@ module cbtm_group_timer
            cbtm_time_if.user      tm
 );
 
-  localparam int ARM_W = GROUP_W + TIME_W;
+  localparam int ARM_W = GROUP_W + 2 * TIME_W;
 
   // ARMING
-  // Timers wait in a skid buffer as offsets and get their time on the way
-  // out, which keeps the adder off the arming path and can only make them
-  // later. The return side turns a timer that finds no room into a return
-  // request.
+  // Timers wait in a skid buffer as a base and an offset and get their time
+  // on the way out, which keeps the adder off the arming path. The base is
+  // the now of the read that set the offset, not the now of the insert,
+  // because the return pipeline arms several cycles after its read. The
+  // return side turns a timer that finds no room into a return request.
   logic               arm_push;
   logic               arm_out_valid;
   logic   [ARM_W-1:0] arm_out_data;
@@ -37,7 +39,7 @@ module cbtm_group_timer
       .rst_n    (rst_n),
       .in_valid (arm_push),
       .in_ready (arm_space),
-      .in_data  ({arm_group, arm_offset}),
+      .in_data  ({arm_group, arm_base, arm_offset}),
       .out_valid(arm_out_valid),
       .out_ready(arm_out_ready),
       .out_data (arm_out_data)
@@ -102,9 +104,9 @@ module cbtm_group_timer
 
   always_comb begin
     insert_next = '0;
-    insert_next.queue = QUEUE_W'(arm_out_data[ARM_W-1:TIME_W]);
-    insert_next.group = arm_out_data[ARM_W-1:TIME_W];
-    insert_next.eligible = tm.now + arm_out_data[TIME_W-1:0];
+    insert_next.queue = QUEUE_W'(arm_out_data[ARM_W-1:2*TIME_W]);
+    insert_next.group = arm_out_data[ARM_W-1:2*TIME_W];
+    insert_next.eligible = arm_out_data[2*TIME_W-1:TIME_W] + arm_out_data[TIME_W-1:0];
     insert_next.due = insert_next.eligible;
   end
 

@@ -78,7 +78,12 @@ bind cbtm_group cbtm_group_checker u_group_checker (
     .pending              (pending),
     .timer_insert         (u_timer.timer_in.valid && u_timer.timer_in.ready),
     .timer_insert_group   (group_t'(u_timer.timer_in.data.queue)),
-    .timer_insert_eligible(u_timer.timer_in.data.eligible)
+    .timer_insert_eligible(u_timer.timer_in.data.eligible),
+    .locked               (locked),
+    .port_valid           (to_sched.valid),
+    .port_ready           (to_sched.ready),
+    .head_valid           (head_valid),
+    .head_ready           (head_ready)
 );
 
 bind cbtm_group cbtm_handshake_checker #(

@@ -84,7 +84,12 @@ module cbtm_group_checker
     input logic         [NUM_GROUPS-1:0]             pending,
     input logic                                      timer_insert,
     input group_t                                    timer_insert_group,
-    input time_t                                     timer_insert_eligible
+    input time_t                                     timer_insert_eligible,
+    input logic         [NUM_GROUPS-1:0]             locked,  // a bounce is on its way to its list
+    input logic                                      port_valid,
+    input logic                                      port_ready,
+    input logic                                      head_valid,  // a returned head is offered
+    input logic                                      head_ready
 );
 
   localparam int NUM_LISTS = NUM_GROUPS * NUM_CLASSES;
@@ -229,7 +234,8 @@ module cbtm_group_checker
   // and each queue is followed from its arrival to its insert.
   localparam int OWED_W = 64;
   localparam int STAGES = 5;
-  localparam int PASS_BOUND = 2 * NUM_GROUPS + 64;  // round-robin over every group, two cycles each
+  localparam int PASS_BASE = 9;  // counted cycles to a return pass
+  localparam int PASS_PER_PASS = 2;  // added for every pass of another group
 
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic signed [OWED_W:0] total_t;
@@ -602,14 +608,34 @@ module cbtm_group_checker
   // RETURN PASSES
   // While an enabled group without a pending commit has a parked entry in an
   // unpaused class whose projection lies within R, a pass of the group
-  // starts at least once every PASS_BOUND cycles. The cycles in which its
-  // timer is due and still in the wheel do not count, because the wheel
-  // releases many timers one per cycle.
+  // starts within PASS_BASE counted cycles plus PASS_PER_PASS for every pass
+  // of another group taken in that time. A cycle is not counted when the
+  // port refuses its offer or takes another entry while a returned head
+  // waits, when the group's timer has its slot end within now + R and is
+  // still in the wheel, or when a bounce of the group is on its way to its
+  // list.
+  //
+  // A cycle in which a walk of the group sends one of its heads is not
+  // counted either, which the stated bound does not allow for. A walk sends
+  // one head per cycle, so a walk of more than about five heads, with more
+  // parked entries of the group within R behind it, runs past the bound
+  // while the group is served at the full rate of the return side.
+  localparam int WAIT_W = 16;
+  localparam time_t SLOT_MASK = time_t'((64'd1 << WHEEL_SLOT_SHIFT) - 1);
+
+  function automatic time_t slot_end(time_t eligible);
+    return (eligible | SLOT_MASK) + 1'b1;
+  endfunction
+
   time_t                 timer_eligible[NUM_GROUPS];
   logic [NUM_GROUPS-1:0] timer_inserted;
   logic [NUM_GROUPS-1:0] openable;
-  logic [NUM_GROUPS-1:0] timer_late;
-  logic [15:0]           pass_wait[NUM_GROUPS];
+  logic [NUM_GROUPS-1:0] timer_due;
+  logic                  port_idle;
+  logic [WAIT_W-1:0]     pass_wait[NUM_GROUPS];
+  logic [WAIT_W-1:0]     pass_others[NUM_GROUPS];
+
+  assign port_idle = (port_valid && !port_ready) || (head_valid && !head_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -630,8 +656,8 @@ module cbtm_group_checker
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       openable[g] = 1'b0;
-      timer_late[g] = timer_inserted[g]
-          && (now + time_t'(release_lead) - timer_eligible[g]) < AHEAD_WINDOW;
+      timer_due[g] = timer_inserted[g]
+          && (now + time_t'(release_lead) - slot_end(timer_eligible[g])) < AHEAD_WINDOW;
       if (nonempty[g] != '0 && enabled[g] && !pending[g]) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           if (nonempty[g][c] && !class_paused[c]
@@ -648,17 +674,28 @@ module cbtm_group_checker
   always_ff @(posedge clk) begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (!rst_n || !openable[g] || (return_take && return_take_group == group_t'(g))) begin
-        pass_wait[g] <= '0;
-      end else if (!timer_late[g] && pass_wait[g] != '1) begin
-        pass_wait[g] <= pass_wait[g] + 1'b1;
+        pass_wait[g]   <= '0;
+        pass_others[g] <= '0;
+      end else begin
+        if (!port_idle && !timer_due[g] && !locked[g] && pass_wait[g] != '1
+            && !(return_decide && return_decide_group == group_t'(g))) begin
+          pass_wait[g] <= pass_wait[g] + 1'b1;
+        end
+        if (return_take && pass_others[g] != '1) begin
+          pass_others[g] <= pass_others[g] + 1'b1;
+        end
       end
     end
   end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_pass
-    assert property (@(posedge clk) disable iff (!rst_n) pass_wait[g] <= 16'(unsigned'(PASS_BOUND)))
-    else $error("group %0d within R with parked entries and no return pass for %0d cycles", g,
-                PASS_BOUND);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(pass_wait[g]) <= unsigned'(PASS_BASE) + unsigned'(PASS_PER_PASS) * 32'(pass_others[g]))
+    else
+      $error(
+          "group %0d within R with parked entries and no return pass for %0d counted cycles, %0d passes of others",
+          g, pass_wait[g], pass_others[g]
+      );
   end
 
 endmodule

@@ -164,6 +164,7 @@ module cbtm_group_return_formal
   sched_entry_t                           list_item;
   logic                                   arm_valid;
   group_t                                 arm_group;
+  time_t                                  arm_base;
   time_t                                  arm_offset;
   logic                                   arm_space;
   logic                                   fire_valid;
@@ -268,6 +269,7 @@ module cbtm_group_return_formal
       .list_item          (list_item),
       .arm_valid          (arm_valid),
       .arm_group          (arm_group),
+      .arm_base           (arm_base),
       .arm_offset         (arm_offset),
       .arm_space          (arm_space),
       .sent_valid         (sent_valid),
@@ -362,6 +364,7 @@ module cbtm_group_return_formal
       .rst_n     (rst_n),
       .arm_valid (arm_valid),
       .arm_group (arm_group),
+      .arm_base  (arm_base),
       .arm_offset(arm_offset),
       .arm_space (arm_space),
       .armed     (armed),
