@@ -713,7 +713,10 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        a read in the next cycle sees. Heads in the FIFO keep their order
        ahead of the next pass's heads, and admission still parks the group
        until they have left.
-     - ``group`` (seed 1) with the return-pass bound in the group checker
+     - directed case "return pass behind the group's own heads" of
+       ``group`` (``+phase=heads_waiting``, 7 heads in the return FIFO,
+       longest wait 5 counted cycles). The case has not been run on the
+       earlier RTL.
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

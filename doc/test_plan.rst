@@ -395,7 +395,11 @@ Unit tests
        behind the charge of a class 0 jumbo frame of a group with a burst
        tolerance must come back within 64 + 8 · ``NUM_GROUPS`` cycles of its
        *E_p* coming within *R*, although the jumbo's departure raises *E_g*
-       by its peak term only.
+       by its peak term only. Twelve class 1 entries parked behind a class
+       0 jumbo are opened by a pause of class 0 while the scheduler port
+       refuses, so the first walk fills the return FIFO, and once the port
+       takes heads again the group checker's count for the next pass must
+       stay within 9 (``+phase=heads_waiting`` runs this case alone).
        An entry offered once ``GROUP_STATUS`` shows applied a commit that
        takes the burst tolerance away from a group in debt must stay parked,
        and entries parked under one contract and sent after a commit must

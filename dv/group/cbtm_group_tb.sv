@@ -2436,6 +2436,87 @@ module cbtm_group_tb;
     set_map_default();
   endtask
 
+  // A class 0 jumbo in the heap keeps twelve class 1 entries parked. The
+  // pause of class 0 opens the group with room for all twelve while the
+  // scheduler port refuses, so the first walk fills the return FIFO and
+  // stops. Once the port takes heads again, the next pass of the group must
+  // start within the return-pass bound, without waiting for the heads of
+  // the first walk to leave the FIFO.
+  task automatic phase_heads_waiting();
+    group_t g;
+    int start;
+    int most_queued;
+    int longest_wait;
+    g = group_t'(13 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 13; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k == 0 ? 0 : 1);
+    end
+    commit_group(g, contract(1'b1, 2, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+
+    // jumbo of class 0 in the heap
+    freeze_picks = 1'b1;
+    start = cycle;
+    frame_override = 9236;
+    inject(0, cycle);
+    while (leave_cycle[0] < start && cycle - start < 100) @(posedge clk);
+    if (leave_cycle[0] < start) fail("heads waiting: the class 0 jumbo did not reach the scheduler");
+
+    // class 1 parks behind its charge
+    frame_override = 84;
+    for (int k = 1; k < 13; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (30) @(posedge clk);
+    offer_percent = 0;
+    for (int k = 1; k < 13; k++) queue_active[k] = 1'b0;
+    repeat (DECIDE + 8) @(posedge clk);
+    if (count_class(g, 1) != 12)
+      fail($sformatf("heads waiting: %0d class 1 entries parked, expected 12", count_class(g, 1)));
+
+    // the port refuses while the first walk fills the return FIFO
+    sched_ready_percent = 0;
+    pause_request[0] = 1'b1;
+    most_queued = 0;
+    repeat (40) begin
+      @(posedge clk);
+`ifndef GROUP_MODEL
+      if (int'(u_group.u_return.out_count) > most_queued) most_queued = int'(u_group.u_return.out_count);
+`endif
+    end
+
+    // the port takes every head from here on
+    sched_ready_percent = 100;
+    longest_wait = 0;
+    start = cycle;
+    while (count_class(g, 1) != 0 && cycle - start < 400) begin
+      @(posedge clk);
+`ifndef GROUP_MODEL
+      if (int'(u_group.u_group_checker.pass_wait[g]) > longest_wait)
+        longest_wait = int'(u_group.u_group_checker.pass_wait[g]);
+`endif
+    end
+    $display("INFO heads waiting: %0d heads in the return FIFO, longest wait for a pass %0d counted cycles",
+             most_queued, longest_wait);
+    if (count_class(g, 1) != 0) fail("heads waiting: the class 1 entries did not leave within 400 cycles");
+`ifndef GROUP_MODEL
+    if (most_queued < 7) fail($sformatf("heads waiting: the first walk left only %0d heads in the return FIFO", most_queued));
+    if (longest_wait > 9)
+      fail($sformatf("heads waiting: group %0d waited %0d counted cycles for a return pass (bound 9)", g, longest_wait));
+`endif
+
+    sched_ready_percent = 75;
+    pause_request = '0;
+    freeze_picks = 1'b0;
+    drain("heads waiting", 30_000);
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
   // A commit that takes away the burst tolerance of a group in debt moves E_g
   // far ahead. An entry that reaches the limiter once GROUP_STATUS shows the
   // commit applied must stay parked until E_g comes within R.
@@ -2732,6 +2813,8 @@ module cbtm_group_tb;
     phase_burst_return();
     $display("cycle %0d: sweep read of the merge register's group", cycle);
     phase_sweep_read();
+    $display("cycle %0d: return pass behind the group's own heads", cycle);
+    phase_heads_waiting();
   endtask
 
   initial begin
@@ -2742,13 +2825,15 @@ module cbtm_group_tb;
              NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
     repeat (4) @(posedge clk);
     do_reset(4);
-    // +phase=class_share or +phase=charge_timer runs that phase alone
+    // +phase=class_share, charge_timer or heads_waiting runs that phase alone
     if ($value$plusargs("phase=%s", only_phase)) begin
       if (only_phase == "class_share") begin
         phase_class_share(96.0);
         phase_class_share(91.2);
       end else if (only_phase == "charge_timer") begin
         phase_charge_timer();
+      end else if (only_phase == "heads_waiting") begin
+        phase_heads_waiting();
       end else begin
         fail($sformatf("unknown phase %s", only_phase));
       end
