@@ -1459,9 +1459,8 @@ port carries all the charge still decided for it, that lists give up their
 entries in stamp order from the head, that every charged send of admission
 (merge ops) and of the return side had *E_p* − ``now`` within *R* on the
 state of its read, and that a group within *R* with parked entries starts a
-pass within the return-pass bound of ``doc/interface.rst``, with the cycles
-in which a walk of the group sends a head left uncounted as well. It also
-asserts that a
+pass within the return-pass bound of ``doc/interface.rst``, with the one
+exception listed in ``doc/known_issues.rst``. It also asserts that a
 commit is switched only with no counted pick of its group in flight, and
 that a pick in the switch cycle is answered with ``rsp_pending``.
 ``cbtm_location_checker`` follows every queue through the wheel, the group limiter, the parked lists,

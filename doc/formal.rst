@@ -160,7 +160,9 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     Cycles in which the port refuses its offer or a returned head waits
     while the port takes another entry, cycles in which the group's timer is
     due and still in the cut wheel, and cycles in which a bounce of the
-    group is on its way to its list are not counted.
+    group is on its way to its list are not counted. These are the counted
+    cycles of ``doc/interface.rst``, so a cycle in which a pass of the group
+    sends a head is counted.
 
 - ``cbtm_group_return_formal`` wraps the return side of the group limiter:
   ``cbtm_group_return`` with its projection, the parked lists
@@ -607,9 +609,9 @@ differ from the harness. The charges retired by departures are taken from
 the update port, because the checker does not follow a pick through
 dispatch, and early ops are left to the projection check of
 ``cbtm_group_admit_checker``. The pass bound is the 9 + 2 · *n* counted
-cycles of ``doc/interface.rst``, with the counted cycles of the harness,
-except that a cycle in which the return side decides a send of the group
-is not counted (``doc/known_issues.rst``).
+cycles of ``doc/interface.rst``, and the proofs count as it does. The
+checker alone also leaves out a cycle in which the return side decides a
+send of the group (``doc/known_issues.rst``, Verification).
 The checker runs in the ``group`` unit bench and in every top-level test.
 As a one-off by hand, a copy of the sources whose return side sends a head
 with the charge stored at admission instead of the one added at its send, a

@@ -567,19 +567,9 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- The return-pass bound of ``doc/interface.rst`` counts the cycles in
-  which a walk of the group is sending its heads, one per cycle, so a walk
-  of more than about five heads with more parked entries of the group
-  within *R* behind it exceeds the bound while the group is served at the
-  full rate of the return side. In ``group`` (seed 1) the walk of group 6
-  taken at cycle 17,074 sends a class 0 head in every cycle from 17,079,
-  with class 0 and class 1 entries still parked within *R*, and the count
-  reaches 10 at cycle 17,085 with no pass of another group. The group
-  checker therefore does not count a cycle in which the return side
-  decides a send of the group. This is an exception to the stated bound,
-  kept until the bound is restated. The heads of other groups that the
-  port takes are counted, so many long walks of other groups can exceed
-  9 + 2 · *n* in the same way. Found by reasoning, not seen in a test.
+- For the architecture owner: should a cycle in which a walk of the group
+  sends a head count toward the return-pass bound? The group checker does not
+  count it, since a walk of over five heads with more parked within *R* exceeds 9.
 - A group that was passed over while admission held a send of it goes
   ahead of the round-robin order once it is ready. Groups that keep being
   held in this way can delay the others, which the *n* term of the
