@@ -30,13 +30,6 @@ Failing tests
        100 Mb/s queues of its class sends one packet per 16.4 cycles
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
-   * - ``top_group_commit_traffic``
-     - Every switch meets the commit bound and every share is 99 % or more,
-       but the disabling commit gives 14 model EDD errors. Its walks drain
-       at most nine parked heads per pass and a pass starts every 25 cycles,
-       since the return FIFO shares the scheduler port with the group's new
-       entries, so new entries are presented 108 cycles after the switch
-       ahead of older parked ones (order window 102 cycles, traced).
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
