@@ -708,9 +708,11 @@ module cbtm_group_return
 
   // A pass at stage 5 takes the projection, a step the chain of the head
   // ahead of it. No send of a group is decided while it is in a pass, because
-  // admission parks the group and the return side takes it only when none of
-  // its heads is in flight, so the late charges of a pass are zero. A pass
-  // that sees one all the same is held as over, which is safe.
+  // admission parks the group and the return side takes it again only after
+  // the last head of its earlier pass has left stage 6, whose charge the read
+  // of the next cycle sees. Heads still in the output FIFO are already
+  // charged, so the late charges of a pass are zero. A pass that sees one
+  // all the same is held as over, which is safe.
   assign total_5 = pass_5.step ? step_total_5 : pass_total_5;
   assign room_5  = pass_5.step ? step_room_5 : pass_room_5;
   assign over_5  = pass_5.step ? step_over_5 : pass_over_5;
