@@ -30,21 +30,10 @@ Failing tests
        100 Mb/s queues of its class sends one packet per 16.4 cycles
        (−86.89 %), and a lone 200 Gb/s queue of 256-byte frames in the
        default build −77.92 %. Each case is printed on its own MEASURE line.
-   * - ``top_group_commit_traffic``
-     - Every switch meets the commit bound and every share is 99 % or more,
-       but the disabling commit gives 14 model EDD errors. Its walks drain
-       at most nine parked heads per pass and a pass starts every 25 cycles,
-       since the return FIFO shares the scheduler port with the group's new
-       entries, so new entries are presented 108 cycles after the switch
-       ahead of older parked ones (order window 102 cycles, traced).
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
-   * - ``group_charge_timer``
-     - The timer that a return pass sets from the charges is inserted 5
-       cycles after the model's *E_p*, because the timer unit adds the
-       offset of the read to the ``now`` of the insert (see Verification).
    * - ``top_group_class_share``
      - Class 1 of group 7 reaches 51.47 Gb/s against the test's 53.25 Gb/s,
        which assumes class 0 at exactly 96 Gb/s. Class 0 takes 98.85 Gb/s,
@@ -277,8 +266,7 @@ Design
   classes between them (at most *R*) past its own *E_p* − *R*, unless a
   departure asks for a pass first. Found by reasoning, not seen in a test.
 - Classes of a group whose lists both stay non-empty take turns at the
-  group's return passes, and a group is taken again only after its heads
-  have left the return FIFO. With the scheduler port ready in 75 % of cycles
+  group's return passes. With the scheduler port ready in 75 % of cycles
   the "class share" case of ``group`` (``+share_ready=75``) gives class 0
   67.6 of its 96 Gb/s and the group 118.2 of 150 Gb/s. Found by a probe.
 - A heap entry that EDD keeps from being picked holds back its group's parked
@@ -577,20 +565,19 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- A return pass arms a group timer with an offset from the ``now`` of its
-  read, which the timer unit adds to the ``now`` of the insert, so a timer
-  set from the charges fires four cycles, and one more per walk step, after
-  its group could send. ``group_charge_timer`` finds it 5 cycles late, and
-  ``group`` (seed 1, cycle 16,547) and ``top_park_s5`` wait 10 counted
-  cycles against the return-pass bound of 9, so the group checker keeps its
-  bound of 2 · ``NUM_GROUPS`` + 64 cycles. With the timer fixed, ``group``
-  (seed 1, cycle 6,631, group 12) still waits 10, because a group's next
-  take waits until the heads of its last pass leave the return FIFO.
-- A group that asks for a return pass while admission holds a send of it
-  is skipped when the round-robin pointer passes it and waits a whole round.
-  With the timer counted from the ``now`` of the read, this made
-  ``group_short_resets_seeds`` (seed 9, group 17) wait 192 cycles behind a
-  refusing port, so that change is not in the design.
+- For the architecture owner: should a cycle in which a walk of the group
+  sends a head count toward the return-pass bound? The group checker does not
+  count it, since a walk of over five heads with more parked within *R* exceeds 9.
+- A group that was passed over while admission held a send of it goes
+  ahead of the round-robin order once it is ready. Groups that keep being
+  held in this way can delay the others, which the *n* term of the
+  return-pass bound allows but which is not fair. Found by reasoning.
+- No directed case of the group bench shows the round-robin skip of a
+  group held by admission. Every pass of another group taken while the held
+  group waits adds 2 to its return-pass bound, so such a case needs passes
+  of other groups that each cost more than two counted cycles, and none was
+  built. The case "return pass behind the group's own heads" has not been
+  run on the RTL from before the take stopped waiting for the return FIFO.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero. A check against the charges of
