@@ -160,8 +160,8 @@ Not built yet
   ``top_smoke`` passes and ``top_run_line_rate`` reaches 101.36 Mpps
   (−65.94 %) with no model error, presenting 4,212 of its 10,001 frames in
   the cycle after the handshake before. ``top_park_classes`` fails on model
-  priority and EDD errors, and ``top_rate_s2`` draws two model errors
-  beside its rate. On the run branch before the merge, the 100 Gb/s
+  priority and EDD errors (39 on ``deb6084``: 11 priority, 3 EDD and 25
+  group list), and ``top_rate_s2`` draws two model errors beside its rate. On the run branch before the merge, the 100 Gb/s
   queues of the run tests reached about −31.85 % and ``top_r1_rate``
   −47.40 %, measured with presentation held while a run-end op waits, which
   was then taken out (row W6). On ``baba07a``, before the restart and the
@@ -358,12 +358,15 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A run slot reads its queue's list one link at a time, and a read of the
-  descriptor store answers two cycles after its handshake, so one slot reads
-  at most one descriptor every two cycles. That caps a run at about
-  107.5 Gb/s with 64-byte frames, below the lone queue at the line rate
-  that "Throughput" of the run plan counts on (``doc/architecture.rst``,
-  "Ring depth").
+- A lone run of 64-byte frames stays near 0.28 to 0.32 packets per cycle
+  with the slots in use, against the 0.93 of the line rate, although a slot
+  now reads through the second link. On ``deb6084`` (``make
+  test-runs-NAME``) the 200 and 100 Gb/s cases of ``top_rate_fast_short``
+  miss by −70.48 % and −40.96 %, the 100 Gb/s case of ``top_r1_rate`` by
+  −46.58 %, and ``top_run_line_rate`` reaches 101.36 Mpps, while 256-byte
+  frames at 200 Gb/s and 64-byte frames at 50 Gb/s meet the target. No heap
+  root competes in these tests, so row W6 is not the cause, which is not
+  traced.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
