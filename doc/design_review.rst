@@ -413,9 +413,9 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        that writes of commands looked up before the switch can be told
        apart. Built in a smaller form, see L22.
      - ``group``, ``group_seeds``, ``top_group_commit_traffic`` (bound met
-       with 6 cycles, but up to 130 cycles from the write to the first
-       command under the new generation and 86.02 % of the contracts across
-       the enabling commit, fails and is listed)
+       with 11 cycles, 60 cycles from the write to the first command under
+       the new generation, 99.16 % to 102.29 % of the contracts across each
+       commit)
    * - L3
      - The admission and return copies of the group state are read without
        forwarding and can miss one write.

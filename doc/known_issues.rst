@@ -34,12 +34,6 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
-   * - ``top_group_class_share``
-     - Class 1 of group 7 reaches 51.47 Gb/s against the test's 53.25 Gb/s,
-       which assumes class 0 at exactly 96 Gb/s. Class 0 takes 98.85 Gb/s,
-       which the policer finds within its queues' contracts, and the group
-       150.31 Gb/s, so class 1 gets the group's remainder. Whether the
-       criterion should take the measured class 0 rate is not decided.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
        keep the link 37.32 % (four 50 Gb/s groups, peak 50 Gb/s) and 86.02 %

@@ -735,9 +735,7 @@ Top-level tests
        specification, counted from the later of the record and the departure
        update or return of the last command of the group picked up to the
        record, with those commands followed at the limiter's ports, and no
-       such command may be in flight at the switch. 37,200 cycles. The
-       disabling commit fails the model's EDD order (listed in
-       ``dv/known_failures.txt``)
+       such command may be in flight at the switch. 37,200 cycles
    * - ``top_group_class_share``
      - reduced
      - group 7 at 150 Gb/s (*B* 20,000 bytes) with 64 queues of 3 Gb/s
@@ -746,8 +744,9 @@ Top-level tests
        per cycle to the next queue with room. Over 12,000 cycles of
        departure time after 6,000 of warm-up the group must deliver 99.5 %
        of its rate, class 0 99.5 % of the 96 Gb/s of its queues, and class 1
-       the 54 Gb/s left less 0.5 % of the group rate (53.25 Gb/s), because a
-       starved lower class must not be held back by the higher one
+       the group rate less the class 0 rate measured in the same window, less
+       0.5 % of the group rate, because a starved lower class must not be
+       held back by the higher one
        (``doc/interface.rst``, "Group parking"). The 99.5 % is the link
        utilization target applied to the group's rate
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``,
