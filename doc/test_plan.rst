@@ -2236,7 +2236,13 @@ proofs (now with the two group limiter tasks) and the mutants (31 killed,
 2 waived) beside. That is 11 s over the 35-minute aim.
 
 The latest 8-core run on a clean clone with an empty HOME passed on commit
-``a031e4c`` in 1,339 s: simulator builds 264 s, ``make test`` 1,029 s with
+``686d9a7`` in 2,614 s, over the 35-minute aim: simulator builds 508 s with
+43.6 % ccache hits, ``make test`` 2,026 s with 94 passed and 21 listed
+failures, the proofs before it and the mutants (31 killed, 2 waived) beside
+it. Nothing else ran, but the machine had been short of memory before the
+run, and the cause of the doubled test time is not traced.
+
+An earlier 8-core run passed on commit ``a031e4c`` in 1,339 s: simulator builds 264 s, ``make test`` 1,029 s with
 89 passed and 24 listed failures, the 18 proofs before it and the mutants
 (31 killed, 2 waived) beside it, with nothing else running. The run on ``9ab2cfd`` before it took 1,959 s
 with runs-on tests and another helper's builds beside it for most of its
