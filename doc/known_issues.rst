@@ -44,6 +44,10 @@ Failing tests
      - One 200 Gb/s group of 64-byte frames keeps the link 80.63 % busy,
        against 99.5 %, because its return walks send 21 heads in every 28
        cycles (weaknesses below).
+   * - ``top_group_util_1x150g_classes``
+     - One 150 Gb/s group of 64 queues of 64-byte frames in classes 0 and 1
+       delivers 98.03 % of its rate, all of it to class 0, against 99.5 %.
+       Every departure conforms. The cause is not traced.
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -112,6 +116,11 @@ Missed targets
        changed and ``top_park_classes`` failing
      - ``make test-top_group_util_4x50g_peak50``,
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
+   * - Delivered rate of an over-rate group of 64-byte frames whose classes
+       each ask for more than the group's rate
+     - 99.5 % of the group rate
+     - 98.03 % (one 150 Gb/s group of 64 queues)
+     - ``make test-top_group_util_1x150g_classes``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
      - -985.6 ps at 2,157 endpoints, all in the group limiter, worst in
@@ -382,6 +391,11 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- ``top_group_class_share`` opens its window at once, so the departures of
+  its first cycles that were handshaken before it opened, up to Λ ahead,
+  are not counted. Its rates may read up to about 0.4 % low. Found by
+  reasoning. The two-class group rate tests start watching 200 cycles
+  before their window.
 - ``top_run_due_date`` prints how many commands of its two class-1 queues
   carry the TUSER *D* of the other's last command but does not require one.
   The shipped build shows none, so the equal-due-date case may not be reached.
@@ -616,8 +630,9 @@ Verification
   fails the mutant run.
 - Tests without a row in ``dv/test_times.tsv`` count as the longest in the
   scheduler and start ahead of measured long tests. Every test of
-  ``make test`` but ``group_charge_timer``, ``wheel_lead_spike`` and
-  ``top_release_lead_spike`` has a row, and the rows of the
+  ``make test`` but ``group_charge_timer``, ``wheel_lead_spike``,
+  ``top_release_lead_spike``, ``top_group_util_1x150g_classes`` and
+  ``top_group_util_50g_classes`` has a row, and the rows of the
   run tests added last and of the tests that had none were measured at a
   load average of 21 to 36.
 

@@ -760,6 +760,20 @@ Top-level tests
        *B* 5,000 bytes, classes 0 and 1 in turn), with the group peak at
        50 Gb/s and then at 200 Gb/s, and one group 150 at 200 Gb/s with 64
        class 0 queues 900 to 963 of 7.25 Gb/s (*B* 3,000 bytes)
+   * - ``top_group_util_1x150g_classes``, ``top_group_util_50g_classes``
+     - default
+     - delivered rate of one over-rate group 150 (*I_p* 64.0) of 64-byte
+       frames, whose queues (*I_p* 64.0, *B* 3,000 bytes, depth limit 16)
+       are in classes 0 and 1 in turn, so that each class alone asks for
+       more than the group's rate. Every queue is kept full by one enqueue
+       per cycle to the next queue with room. The wire bytes of the group's
+       departures over 10,000 cycles of departure time after 4,000 of
+       warm-up must reach 99.5 % of the group's rate, the link utilization
+       target applied to the group. The first test has the group at
+       150 Gb/s (*B* 20,000 bytes) with 64 queues 900 to 963 of
+       5.6875 Gb/s, the second at *I_s* 256.0 (50 Gb/s, *B* 16,142 bytes)
+       with eight queues 900 to 907 of 13.5 Gb/s (the first is listed in
+       ``dv/known_failures.txt``)
    * - ``top_reset_readies``
      - reduced
      - with the block ready, queue 3 configured and the streams idle,

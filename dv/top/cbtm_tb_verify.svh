@@ -42,8 +42,10 @@ int b_valid_cycles = 0;
 longint unsigned verify_presentations = 0;
 longint unsigned verify_handshakes = 0;
 
-// wire bytes per class departing in [window_first, window_last) of absolute ticks
+// wire bytes per class departing in [window_first, window_last) of absolute
+// ticks, of one group or of every group when window_group is negative
 bit window_on = 0;
+int window_group = -1;
 longint unsigned window_first = 0;
 longint unsigned window_last = 0;
 longint unsigned window_bytes[8];
@@ -105,17 +107,22 @@ endfunction
 function automatic void verify_departed(int wire_bytes, logic [47:0] dep_time);
   longint unsigned t = abs_of(dep_time);
   verify_handshakes++;
-  if (window_on && t >= window_first && t < window_last) window_bytes[m_axis_disp_tdata[67:64]] += longint'(wire_bytes);
+  if (window_on && t >= window_first && t < window_last &&
+      (window_group < 0 || int'(m_axis_disp_tuser[127:112]) == window_group))
+    window_bytes[m_axis_disp_tdata[67:64]] += longint'(wire_bytes);
   lone_departed();
 endfunction
 
-// Departures by class over cycles of departure time, from the next cycle on
-task automatic class_window(int cycles);
+// Departures by class over cycles of departure time, from lead cycles after
+// the next cycle on. A command is handshaken up to its stamp lead before it
+// departs, so a window that opens at once misses the departures of its first
+// cycles that were handshaken before it.
+task automatic class_window(int cycles, int lead = 0);
   for (int c = 0; c < 8; c++) window_bytes[c] = 0;
-  window_first = (cycle + 1) * TICKS_PER_CYCLE;
+  window_first = (cycle + 1 + longint'(lead)) * TICKS_PER_CYCLE;
   window_last = window_first + longint'(cycles) * TICKS_PER_CYCLE;
   window_on = 1;
-  wait_cycles(cycles + 2);
+  wait_cycles(lead + cycles + 2);
   window_on = 0;
 endtask
 
@@ -189,6 +196,55 @@ task automatic group_link_case(string name, int first_group, int groups, longint
   start_measure();
   wait_cycles(15000);
   stop_measure(name, 0, 1);
+  park_summary(name);
+  end_of_test();
+  park_lead_on = 0;
+endtask
+
+// OVER-RATE GROUP OF TWO CLASSES
+// One group of 64-byte frames whose queues are in classes 0 and 1 in turn,
+// each class alone asking for more than the group's rate. The group must
+// deliver 99.5 % of its rate, the link utilization target applied to the
+// group, in the wire bytes that depart over 10,000 cycles after 4,000 cycles
+// of warm-up.
+localparam int GROUP_RATE_WARM_UP = 4000;
+localparam int GROUP_RATE_CYCLES = 10000;
+localparam int GROUP_RATE_LEAD = 200;  // cycles, beyond the lookahead, release lead and a jumbo frame
+localparam real GROUP_RATE_TARGET = 99.5;  // percent of the group's sustained rate
+
+task automatic group_rate_case(string name, int g, longint unsigned group_sustain, int unsigned group_burst,
+                               int first_queue, int queues, real queue_mbps);
+  real share, class0, class1, commands;
+  longint unsigned ticks;
+  bring_up();
+  park_reset_counts();
+  commit_group(g, group_sustain, RATE_FASTEST, group_burst, 1'b1);
+  park_queues(first_queue, queues, g, interval_for_mbps(queue_mbps), RATE_FASTEST, 3000, 0, 2, 16);
+  verify_feed_list.delete();
+  for (int q = first_queue; q < first_queue + queues; q++) verify_feed_list.push_back(q);
+  park_lead_on = 1;
+  feed_stop = 0;
+  fork
+    verify_feed(16, 64);
+  join_none
+  wait_cycles(GROUP_RATE_WARM_UP - GROUP_RATE_LEAD);
+
+  // group window
+  window_group = g;
+  start_measure();
+  class_window(GROUP_RATE_CYCLES, GROUP_RATE_LEAD);
+  stop_measure(name, 0, 0);
+  window_group = -1;
+
+  // share of the group's rate
+  ticks = window_last - window_first;
+  class0 = gbps(window_bytes[0], ticks);
+  class1 = gbps(window_bytes[1], ticks);
+  share = 100.0 * (real'(window_bytes[0] + window_bytes[1]) / real'(ticks)) / (65536.0 / real'(group_sustain));
+  commands = real'(window_bytes[0] + window_bytes[1]) / real'(wire_of(64)) / real'(GROUP_RATE_CYCLES);
+  $display("MEASURE %s group %0d class 0 %0.3f Gb/s, class 1 %0.3f Gb/s, group %0.3f Gb/s, %0.4f commands per cycle over %0d cycles",
+           name, g, class0, class1, class0 + class1, commands, GROUP_RATE_CYCLES);
+  report({name, "_group_rate"}, share, "%", ">=", GROUP_RATE_TARGET);
   park_summary(name);
   end_of_test();
   park_lead_on = 0;
@@ -690,6 +746,10 @@ task automatic run_verify_test(string name, output bit found);
                     5000, 2);
     "top_group_util_1x200g":
     group_link_case("group_util_1x200g", 150, 1, RATE_FASTEST, RATE_FASTEST, 20000, 900, 64, 64, 7250.0, 3000, 1);
+    "top_group_util_1x150g_classes":
+    group_rate_case("group_util_1x150g_classes", 150, interval_for_mbps(150000.0), 20000, 900, 64, 5687.5);
+    "top_group_util_50g_classes":
+    group_rate_case("group_util_50g_classes", 150, 64'd256 << 16, 16142, 900, 8, 13500.0);
     "top_reset_readies": test_reset_readies();
     "top_counter_behind_commit": test_counter_behind_commit();
     "top_reset_near_pick": test_reset_near_pick();
