@@ -735,8 +735,9 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        until they have left.
      - directed case "return pass behind the group's own heads" of
        ``group`` (``+phase=heads_waiting``, 7 heads in the return FIFO,
-       longest wait 5 counted cycles). The case has not been run on the
-       earlier RTL.
+       longest wait 5 counted cycles). On the RTL before the fix it fails,
+       group 13 waiting 45 cycles as counted by that RTL's group checker,
+       against 9.
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

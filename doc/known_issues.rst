@@ -588,8 +588,7 @@ Verification
   group held by admission. Every pass of another group taken while the held
   group waits adds 2 to its return-pass bound, so such a case needs passes
   of other groups that each cost more than two counted cycles, and none was
-  built. The case "return pass behind the group's own heads" has not been
-  run on the RTL from before the take stopped waiting for the return FIFO.
+  built.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero. A check against the charges of
