@@ -59,8 +59,16 @@ CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
 CI_MUTANT_NICE := 10
 CI_FORMAL_FAILED := $(BUILD)/ci-formal-failed
 
+# On a wide machine the longest test starts first, beside lint and the
+# other builds, because it sets the length of the run. On two cores it would
+# share them with the proofs, whose engines have time limits.
+CI_EARLY_TESTS := top_rate_slow_jumbo
+
 ci:
 	rm -f $(CI_FORMAL_FAILED)
+ifeq ($(CI_WIDE),yes)
+	scripts/run_tests --early-start $(CI_EARLY_TESTS)
+endif
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
 ifneq ($(CI_WIDE),yes)
 	$(MAKE) --no-print-directory ci-formal || touch $(CI_FORMAL_FAILED)

@@ -47,8 +47,9 @@ make, and SymbiYosys for the proofs. The test command is
 make ci
 ```
 
-which runs `make lint` and `make elab` side by side, then the simulator
-builds of the tests, then `make test`, `make formal` and `make mutants`, with
+which starts the longest test (`top_rate_slow_jumbo`) in the background
+with its build, runs `make lint` and `make elab` side by side, then the
+simulator builds of the tests, then `make test`, `make formal` and `make mutants`, with
 as many jobs as `nproc` gives. The mutants run beside the tests at a lower
 priority. With four cores or more the proofs run beside them too, and with
 fewer they run alone before the builds. Every Verilator C++ compile goes
