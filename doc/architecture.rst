@@ -1590,6 +1590,28 @@ entry) reaches 94.15 % in ``top_group_util_4x50g_peak200`` with no checker
 or model error, and 9,446 of 18,169 inserts still come from returns. The
 third change was not tried, so the plan is not yet shown to reach 99.5 %.
 
+A later copy built the first change in a simpler form and no walk room.
+Admission parks an entry while a return element of its group whose class
+counts the entry's class is in stage 5, which also closes G1, because a
+walk step is in stage 4 only while the element ahead of it is in stage 5.
+A pass counts the admission sends decided up to its stage 4 and starts no
+step in a cycle with one. That copy reaches 99.98 % in
+``top_group_util_4x50g_peak200`` and 82.71 % in ``top_group_util_1x200g``,
+and ``top_park_classes``, ``top_group_class_share`` and ``top_park_r2``
+pass. It is not kept, because three tests that pass today fail on it, none
+of them traced:
+
+- ``group_seeds``, seed 7: an entry bounced into a list of a group that a
+  commit has just disabled leaves 143 cycles later, against the bench's bound
+  of 64 cycles.
+- ``top_group_commit_traffic``: a model EDD error after the disabling commit,
+  for a class 1 entry whose due date lay about 10,800 cycles before the
+  presentation it was judged against.
+- ``top_park_s3``: 98.10 % against 98.57 %.
+
+The rule also parks an entry on an element of a lower class than its own,
+which the specification's list of reasons to park does not name yet.
+
 With a group peak of 50 Gb/s a group can send once per 21,504 ticks, and
 picks follow due dates across the heaps. Commands of one group are picked
 back to back, each is stamped at its group's *E_g*, and the wire idles
