@@ -1599,11 +1599,12 @@ step in a cycle with one. That copy reaches 99.98 % in
 ``top_group_util_4x50g_peak200`` and 82.71 % in ``top_group_util_1x200g``,
 and ``top_park_classes``, ``top_group_class_share`` and ``top_park_r2``
 pass. It is not kept, because three tests that pass today fail on it, none
-of them traced:
+of them traced to its cause:
 
 - ``group_seeds``, seed 7: an entry bounced into a list of a group that a
   commit has just disabled leaves 143 cycles later, against the bench's bound
-  of 64 cycles.
+  of 64 cycles. Its group was taken by a return pass every 20 to 23 cycles
+  in that time, and none of those passes sent it.
 - ``top_group_commit_traffic``: a model EDD error after the disabling commit,
   for a class 1 entry whose due date lay about 10,800 cycles before the
   presentation it was judged against.
