@@ -1947,7 +1947,9 @@ read         data, link and second link      the record, the link and the second
 descriptor store has it in pop stage 1 (enqueue count less the new pop count)
 and registers it. The pick's pop or release goes first. In a cycle whose pick
 needs no data or link read, one slot's read takes those RAMs, and the slots
-take turns.
+take turns. A read marked urgent (``read_urgent``) that waited for a head pop
+goes first in the next cycle, and the head pop then waits (see "Slot control
+as built").
 
 In the descriptor store a release frees the head in pop stage 1 as a pop
 does, and stage 2 writes the given link as the new head. Its response carries
@@ -1993,7 +1995,8 @@ Read request and response, with the handshake in cycle *t*:
 ================================  ========================  =======  =================================================================================
 Field                             Type                      Cycle    Content
 ================================  ========================  =======  =================================================================================
-``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request
+``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request unless an urgent read waited in *t* − 1
+``read_urgent``                   logic                     *t*      the slot holds fewer than eight unpicked entries
 ``read_slot``                     run_slot_t                *t*      slot, returned in the response
 ``read_run``                      run_number_t              *t*      the slot's run number, returned in the response
 ``read_desc``                     desc_t                    *t*      the descriptor to read, still in its queue
@@ -2605,14 +2608,25 @@ one cycle. The slots differ from the plan above in these places:
   without the run charges, and the group limiter does not add run charges
   to *E_p*.
 - One feedback credit is kept back from picks while any slot is in use, so
-  a run-end op always finds one. A run-end op takes a cycle without a
-  handshake, which at the line rate of 64-byte frames is about one cycle in
-  14. No run starts while a run-end op waits. In an oversubscribed class
-  the waiting heap entries have the earlier due dates, so a run started
-  there loses every pick and ends with a run-end op, and its packet costs
-  the write path of the queue state table two ops. With a run started at
-  every pick, these ops would take the write path from the departures and
-  wait many cycles for a cycle without a handshake.
+  a run-end op always finds one. The feedback port carries one op per
+  cycle, and a run-end op no longer waits for a cycle without a handshake.
+  When a departure and a run-end op meet, the later one waits in a hold of
+  four feedbacks in dispatch, in arrival order, and the hold drains in
+  cycles without a departure. Departure feedbacks behind it leave one cycle
+  later for each op held. A run-end op waits only while the hold is full.
+  No run starts while a run-end op waits. In an oversubscribed class the
+  waiting heap entries have the earlier due dates, so a run started there
+  loses every pick and ends with a run-end op, and its packet costs the
+  write path of the queue state table two ops.
+- A ring with fewer than eight unpicked entries (read or in flight) marks
+  its read urgent, and the read arbiter serves urgent rings first. An
+  urgent read that waited for a head pop is taken in the next cycle, and
+  the head pop of that cycle waits. A slot beside heap roots that take
+  every pick therefore reads in every second cycle until it holds eight
+  entries, and from then on in cycles without a head pop, which include its
+  own picks, because a release reads neither RAM. A read without the mark
+  still yields to every head pop, so the read-ahead of a slot that loses
+  its picks takes few heap cycles.
 - The start test also reads the queue's pending commit flag from the queue
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.

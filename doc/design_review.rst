@@ -853,7 +853,8 @@ The plan change for R11 and R12 was reviewed by reading, with the
 requirements, the specification and the plan as input. Each case was worked
 by hand from the cycle numbers of the plan, and nothing was simulated. The
 plan includes the fixes. W1 to W3 are built with the ring RAM of row W5,
-W3 in another form, and W4 is not.
+W3 in another form, and W4 is not. W6 and W7 were found with the slots in
+use in the top-level tests, and their fixes are built.
 
 .. list-table::
    :header-rows: 1
@@ -949,12 +950,36 @@ W3 in another form, and W4 is not.
        cycles, and the queue has no entry meanwhile, so heap roots with later
        due dates are presented (four EDD errors of the model).
      - high
-     - None yet. Holding presentation while a run-end op waits removed the
-       four errors (``top_rate_s2`` −54.04 %, no model error) but took
-       ``top_r8_one_class`` with the slots in use from 297.63 to
-       190.24 Mpps, so it was taken out. The read starvation is not fixed
-       either (``doc/known_issues.rst``).
-     - not yet covered (``top_rate_s2`` with ``CBTM_RUNS_ON`` shows it)
+     - A ring with fewer than eight unpicked entries marks its read urgent
+       (``read_urgent``), and the read arbiter serves urgent rings first. An
+       urgent read that waited for a head pop is taken by the descriptor
+       store in the next cycle, and the head pop waits for that cycle. A
+       starved slot therefore reads in every second cycle until it holds
+       eight entries. Holding presentation while a run-end op waits, tried
+       first, took ``top_r8_one_class`` with the slots in use from 297.63 to
+       190.24 Mpps and was taken out. The wait of the run-end op is row W7.
+     - ``desc_store`` (head pops in every cycle beside urgent reads of
+       another queue: every urgent read taken in the cycle after it
+       waited, and a read without the mark held until the pops stop), which
+       fails on the RTL before the fix at the checker's bound of one cycle
+       of wait. Runs-on figures of ``top_rate_s2`` in
+       ``doc/known_issues.rst``
+   * - W7
+     - The case of W6 with the read fixed. A slot that stops with nothing
+       picked sends a run-end op, which took only a cycle without a
+       handshake. A full wire gave none for up to 75 cycles, the queue had
+       no entry meanwhile, and no run could start while the op waited.
+     - high
+     - A hold of four feedbacks in dispatch between the handshake and the
+       feedback port. The run-end op goes out in the cycle after it is
+       offered, and a departure or op that finds the port taken waits in
+       the hold in arrival order. The hold drains in cycles without a
+       departure and grows only when a run-end op meets a departure, so a
+       run-end op waits only while four are held. Each held op delays the
+       departure feedbacks behind it by one cycle.
+     - runs-on figures of ``top_rate_s2`` and ``top_r8_one_class`` in
+       ``doc/known_issues.rst``. No unit bench drives the run slots together
+       with dispatch, so no unit case covers the hold
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

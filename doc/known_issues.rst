@@ -369,12 +369,17 @@ Design
   packets keep departing after their *E* therefore ends runs that the
   plan's restart would keep. The count against the specification's lower
   bound of the run due date is by reasoning, and the model checks the bound.
-- A run slot's descriptor read waits in every cycle with a heap pop, so a
-  slot beside heap roots that take most picks runs out of read entries,
-  idles for 16 cycles and ends its run. Its run-end op then waits for a
-  cycle without a handshake (up to 75 cycles in ``top_rate_s2`` with the
-  slots in use), and meanwhile heap roots with later due dates are
-  presented (row W6).
+- A slot short of entries takes every second cycle from head pops until it
+  holds eight (row W6), so heap picks can lose up to eight cycles to each
+  run that starts and then loses its picks. A run-end op that meets a
+  departure delays the departure feedbacks behind it by one cycle each,
+  up to four, until a cycle without a departure (row W7). Neither cost has
+  been measured, and the ``top_rate_s2`` case of W6 has not been run on the
+  fix, because its default build with the slots in use did not complete on
+  the shared machine.
+- The descriptor store's ``req_ready`` now depends on the request kind in
+  the same cycle, which adds two gates between the slot ranking and
+  ``picked.ready``. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
   rings in RAM the run slot unit still holds 63,742 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,

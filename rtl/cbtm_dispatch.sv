@@ -783,27 +783,28 @@ module cbtm_dispatch
   end
 
   // FEEDBACK AND DEPARTURE REPORT
-  // Both leave one cycle after the handshake. The data registers load in
-  // every cycle, so only the valid flop sees TREADY. A run-end op takes a
-  // cycle without a handshake and is not reported as a departure.
-  logic      feedback_valid;
+  // The report leaves one cycle after the handshake, and so does the
+  // feedback unless the hold below has entries. The data registers load in
+  // every cycle, so only the valid flop sees TREADY. A run-end op is not
+  // reported as a departure.
   logic      report_valid;
   feedback_t feedback_data;
+  logic      end_op_valid;
+  feedback_t end_op_data;
   len_t      departed_wire;
   class_t    departed_class;
   charge_t   departed_charge;
   logic      departed_pending;
 
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      feedback_valid <= 1'b0;
-      report_valid   <= 1'b0;
-      update_valid   <= 1'b0;
+      report_valid <= 1'b0;
+      end_op_valid <= 1'b0;
+      update_valid <= 1'b0;
     end else begin
-      feedback_valid <= handshake || end_go;
-      report_valid   <= handshake;
-      update_valid   <= report_valid;
+      report_valid <= handshake;
+      end_op_valid <= end_go;
+      update_valid <= report_valid;
     end
   end
 
@@ -815,29 +816,69 @@ module cbtm_dispatch
     update_class <= departed_class;
     update_charge <= departed_charge;
     update_pending <= departed_pending;
+    feedback_data <= '{
+        queue: out_entry.queue,
+        gen: out_entry.gen,
+        departure: departure,
+        eligible: out_entry.eligible,
+        prod_sustain: out_entry.prod_sustain,
+        prod_peak: out_entry.prod_peak,
+        last: out_last,
+        next_len: out_next_len,
+        run: out_lane && !depart_final,
+        exact: out_lane,
+        run_end: 1'b0,
+        times: out_lane ? lane_times : '0,
+        late: out_lane && lane_late
+    };
     if (end_go) begin
-      feedback_data <= end_data;
-    end else begin
-      feedback_data <= '{
-          queue: out_entry.queue,
-          gen: out_entry.gen,
-          departure: departure,
-          eligible: out_entry.eligible,
-          prod_sustain: out_entry.prod_sustain,
-          prod_peak: out_entry.prod_peak,
-          last: out_last,
-          next_len: out_next_len,
-          run: out_lane && !depart_final,
-          exact: out_lane,
-          run_end: 1'b0,
-          times: out_lane ? lane_times : '0,
-          late: out_lane && lane_late
-      };
+      end_op_data <= end_data;
     end
   end
 
-  assign fb.valid = feedback_valid;
-  assign fb.data = feedback_data;
+  // FEEDBACK HOLD
+  // A run-end op goes out beside the departures instead of waiting for a
+  // cycle without a handshake, which a full wire may not give for many
+  // cycles. The port carries one feedback per cycle, so whatever finds it
+  // taken waits here in arrival order and drains in cycles without a
+  // departure. Only an end op beside a departure makes the hold grow.
+  localparam int HOLD_DEPTH = 4;
+  localparam int HOLD_W = $clog2(HOLD_DEPTH + 1);
+
+  feedback_t              hold_data      [HOLD_DEPTH];
+  feedback_t              hold_data_next [HOLD_DEPTH];
+  logic      [HOLD_W-1:0] hold_count;
+  logic      [HOLD_W-1:0] hold_count_next;
+  logic      [  HOLD_W:0] offered;  // held, departure and end op in this cycle
+
+  function automatic feedback_t offered_item(int place);
+    if (place < int'(hold_count)) return hold_data[place];
+    if (place == int'(hold_count) && report_valid) return feedback_data;
+    return end_op_data;
+  endfunction
+
+  always_comb begin
+    offered = (HOLD_W + 1)'(hold_count) + (HOLD_W + 1)'(report_valid) + (HOLD_W + 1)'(end_op_valid);
+    hold_count_next = (offered == '0) ? '0 : HOLD_W'(offered - 1'b1);
+    for (int i = 0; i < HOLD_DEPTH; i++) begin
+      hold_data_next[i] = offered_item(i + 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+    end else begin
+      hold_count <= hold_count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold_data <= hold_data_next;
+  end
+
+  assign fb.valid = offered != '0;
+  assign fb.data = offered_item(0);
 
   assign dep_valid = report_valid;
   assign dep_queue = 16'(feedback_data.queue);
@@ -859,7 +900,7 @@ module cbtm_dispatch
 
   // No run starts while a run-end op waits. A run that ends without a run
   // pick costs the queue state table's write path a second op for its
-  // packet, and an end op takes only a cycle without a handshake.
+  // packet, and an end op waits while the feedback hold is full.
   assign start_pick = heap_fire && !carried && !end_valid;
   assign seed.pending_queue = picked.data.entry.queue;
   assign start_group_ready = grp.rsp_full
@@ -869,7 +910,8 @@ module cbtm_dispatch
   assign pick_rsp_next_len = lookup_run[1].released ? lookup_run[1].next_len : pop.rsp.next_len;
   assign depart_valid = handshake && out_lane;
   assign handback_valid = send_back && next_lane;
-  assign end_ready = !handshake && (credit_used < CREDIT_LIMIT);
+  assign end_ready = (credit_used < CREDIT_LIMIT)
+      && (!handshake || hold_count_next != HOLD_W'(unsigned'(HOLD_DEPTH)));
   assign end_go = end_valid && end_ready;
 
   // With no slots the unit is still elaborated and every output is constant.
@@ -950,6 +992,7 @@ module cbtm_dispatch
       .read_desc           (pop.read_desc),
       .read_run            (pop.read_run),
       .read_behind         (pop.read_behind),
+      .read_urgent         (pop.read_urgent),
       .read_ready          (pop.read_ready),
       .read_rsp_valid      (pop.read_rsp_valid),
       .read_rsp            (pop.read_rsp),

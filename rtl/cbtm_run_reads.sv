@@ -14,6 +14,7 @@ module cbtm_run_reads
     input  desc_t                       ring_read_desc  [RUN_SLOTS],
     input  run_number_t                 ring_read_run   [RUN_SLOTS],
     input  more_t                       ring_read_behind[RUN_SLOTS],
+    input  logic        [RUN_SLOTS-1:0] ring_read_short,
     output logic        [RUN_SLOTS-1:0] read_grant,
 
     output logic        read_valid,
@@ -21,6 +22,7 @@ module cbtm_run_reads
     output desc_t       read_desc,
     output run_number_t read_run,
     output more_t       read_behind,
+    output logic        read_urgent,
     input  logic        read_ready,
 
     // Responses of the rings, their products and the RAM writes
@@ -133,25 +135,36 @@ module cbtm_run_reads
   end
 
   // READ ARBITER
-  // Fixed priority from a rotating start, one read per cycle. The request
-  // valid bits come from registers, and only the descriptor of a direct
-  // read comes from the store's response.
+  // Fixed priority from a rotating start, one read per cycle, with the slots
+  // short of entries first. The request valid bits and the short marks come
+  // from registers, and only the descriptor of a direct read comes from the
+  // store's response.
   run_slot_t read_turn;
 
   always_comb begin
     logic found;
-    found      = 1'b0;
-    read_grant = '0;
-    read_slot  = '0;
+    found       = 1'b0;
+    read_urgent = 1'b0;
+    read_grant  = '0;
+    read_slot   = '0;
+    for (int i = 0; i < RUN_SLOTS; i++) begin
+      run_slot_t s;
+      s = read_turn + run_slot_t'(i);
+      if (!found && ring_read_valid[s] && ring_read_short[s]) begin
+        found       = 1'b1;
+        read_urgent = 1'b1;
+        read_slot   = s;
+      end
+    end
     for (int i = 0; i < RUN_SLOTS; i++) begin
       run_slot_t s;
       s = read_turn + run_slot_t'(i);
       if (!found && ring_read_valid[s]) begin
-        found         = 1'b1;
-        read_grant[s] = 1'b1;
-        read_slot     = s;
+        found     = 1'b1;
+        read_slot = s;
       end
     end
+    read_grant[read_slot] = found;
     read_valid  = found;
     read_desc   = ring_read_desc[read_slot];
     read_run    = ring_read_run[read_slot];

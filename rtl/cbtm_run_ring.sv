@@ -18,6 +18,7 @@ module cbtm_run_ring
     output desc_t       read_desc,
     output run_number_t read_run,
     output more_t       read_behind,
+    output logic        read_short,      // few entries read ahead of the picks
     input  logic        read_ready,
     input  logic        read_rsp_valid,
     input  read_rsp_t   read_rsp,
@@ -79,6 +80,9 @@ module cbtm_run_ring
 );
 
   localparam int KNOWN = 2;  // descriptors known and not read
+  // Below this many unpicked entries a read goes ahead of a head pop. It
+  // covers the head, the keys behind it and the reads in flight.
+  localparam int SHORT = RING_WINDOW + 2;
 
   typedef ring_pointer_t pointer_t;
 
@@ -167,6 +171,7 @@ module cbtm_run_ring
       && unpopped != '0 && beyond > 0;
   assign read_valid = read_append || read_again;
   assign read_run = run_q;
+  assign read_short = active && (written - picked) < pointer_t'(SHORT);
 
   always_comb begin
     if (known_valid[0]) begin

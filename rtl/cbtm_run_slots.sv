@@ -101,6 +101,7 @@ module cbtm_run_slots
     output desc_t       read_desc,
     output run_number_t read_run,
     output more_t       read_behind,
+    output logic        read_urgent,
     input  logic      read_ready,
     input  logic      read_rsp_valid,
     input  read_rsp_t read_rsp,
@@ -198,6 +199,7 @@ module cbtm_run_slots
   desc_t                       ring_read_desc   [RUN_SLOTS];
   run_number_t                 ring_read_run    [RUN_SLOTS];
   more_t                       ring_read_behind [RUN_SLOTS];
+  logic        [RUN_SLOTS-1:0] ring_read_short;
   logic          [RUN_SLOTS-1:0] ring_written;
   ring_pointer_t                 ring_written_pointer[RUN_SLOTS];
   run_number_t                   ring_written_run    [RUN_SLOTS];
@@ -312,6 +314,7 @@ module cbtm_run_slots
           .read_desc           (ring_read_desc[s]),
           .read_run            (ring_read_run[s]),
           .read_behind         (ring_read_behind[s]),
+          .read_short          (ring_read_short[s]),
           .read_ready          (read_grant[s] && read_ready),
           .read_rsp_valid      (read_rsp_valid),
           .read_rsp            (read_rsp),
@@ -363,6 +366,7 @@ module cbtm_run_slots
       assign ring_read_desc[s] = '0;
       assign ring_read_run[s] = '0;
       assign ring_read_behind[s] = '0;
+      assign ring_read_short[s] = 1'b0;
       assign ring_written[s] = 1'b0;
       assign ring_written_pointer[s] = '0;
       assign ring_written_run[s] = '0;
@@ -402,12 +406,14 @@ module cbtm_run_slots
       .ring_read_desc    (ring_read_desc),
       .ring_read_run     (ring_read_run),
       .ring_read_behind  (ring_read_behind),
+      .ring_read_short   (ring_read_short),
       .read_grant        (read_grant),
       .read_valid        (read_valid),
       .read_slot         (read_slot),
       .read_desc         (read_desc),
       .read_run          (read_run),
       .read_behind       (read_behind),
+      .read_urgent       (read_urgent),
       .read_ready        (read_ready),
       .ring_written        (ring_written),
       .ring_written_pointer(ring_written_pointer),

@@ -151,6 +151,9 @@ module cbtm_desc_store_tb;
   int pop_random_pct = 0;
   int release_pct = 0;  // share of pops sent as releases when the link is known
   int read_random_pct = 0;
+  int read_urgent_pct = 50;  // share of reads marked urgent
+  int read_only_queue = -1;  // reads go to this queue alone when set
+  logic heads_past_reads = 1'b0;  // offer head pops while a read waits
   int commit_random_pct = 0;
   int bad_pct = 0;  // out-of-range queue or bad length
   int queue_lo = 0;
@@ -174,6 +177,8 @@ module cbtm_desc_store_tb;
   longint reads_same_cycle_second = 0;  // second link written by an enqueue of the read's cycle
   longint reads_unknown_next = 0;  // a descriptor behind that the reader did not count
   longint reads_blocked = 0;  // read held by a head pop
+  int urgent_wait = 0;  // cycles the present urgent read has waited
+  int urgent_wait_max = 0;
   longint reads_with_release = 0;
   longint links_learned = 0;
   longint links_checked = 0;
@@ -352,6 +357,15 @@ module cbtm_desc_store_tb;
       end
       last_dep_cycle = cycle;
       last_dep_queue = q;
+    end
+
+    if (pop.read_valid && pop.read_urgent) begin
+      if (pop.read_ready) begin
+        if (urgent_wait > urgent_wait_max) urgent_wait_max = urgent_wait;
+        urgent_wait = 0;
+      end else begin
+        urgent_wait++;
+      end
     end
 
     // A read sees the queue after the pop and the enqueue of its own cycle
@@ -748,7 +762,7 @@ module cbtm_desc_store_tb;
         kind = ($urandom_range(99) < release_pct) ? POP_RELEASE : POP_HEAD;
       end
       if (q >= 0 && kind == POP_RELEASE && !release_link(q, link)) kind = POP_HEAD;
-      if (q >= 0 && !(kind == POP_HEAD && !read_done)) begin
+      if (q >= 0 && !(kind == POP_HEAD && !read_done && !heads_past_reads)) begin
         if (pop_plan.size() != 0) void'(pop_plan.pop_front());
         pop.req_valid <= 1'b1;
         pop.req_queue <= queue_t'(q);
@@ -767,12 +781,13 @@ module cbtm_desc_store_tb;
     end else begin
       pop.read_valid <= 1'b0;
       if (nonempty.size() != 0 && $urandom_range(99) < read_random_pct) begin
-        int q = nonempty[$urandom_range(nonempty.size()-1)];
+        int q = (read_only_queue >= 0) ? read_only_queue : nonempty[$urandom_range(nonempty.size()-1)];
         int index;
         if (read_target(q, head_now && (q == head_queue), index)) begin
           read_queue  = q;
           read_handle = model_queue[q][index].handle;
           pop.read_valid  <= 1'b1;
+          pop.read_urgent <= ($urandom_range(99) < read_urgent_pct);
           pop.read_slot   <= run_slot_t'($urandom());
           pop.read_run    <= run_number_t'($urandom());
           pop.read_desc   <= desc_of[read_handle];
@@ -1269,6 +1284,60 @@ module cbtm_desc_store_tb;
     release_pct = 0;
   endtask
 
+  // Head pops of one queue in every cycle beside reads of another. An urgent
+  // read is taken in the cycle after it waited, and head pops still take
+  // every other cycle. A read without the mark waits until the pops stop.
+  task automatic test_read_beside_pops();
+    localparam int QA = 30;
+    localparam int QB = 31;
+    localparam int POPS = 100;
+    longint reads_before;
+    longint pops_before;
+    longint start;
+    sinks_ready();
+    set_shared_limit(NO_LIMIT);
+    bad_pct = 0;
+    configure(QA, QB, 1'b1, NO_LIMIT);
+    for (int i = 0; i < 2 * POPS + 4; i++) plan_enq(QA, random_len());
+    for (int i = 0; i < 40; i++) plan_enq(QB, random_len());
+    settle();
+    plan_pop(QB);
+    settle();
+
+    heads_past_reads = 1'b1;
+    read_only_queue = QB;
+    read_urgent_pct = 100;
+    urgent_wait = 0;
+    urgent_wait_max = 0;
+    reads_before = reads;
+    pops_before = pop_handshakes;
+    start = cycle;
+    for (int i = 0; i < POPS; i++) plan_pop(QA);
+    read_random_pct = 100;
+    while (pop_plan.size() != 0) tick();
+    read_random_pct = 0;
+    settle();
+    $display("urgent reads beside head pops: %0d reads, %0d pops in %0d cycles, longest wait %0d",
+             reads - reads_before, pop_handshakes - pops_before, cycle - start, urgent_wait_max);
+    if (urgent_wait_max > 1) fail($sformatf("an urgent read waited %0d cycles", urgent_wait_max));
+    if (reads - reads_before < POPS - 2) fail("urgent reads did not take every other cycle");
+    if (cycle - start > 2 * POPS + 20) fail("head pops lost more than every other cycle");
+
+    read_urgent_pct = 0;
+    reads_before = reads;
+    for (int i = 0; i < POPS; i++) plan_pop(QA);
+    read_random_pct = 100;
+    tick(2);
+    while (pop_plan.size() != 0) tick();
+    if (reads - reads_before > 1) fail("a read without the mark went ahead of a head pop");
+    read_random_pct = 0;
+    settle();
+    heads_past_reads = 1'b0;
+    read_only_queue = -1;
+    read_urgent_pct = 50;
+    drain();
+  endtask
+
   // Picks returned by a pause keep their descriptors popped, and these count
   // toward the depth limit and the shared limit until their departures
   task automatic test_popped_accounting();
@@ -1603,6 +1672,7 @@ module cbtm_desc_store_tb;
     pop.req_kind = POP_HEAD;
     pop.req_link = '0;
     pop.read_valid = 1'b0;
+    pop.read_urgent = 1'b0;
     pop.read_slot = '0;
     pop.read_run = '0;
     pop.read_desc = '0;
@@ -1621,6 +1691,7 @@ module cbtm_desc_store_tb;
     test_arrival_wrap();
     test_same_queue();
     test_release_and_read();
+    test_read_beside_pops();
     test_popped_accounting();
     test_rates();
     test_exhaustion();

@@ -16,6 +16,7 @@ bind cbtm_desc_store cbtm_desc_store_checker u_desc_store_checker (
     .pop_rsp_link  (pop.rsp_link),
     .pop_rsp_more  (pop.rsp_more),
     .read_valid    (pop.read_valid),
+    .read_urgent   (pop.read_urgent),
     .read_ready    (pop.read_ready),
     .read_slot     (pop.read_slot),
     .read_run      (pop.read_run),

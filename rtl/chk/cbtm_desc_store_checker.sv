@@ -18,6 +18,7 @@ module cbtm_desc_store_checker
     input desc_t     pop_rsp_link,
     input more_t     pop_rsp_more,
     input logic      read_valid,
+    input logic      read_urgent,
     input logic      read_ready,
     input run_slot_t read_slot,
     input run_number_t read_run,
@@ -386,6 +387,27 @@ module cbtm_desc_store_checker
       read_rsp_valid && read2_has_next |-> (read_rsp.link == read2_exp.link)
                                            && (read_rsp.next_len == read2_exp.next_len))
   else $error("read response link %0d, expected %0d", read_rsp.link, read2_exp.link);
+
+  // An urgent read that waited is taken in the next cycle, and a head pop
+  // then waits
+  logic urgent_waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_waited <= 1'b0;
+    end else begin
+      urgent_waited <= read_valid && read_urgent && !read_ready && sys_ready;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_waited && read_valid && sys_ready |-> read_ready)
+  else $error("an urgent read waited two cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      urgent_waited && read_valid && read_ready |-> !(pop_req_valid && pop_req_ready
+                                                     && pop_req_kind == POP_HEAD))
+  else $error("a head pop went with the urgent read that waited");
 
   // RESET AND SWEEP
   assert property (@(posedge clk) disable iff (!rst_n) sys_ready |-> init_done)

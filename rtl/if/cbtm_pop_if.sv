@@ -18,8 +18,10 @@ interface cbtm_pop_if;
   desc_t     rsp_link;  // new head, valid when rsp.last is clear
   more_t     rsp_more;  // depth after the request
 
-  // Read-ahead, taken only in a cycle without a POP_HEAD request
+  // Read-ahead, taken in a cycle without a POP_HEAD request, or ahead of one
+  // after an urgent read waited
   logic        read_valid;
+  logic        read_urgent;  // the slot is short of entries
   logic        read_ready;
   run_slot_t   read_slot;
   run_number_t read_run;
@@ -32,21 +34,21 @@ interface cbtm_pop_if;
   modport client(
       output req_valid, output req_kind, output req_queue, output req_link, input req_ready,
       input rsp_valid, input rsp, input rsp_released, input rsp_link, input rsp_more,
-      output read_valid, output read_slot, output read_run, output read_desc,
+      output read_valid, output read_urgent, output read_slot, output read_run, output read_desc,
       output read_behind, input read_ready,
       input read_rsp_valid, input read_rsp
   );
   modport server(
       input req_valid, input req_kind, input req_queue, input req_link, output req_ready,
       output rsp_valid, output rsp, output rsp_released, output rsp_link, output rsp_more,
-      input read_valid, input read_slot, input read_run, input read_desc,
+      input read_valid, input read_urgent, input read_slot, input read_run, input read_desc,
       input read_behind, output read_ready,
       output read_rsp_valid, output read_rsp
   );
   modport monitor(
       input req_valid, input req_kind, input req_queue, input req_link, input req_ready,
       input rsp_valid, input rsp, input rsp_released, input rsp_link, input rsp_more,
-      input read_valid, input read_slot, input read_run, input read_desc,
+      input read_valid, input read_urgent, input read_slot, input read_run, input read_desc,
       input read_behind, input read_ready,
       input read_rsp_valid, input read_rsp
   );
