@@ -1948,8 +1948,9 @@ descriptor store has it in pop stage 1 (enqueue count less the new pop count)
 and registers it. The pick's pop or release goes first. In a cycle whose pick
 needs no data or link read, one slot's read takes those RAMs, and the slots
 take turns. A read marked urgent (``read_urgent``) that waited for a head pop
-goes first in the next cycle, and the head pop then waits (see "Slot control
-as built").
+goes first in the next cycle. The store flags that cycle from a flop
+(``head_stall``), and the client offers no head pop in it, so a request on
+the pop port is never refused after the sweep (see "Slot control as built").
 
 In the descriptor store a release frees the head in pop stage 1 as a pop
 does, and stage 2 writes the given link as the new head. Its response carries
@@ -1995,7 +1996,8 @@ Read request and response, with the handshake in cycle *t*:
 ================================  ========================  =======  =================================================================================
 Field                             Type                      Cycle    Content
 ================================  ========================  =======  =================================================================================
-``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request unless an urgent read waited in *t* − 1
+``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request, and high with ``head_stall``
+``head_stall``                    logic                     *t*      an urgent read waited in *t* − 1, and no ``POP_HEAD`` request may be offered
 ``read_urgent``                   logic                     *t*      the slot holds fewer than eight unpicked entries
 ``read_slot``                     run_slot_t                *t*      slot, returned in the response
 ``read_run``                      run_number_t              *t*      the slot's run number, returned in the response
@@ -2620,8 +2622,10 @@ one cycle. The slots differ from the plan above in these places:
   write path of the queue state table two ops.
 - A ring with fewer than eight unpicked entries (read or in flight) marks
   its read urgent, and the read arbiter serves urgent rings first. An
-  urgent read that waited for a head pop is taken in the next cycle, and
-  the head pop of that cycle waits. A slot beside heap roots that take
+  urgent read that waited for a head pop is taken in the next cycle, which
+  the store flags on ``head_stall``, and dispatch holds back a pick that
+  needs a head pop in that cycle. A carried pick and a run pick that
+  releases still go. A slot beside heap roots that take
   every pick therefore reads in every second cycle until it holds eight
   entries, and from then on in cycles without a head pop, which include its
   own picks, because a release reads neither RAM. A read without the mark

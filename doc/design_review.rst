@@ -980,6 +980,25 @@ use in the top-level tests, and their fixes are built.
      - runs-on figures of ``top_rate_s2`` and ``top_r8_one_class`` in
        ``doc/known_issues.rst``. No unit bench drives the run slots together
        with dispatch, so no unit case covers the hold
+   * - W8
+     - The fix of W6 with the slots in use (``top_park_classes``,
+       ``top_rate_s2``). The store refused a head pop in the cycle after an
+       urgent read waited, but dispatch forms its pop request afresh in
+       every cycle from the heap root, the best slot and its pick gates, so
+       the refused request changed or dropped and the pop checker stopped
+       the test. By the valid and ready rule of the port the client was at
+       fault.
+     - high
+     - The store flags the cycle that it gives to the urgent read one cycle
+       ahead from a flop (``head_stall``), and dispatch offers no head pop
+       in it. ``req_ready`` is ``sys_ready`` again, so an offered request is
+       always taken, and the store's checker asserts both rules.
+     - ``dispatch`` (a stand-in store that flags about one cycle in four and
+       refuses a head pop offered in it, with gaps in the picks and
+       backpressure), which stops on the pop checker ("valid dropped before
+       ready") with dispatch before the fix. ``desc_store`` (urgent reads
+       beside head pops) and the runs-on ``top_park_classes`` and
+       ``top_rate_s2`` of ``doc/known_issues.rst``
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -377,9 +377,8 @@ Design
   been measured, and the ``top_rate_s2`` case of W6 has not been run on the
   fix, because its default build with the slots in use did not complete on
   the shared machine.
-- The descriptor store's ``req_ready`` now depends on the request kind in
-  the same cycle, which adds two gates between the slot ranking and
-  ``picked.ready``. The path has not been synthesized.
+- The descriptor store's ``head_stall`` flop gates dispatch's pop request
+  and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
   rings in RAM the run slot unit still holds 63,742 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,

@@ -160,19 +160,21 @@ module cbtm_desc_store
 
   // A read uses the data and link RAMs in the cycle after its handshake, as
   // a head pop does, so it yields to a head pop. A release reads neither.
-  // An urgent read that waited goes ahead of a head pop in the next cycle,
-  // because heap picks in every cycle would otherwise starve a slot.
-  assign pop.req_ready = cfg.sys_ready && !(read_first && (pop.req_kind == POP_HEAD));
+  // An urgent read that waited takes the RAMs in the next cycle. The store
+  // announces that cycle on head_stall, from a flop, and the client offers
+  // no head pop in it, so a head pop is never refused once offered.
+  assign pop.req_ready = cfg.sys_ready;
   assign pop_fire = pop.req_valid && pop.req_ready;
   assign pop.read_ready = cfg.sys_ready
       && (read_first || !(pop.req_valid && (pop.req_kind == POP_HEAD)));
   assign read_fire = pop.read_valid && pop.read_ready;
+  assign pop.head_stall = read_first;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_first <= 1'b0;
     end else begin
-      read_first <= pop.read_valid && pop.read_urgent && !pop.read_ready;
+      read_first <= pop.read_valid && pop.read_urgent && !pop.read_ready && cfg.sys_ready;
     end
   end
 

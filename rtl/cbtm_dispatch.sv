@@ -88,6 +88,7 @@ module cbtm_dispatch
   logic         heap_fire;
   logic         fire;
   logic         carried;
+  logic         pop_open;
   logic         runs_busy;
   logic         end_go;
   logic         end_valid;
@@ -114,14 +115,19 @@ module cbtm_dispatch
   assign run_select = best_valid && (!picked.valid || (best_class < picked.data.entry.cls)
       || (best_class == picked.data.entry.cls
           && time_diff(picked.data.entry.due, best_due) > 0));
+  // The store gives the RAMs of a head pop to a waiting slot read in a cycle
+  // that it flags ahead, and a pick that needs a head pop waits for the next
+  // one. The request is then never refused, so nothing is withdrawn when the
+  // root or the best slot changes.
   assign carried = picked.data.desc.valid;
-  assign pop.req_valid = run_select ? run_ok : (picked.valid && take_ok && !carried);
+  assign pop_open = !(pop.req_kind == POP_HEAD && pop.head_stall);
+  assign pop.req_valid = pop_open && (run_select ? run_ok : (picked.valid && take_ok && !carried));
   assign pop.req_queue = run_select ? best_entry.queue : picked.data.entry.queue;
   assign pop.req_kind = (run_select && best_link_valid) ? POP_RELEASE : POP_HEAD;
   assign pop.req_link = best_link;
-  assign picked.ready = !run_select && take_ok && (carried || pop.req_ready);
+  assign picked.ready = !run_select && take_ok && (carried || (pop_open && pop.req_ready));
   assign heap_fire = picked.valid && picked.ready;
-  assign run_fire = run_select && run_ok && pop.req_ready;
+  assign run_fire = run_select && run_ok && pop_open && pop.req_ready;
   assign fire = heap_fire || run_fire;
 
   always_comb begin

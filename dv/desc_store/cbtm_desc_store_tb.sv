@@ -719,6 +719,8 @@ module cbtm_desc_store_tb;
     logic pop_done = !pop.req_valid || pop.req_ready;
     logic read_done = !pop.read_valid || pop.read_ready;
     logic head_now = 1'b0;  // a head pop is offered in the next cycle
+    // head_stall of the next cycle, which the store registers from this one
+    logic stall_next = pop.read_valid && pop.read_urgent && !pop.read_ready && cfg.sys_ready;
     int   head_queue = -1;
     logic commit_done = !cfg.desc_commit_valid || cfg.desc_commit_ready;
 
@@ -762,6 +764,7 @@ module cbtm_desc_store_tb;
         kind = ($urandom_range(99) < release_pct) ? POP_RELEASE : POP_HEAD;
       end
       if (q >= 0 && kind == POP_RELEASE && !release_link(q, link)) kind = POP_HEAD;
+      if (q >= 0 && kind == POP_HEAD && stall_next) q = -1;
       if (q >= 0 && !(kind == POP_HEAD && !read_done && !heads_past_reads)) begin
         if (pop_plan.size() != 0) void'(pop_plan.pop_front());
         pop.req_valid <= 1'b1;

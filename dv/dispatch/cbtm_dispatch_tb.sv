@@ -396,8 +396,27 @@ module cbtm_dispatch_tb;
   end
 
   // DESCRIPTOR STORE RESPONDER
+  // The store may keep a cycle free of head pops for a slot read, never two
+  // in a row, and flags it on head_stall. A head pop offered in that cycle is
+  // refused here, so a client that then changes or drops it trips the pop
+  // checker.
+  int   pop_stall_percent = 0;
+  int   stalled_picks = 0;  // stall cycles with a heap pick that needs a pop
+  logic pop_ready_draw;
+
   always_ff @(posedge clk) begin
-    pop.req_ready <= rst_n && ($urandom_range(0, 99) < pop_ready_percent);
+    pop_ready_draw <= rst_n && ($urandom_range(0, 99) < pop_ready_percent);
+    pop.head_stall <= rst_n && !pop.head_stall && (pop_stall_percent != 0)
+        && ($urandom_range(0, 99) < pop_stall_percent);
+  end
+
+  assign pop.req_ready = pop_ready_draw && !(pop.head_stall && pop.req_kind == POP_HEAD);
+
+  always @(posedge clk) begin
+    if (rst_n && pop.head_stall) begin
+      if (pop.req_valid && pop.req_kind == POP_HEAD) fail("head pop offered in a stall cycle");
+      if (picked.valid && !picked.data.desc.valid) stalled_picks++;
+    end
   end
 
   // The responders and counters below ignore the DUT while rst_n is low. Its
@@ -1976,6 +1995,30 @@ module cbtm_dispatch_tb;
     if (merged_in != merged_out + left_parked || contested < 40 || parked_in == 0) begin
       fail($sformatf("merge: %0d in, %0d out, %0d contested cycles, %0d through the admission pipeline",
                      merged_in, merged_out, contested, parked_in));
+    end
+
+    // Head pops kept out of stall cycles
+    // The store flags about one cycle in four, with gaps in the picks and
+    // backpressure, so a pick that waits can leave or give way to a stalled
+    // output. Short ungrouped frames keep the phase brief, and it runs last
+    // because it draws random numbers in every cycle.
+    begin
+      int stalled_before;
+      int start;
+      stalled_before = stalled_picks;
+      start = cycle;
+      ready_percent = 60;
+      pick_gap_percent = 20;
+      pop_stall_percent = 30;
+      for (int i = 0; i < 600; i++) begin
+        add_pick($urandom_range(0, 200), $urandom_range(0, NUM_CLASSES - 1), 0,
+                 $urandom_range(64, 256), 0);
+      end
+      drain(20000);
+      pop_stall_percent = 0;
+      $display("head stall: a pick waited in %0d stall cycles of %0d", stalled_picks - stalled_before,
+               cycle - start);
+      if (stalled_picks - stalled_before < 50) fail("head stall: too few picks met a stall cycle");
     end
 
     if (expect_write.size() != 0) fail("group writes missing");

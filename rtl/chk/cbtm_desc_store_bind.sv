@@ -7,6 +7,7 @@ bind cbtm_desc_store cbtm_desc_store_checker u_desc_store_checker (
     .enq_ready     (enq.tready),
     .pop_req_valid (pop.req_valid),
     .pop_req_ready (pop.req_ready),
+    .head_stall    (pop.head_stall),
     .pop_req_kind  (pop.req_kind),
     .pop_req_queue (pop.req_queue),
     .pop_req_link  (pop.req_link),

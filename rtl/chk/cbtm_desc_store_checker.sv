@@ -9,6 +9,7 @@ module cbtm_desc_store_checker
     input logic      enq_ready,
     input logic      pop_req_valid,
     input logic      pop_req_ready,
+    input logic      head_stall,
     input pop_kind_e pop_req_kind,
     input queue_t    pop_req_queue,
     input desc_t     pop_req_link,
@@ -388,8 +389,8 @@ module cbtm_desc_store_checker
                                            && (read_rsp.next_len == read2_exp.next_len))
   else $error("read response link %0d, expected %0d", read_rsp.link, read2_exp.link);
 
-  // An urgent read that waited is taken in the next cycle, and a head pop
-  // then waits
+  // An urgent read that waited is taken in the next cycle, which is flagged
+  // on head_stall and carries no head pop
   logic urgent_waited;
 
   always_ff @(posedge clk) begin
@@ -400,14 +401,20 @@ module cbtm_desc_store_checker
     end
   end
 
+  assert property (@(posedge clk) disable iff (!rst_n) head_stall == urgent_waited)
+  else $error("head_stall does not follow the urgent read that waited");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       urgent_waited && read_valid && sys_ready |-> read_ready)
   else $error("an urgent read waited two cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      urgent_waited && read_valid && read_ready |-> !(pop_req_valid && pop_req_ready
-                                                     && pop_req_kind == POP_HEAD))
-  else $error("a head pop went with the urgent read that waited");
+      head_stall |-> !(pop_req_valid && pop_req_kind == POP_HEAD))
+  else $error("head pop offered while head_stall is high");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_req_valid && sys_ready |-> pop_req_ready)
+  else $error("pop request refused after the sweep");
 
   // RESET AND SWEEP
   assert property (@(posedge clk) disable iff (!rst_n) sys_ready |-> init_done)

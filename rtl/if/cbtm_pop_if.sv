@@ -7,6 +7,7 @@ interface cbtm_pop_if;
   // Head requests
   logic      req_valid;
   logic      req_ready;
+  logic      head_stall;  // no POP_HEAD is offered in this cycle
   pop_kind_e req_kind;
   queue_t    req_queue;
   desc_t     req_link;  // RELEASE: the new head
@@ -18,8 +19,8 @@ interface cbtm_pop_if;
   desc_t     rsp_link;  // new head, valid when rsp.last is clear
   more_t     rsp_more;  // depth after the request
 
-  // Read-ahead, taken in a cycle without a POP_HEAD request, or ahead of one
-  // after an urgent read waited
+  // Read-ahead, taken in a cycle without a POP_HEAD request, and in the
+  // cycle after an urgent read waited, which head_stall keeps free of them
   logic        read_valid;
   logic        read_urgent;  // the slot is short of entries
   logic        read_ready;
@@ -33,6 +34,7 @@ interface cbtm_pop_if;
 
   modport client(
       output req_valid, output req_kind, output req_queue, output req_link, input req_ready,
+      input head_stall,
       input rsp_valid, input rsp, input rsp_released, input rsp_link, input rsp_more,
       output read_valid, output read_urgent, output read_slot, output read_run, output read_desc,
       output read_behind, input read_ready,
@@ -40,6 +42,7 @@ interface cbtm_pop_if;
   );
   modport server(
       input req_valid, input req_kind, input req_queue, input req_link, output req_ready,
+      output head_stall,
       output rsp_valid, output rsp, output rsp_released, output rsp_link, output rsp_more,
       input read_valid, input read_urgent, input read_slot, input read_run, input read_desc,
       input read_behind, output read_ready,
@@ -47,6 +50,7 @@ interface cbtm_pop_if;
   );
   modport monitor(
       input req_valid, input req_kind, input req_queue, input req_link, input req_ready,
+      input head_stall,
       input rsp_valid, input rsp, input rsp_released, input rsp_link, input rsp_more,
       input read_valid, input read_urgent, input read_slot, input read_run, input read_desc,
       input read_behind, input read_ready,
