@@ -1924,10 +1924,11 @@ way, so it can give a head in every cycle. Rewind refills of other slots
 wait for a cycle in which the read port is free. The arbiter takes requests
 in a rotating order, and the slot that was picked in the last cycle first.
 
-The plan's restart files and the per-block RAMs are not built. The chain
-takes the products of the entry behind the last one keyed from the window
-(the slot's look-up), which covers the picked entry and five behind it, and
-a rewound slot gets its operands again as its window refills.
+The per-block RAMs are not built. The chain takes the products of the
+entry behind the last one keyed from the window (the slot's look-up), which
+covers the last picked entry and five behind it, or from the slot's restart
+file for an older picked entry, and a rewound slot gets its operands again
+as its window refills.
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -2566,8 +2567,10 @@ one cycle. The slots differ from the plan above in these places:
   take the unit from 4,784 to 15,283 cells, and it closes with +252.5 ps
   from its inputs and +568.0 ps between registers (``make synth-unit
   UNIT=cbtm_run_rank``).
-- The ring bodies of the 16 slots sit in one RAM, and the restart files
-  are not built (see "Ring as built").
+- The ring bodies of the 16 slots sit in one RAM (see "Ring as built").
+  Each slot keeps its own restart file of eight products, in place of one
+  file of nine per block of two slots (16 × 8 × 108 flops against
+  8 × 9 × 108).
 - The exact lane (``cbtm_dispatch_lane``) works on the presented run
   packet, from the stamp unit's departure time, with the calculator's rules
   and window compares. A run packet that waits behind the presented packet
@@ -2584,16 +2587,20 @@ one cycle. The slots differ from the plan above in these places:
   departure one cycle back, or from the slot's exact registers.
 - The chain restarts only when a departure shows that its bounds were low.
   A departure of the slot's queue at a time other than its exact *E* marks
-  a restart. The restart waits until no picked packet of the slot is left
-  undeparted and the head has its key. It then loads the chain with the
-  exact state of the head, from the lane in the cycle of an exact write or
-  from the exact registers otherwise, and steps again from there at one
-  entry per cycle, replacing the keys behind the head in place and
-  appending new ones as before. We do not step picked packets again, as
-  the plan does, because a presented packet can depart before ``now`` and
-  the chain's floor at ``now`` would then raise the packets behind it above
-  the recurrence. While every packet departs at its own *E*, the chain
-  equals the exact state and never restarts.
+  a restart. The restart loads the chain with the exact state of the next
+  packet to depart, from the lane in the cycle of an exact write or from the
+  exact registers otherwise, and steps again from there at one entry per
+  cycle. Picked packets that have not departed are stepped from a file of
+  the products of the last eight picks in each slot, and their keys are
+  dropped. The keys behind the head are replaced in place and new ones are
+  appended as before. A restart waits while more than eight picked packets
+  of the slot are undeparted, and while the head has no key when none is.
+  The step of a packet that was picked before it is not floored at
+  ``now``, because a presented packet can depart before the ``now`` of the
+  step. Without the floor the step follows the recurrence with departures
+  at their own *E*, which keeps every value a lower bound. While every
+  packet departs at its own *E*, the chain equals the exact state and never
+  restarts.
 - A slot stops after 16 picks with a restart marked. A key is formed at
   most three entries past the head, with at most nine picked packets
   undeparted and at most two picks between the departure and the mark, so

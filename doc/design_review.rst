@@ -999,6 +999,32 @@ use in the top-level tests, and their fixes are built.
        ready") with dispatch before the fix. ``desc_store`` (urgent reads
        beside head pops) and the runs-on ``top_park_classes`` and
        ``top_rate_s2`` of ``doc/known_issues.rst``
+   * - W9
+     - A lone run of 64-byte frames with the slots in use
+       (``top_run_line_rate``, 101.36 Mpps). Its packets depart after their
+       exact *E*, which marks a chain restart at nearly every departure. The
+       restart waited until no picked packet of the slot was undeparted,
+       which never happens while the slot is picked in most cycles, so the
+       slot stopped after 16 picks with the mark, and the queue took the
+       normal-path turnaround before its next run.
+     - high
+     - A restart steps the undeparted picks again from a restart file of
+       the products of the slot's last eight picks, and waits only while
+       more than eight are undeparted. The step of a packet picked before it
+       is not floored at ``now``, because the packet can depart before that
+       ``now``. The rate target is still missed (``doc/known_issues.rst``).
+     - runs-on ``top_run_line_rate`` (111.99 Mpps, no model error) and the
+       other runs-on figures of ``doc/known_issues.rst``. No unit bench
+       drives the slot, and the ``run_chain`` bench steps with the floor only
+   * - W10
+     - A slot whose issue pointer has moved more than half the ring pointer
+       range past its last restart edge, which happens after 16 entries
+       keyed without a restart. The signed compare then reads a restart in
+       progress, so the slot can never restart again in that run.
+     - medium
+     - The edge follows the issue pointer outside a restart.
+     - runs-on ``top_run_line_rate``, where the flag was seen stuck in a
+       trace of a copy with debug prints. No test isolates it
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -149,21 +149,67 @@ Not built yet
   dispatch to the top level, but the shipped builds keep the slot count at
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
-- With the slots in use (``make test-runs-NAME``) on commit ``9ab2cfd``,
-  ``top_smoke`` passes and ``top_run_line_rate`` reaches 101.36 Mpps
-  (−65.94 %) with no model error, presenting 4,212 of its 10,001 frames in
-  the cycle after the handshake before. ``top_park_classes`` fails on model
-  priority and EDD errors (39 on ``deb6084``: 11 priority, 3 EDD and 25
-  group list), and ``top_rate_s2`` draws two model errors beside its rate. On the run branch before the merge, the 100 Gb/s
-  queues of the run tests reached about −31.85 % and ``top_r1_rate``
-  −47.40 %, measured with presentation held while a run-end op waits, which
-  was then taken out (row W6). On ``baba07a``, before the restart and the
-  consecutive picks, ``top_reset_near_pick`` and ``top_park_r2`` also drew
-  model errors, and the fourteen 14 Gb/s queues of ``top_run_slots`` fell
-  to −47.49 % (−4.00 % without slots). The other passing tests were not
-  rerun with the slots in use on the merged tree.
-- The run slots lack the restart files, rewinds at a pause and the run
-  charges in the group limiter's *E_p* of the plan, and no synthesis run has
+- With the slots in use (``make test-runs-NAME``), the tests below were run
+  on the descriptor store's read priority (``b97e951``), on the pop
+  handshake fix (``c9a7f28``) and on the chain restart with picked packets
+  in flight (the present tree). None of them shows a checker stop on the
+  last two. The other tests of the verifier's runs-on table were not rerun.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 26 18 18 18
+
+     * - Test
+       - Figure (target)
+       - ``b97e951``
+       - ``c9a7f28``
+       - present
+     * - ``top_run_line_rate``
+       - rate error (0.01 %)
+       - −65.94 %
+       - −65.94 %
+       - −62.37 % (111.99 Mpps)
+     * - ``top_r1_rate``
+       - 100 Gb/s, 64 bytes (0.01 %)
+       - −46.58 %
+       - −46.58 %
+       - −52.96 %
+     * - ``top_rate_fast_short``
+       - 200 and 100 Gb/s, 64 bytes (0.01 %)
+       - −70.48 %, −40.96 %
+       - −70.48 %, −40.96 %
+       - −71.15 %, −39.91 %
+     * - ``top_rate_s2``
+       - 100 Gb/s, 64 bytes (0.01 %)
+       - pop checker stop
+       - −57.02 %, no model error
+       - not run
+     * - ``top_park_classes``
+       - group rate share (0.99)
+       - pop checker stop
+       - 0.7168, no model error
+       - 0.7168, no model error
+     * - ``top_park_r2``
+       - 64-byte link utilization (99.5 %)
+       - not run
+       - 53.76 %, one priority error
+       - not run
+     * - ``top_reset_near_pick``
+       - model errors
+       - not run
+       - not run
+       - pass
+     * - ``top_s4_group_rate``
+       - model errors
+       - not run
+       - not run
+       - pass
+
+  On ``deb6084`` ``top_park_r2`` reached 98.88 % with 204 model errors. Its
+  utilization fell between that commit and ``c9a7f28``, and the cause is not
+  traced.
+- The run slots lack the shared restart file per block, rewinds at a pause
+  and the run charges in the group limiter's *E_p* of the plan, and no synthesis run has
   timed the same-cycle load of a run packet. ``rtl/cbtm_dispatch.sv``
   (962 lines) is over the 600-line split. The list is under "Slot control as
   built" in ``doc/architecture.rst``.
@@ -349,26 +395,24 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A lone run of 64-byte frames stays near 0.28 to 0.32 packets per cycle
-  with the slots in use, against the 0.93 of the line rate, although a slot
-  now reads through the second link. On ``deb6084`` (``make
-  test-runs-NAME``) the 200 and 100 Gb/s cases of ``top_rate_fast_short``
-  miss by −70.48 % and −40.96 %, the 100 Gb/s case of ``top_r1_rate`` by
-  −46.58 %, and ``top_run_line_rate`` reaches 101.36 Mpps, while 256-byte
-  frames at 200 Gb/s and 64-byte frames at 50 Gb/s meet the target. No heap
-  root competes in these tests, so row W6 is not the cause, which is not
-  traced.
+- A lone run of 64-byte frames reaches about 0.35 packets per cycle with
+  the slots in use, against the 0.93 of the line rate (row W9). A departure
+  after its exact *E* marks a restart at nearly every departure, and each
+  restart steps the slot's undeparted picks again before it forms new keys,
+  so the head often has no key to offer. This limit is found by reasoning
+  from the restart's order and has not been traced in a waveform.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
   loads such packets, but neither path has been synthesized, because the
   shipped builds keep the run slots at zero.
-- A chain restart waits until every picked packet of its slot has
-  departed, and a slot stops after 16 picks with a restart marked
-  (``doc/architecture.rst``, "Slot control as built"). A queue whose
-  packets keep departing after their *E* therefore ends runs that the
-  plan's restart would keep. The count against the specification's lower
-  bound of the run due date is by reasoning, and the model checks the bound.
+- A chain restart waits while more than eight picked packets of its slot
+  are undeparted, and a slot stops after 16 picks with a restart marked
+  (``doc/architecture.rst``, "Slot control as built"). The step of a picked
+  packet without the floor at ``now`` is not covered by the ``run_chain``
+  bench, which steps with the floor only. The count against the
+  specification's lower bound of the run due date is by reasoning, and the
+  model checks the bound.
 - A slot short of entries takes every second cycle from head pops until it
   holds eight (row W6), so heap picks can lose up to eight cycles to each
   run that starts and then loses its picks. A run-end op that meets a

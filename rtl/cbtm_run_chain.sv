@@ -20,6 +20,7 @@ module cbtm_run_chain
     input product_t    next_peak,
     input logic        next_group_valid,
     input run_offset_t next_group,
+    input logic        next_floor,  // the packet departs after now
 
     // Chain state, offsets from now
     output logic        valid,
@@ -41,6 +42,7 @@ module cbtm_run_chain
   localparam run_point_t FRAC_UP = RUN_POINT_W'((1 << FRAC_W) - 1);
   localparam run_offset_t HORIZON = RUN_OFFSET_W'(DUE_HORIZON);
   localparam run_offset_t STEP_LIMIT = 80_000;  // 16 cycles, the longest chain step a run keeps
+  localparam run_offset_t NO_BOUND = -(run_offset_t'(1) <<< (RUN_OFFSET_W - 3));
 
   typedef logic [FRAC_W-1:0] frac_t;
 
@@ -143,12 +145,14 @@ module cbtm_run_chain
   product_t    peak_a;
   logic        group_valid_a;
   run_offset_t group_a;
+  logic        floor_a;
 
   always_ff @(posedge clk) begin
     sustain_a     <= next_sustain;
     peak_a        <= next_peak;
     group_valid_a <= next_group_valid;
     group_a       <= next_group;
+    floor_a       <= next_floor;
   end
 
   // PRECOMPUTED OPERANDS
@@ -156,7 +160,9 @@ module cbtm_run_chain
   // formed here, one cycle ahead, so that each candidate of the step is one
   // add of a chain register and an operand. The group bound is floored at
   // now: group_base less two cycles is the bound at the step, and 2 * STEP
-  // stands for a bound at or before now and for a disabled group.
+  // stands for a bound at or before now and for a disabled group. A packet
+  // that was picked before its step can depart before now, so its bound is
+  // not floored, and NO_BOUND stands for a disabled group.
   run_point_t  sustain_p;
   run_point_t  peak_p;
   run_point_t  peak_ceil_p;  // ceil(P_p) with zero fraction
@@ -166,7 +172,13 @@ module cbtm_run_chain
   assign sustain_p = from_product(sustain_a);
   assign peak_p = from_product(peak_a);
   assign peak_ceil_p = peak_p + up_frac($unsigned(peak_p[FRAC_W-1:0]));
-  assign group_base = (group_valid_a && group_a > 2 * STEP) ? group_a : 2 * STEP;
+  always_comb begin
+    if (!floor_a) begin
+      group_base = group_valid_a ? group_a : NO_BOUND;
+    end else begin
+      group_base = (group_valid_a && group_a > 2 * STEP) ? group_a : 2 * STEP;
+    end
+  end
   assign group_point = to_point(group_base);
 
   run_offset_t op_group;  // group bound at the step

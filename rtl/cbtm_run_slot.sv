@@ -94,6 +94,8 @@ module cbtm_run_slot
 
   localparam int KEY_COUNT_W = $clog2(KEYS + 1);
   localparam int ISSUE_STAGES = 4;  // issue to key write
+  localparam int PICKED_DEPTH = 8;  // products kept of picked entries
+  localparam int PICKED_W = $clog2(PICKED_DEPTH);
   localparam run_offset_t STEP = RUN_OFFSET_W'(TICKS_PER_CYCLE);
 
   function automatic run_offset_t to_offset(time_t x);
@@ -114,6 +116,11 @@ module cbtm_run_slot
   logic          look_valid;
   product_t      look_sustain;
   product_t      look_peak;
+  logic          look_picked;  // the entry stepped next is picked already
+  logic          look_ready;
+  product_t      picked_sustain[PICKED_DEPTH];
+  product_t      picked_peak   [PICKED_DEPTH];
+  ring_pointer_t restart_lag;
   logic          issue;
   logic    [1:0] issue_pipe;  // step in two cycles, in one cycle
   logic    [1:0] key_pipe;  // key in two cycles, in one cycle
@@ -209,16 +216,31 @@ module cbtm_run_slot
   // in its own cycle when the entry's products are in, and steps in flight
   // are dropped.
   assign look_pointer = restart ? restart_entry : issue_pointer - 1'b1;
+  assign look_picked = $signed(look_pointer - picked_pointer) < 0;
+  assign look_ready = look_picked ? (picked_pointer - look_pointer) <= ring_pointer_t'(PICKED_DEPTH)
+      : look_valid;
   assign keyed_ahead = $signed(issue_pointer - picked_pointer);
-  assign issue = start || (active && look_valid
+  assign issue = start || (active && look_ready
       && (restart || keyed_ahead < $signed((RING_INDEX_W + 1)'(KEYS))));
   assign restarting = $signed(restart_edge - issue_pointer) > 0;
 
-  // A restart waits until every picked packet of the slot has departed. A
-  // presented packet can depart before now, so stepping it again with the
-  // floor at now would raise its successors above the recurrence. The head
-  // keeps its key, because a restart never forms its own entry's key.
-  assign restart_ok = key_valid && restart_entry == picked_pointer;
+  // PICKED PRODUCTS
+  // A restart steps the picked packets that have not departed again, from
+  // the products kept here at their picks. The ring holds only the last
+  // one.
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      picked_sustain[picked_pointer[PICKED_W-1:0]] <= head_sustain;
+      picked_peak[picked_pointer[PICKED_W-1:0]]    <= head_peak;
+    end
+  end
+
+  // A restart needs the products of every picked entry from its own on, and
+  // the head keeps its key when nothing picked is left to depart, because a
+  // restart never forms its own entry's key.
+  assign restart_lag = picked_pointer - restart_entry;
+  assign restart_ok = (restart_lag != '0 || key_valid)
+      && restart_lag <= ring_pointer_t'(PICKED_DEPTH);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,8 +257,15 @@ module cbtm_run_slot
       end else if (restart) begin
         issue_pointer <= restart_entry + ring_pointer_t'(1) + ring_pointer_t'(issue);
         restart_edge  <= issue_pointer;
-      end else if (issue) begin
-        issue_pointer <= issue_pointer + 1'b1;
+      end else begin
+        if (issue) begin
+          issue_pointer <= issue_pointer + 1'b1;
+        end
+        // The edge follows the issue pointer outside a restart, so the
+        // signed compare never sees a wrapped distance.
+        if (!restarting) begin
+          restart_edge <= issue_pointer;
+        end
       end
       if (start || restart || free) begin
         issue_pipe <= {1'b0, start || (restart && issue)};
@@ -263,6 +292,10 @@ module cbtm_run_slot
       op_sustain = start_entry.prod_sustain;
       op_peak    = start_entry.prod_peak;
       op_group   = to_offset(start_group_eligible - now);
+    end else if (look_picked) begin
+      op_sustain = picked_sustain[look_pointer[PICKED_W-1:0]];
+      op_peak    = picked_peak[look_pointer[PICKED_W-1:0]];
+      op_group   = to_offset(group_eligible - now);
     end else begin
       op_sustain = look_sustain;
       op_peak    = look_peak;
@@ -284,6 +317,7 @@ module cbtm_run_slot
       .next_peak       (op_peak),
       .next_group_valid(start ? start_group_enable : grouped),
       .next_group      (op_group),
+      .next_floor      (start || !look_picked),
       .valid           (chain_valid),
       .stepped         (chain_stepped),
       .point           (chain_point),

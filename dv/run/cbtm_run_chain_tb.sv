@@ -68,6 +68,7 @@ module cbtm_run_chain_tb;
       .next_peak       (next_peak),
       .next_group_valid(next_group_valid),
       .next_group      (next_group),
+      .next_floor      (1'b1),
       .valid           (valid),
       .stepped         (stepped),
       .point           (point),
