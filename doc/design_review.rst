@@ -1012,7 +1012,9 @@ use in the top-level tests, and their fixes are built.
        the products of the slot's last eight picks, and waits only while
        more than eight are undeparted. The step of a packet picked before it
        is not floored at ``now``, because the packet can depart before that
-       ``now``. The rate target is still missed (``doc/known_issues.rst``).
+       ``now``. The rate target is still missed, because restarts that
+       follow each other leave the head without a key
+       (``doc/known_issues.rst``).
      - runs-on ``top_run_line_rate`` (111.99 Mpps, no model error) and the
        other runs-on figures of ``doc/known_issues.rst``. No unit bench
        drives the slot, and the ``run_chain`` bench steps with the floor only

@@ -396,11 +396,14 @@ Design
   packet that arrives during a run waits until the final feedback is
   written.
 - A lone run of 64-byte frames reaches about 0.35 packets per cycle with
-  the slots in use, against the 0.93 of the line rate (row W9). A departure
-  after its exact *E* marks a restart at nearly every departure, and each
-  restart steps the slot's undeparted picks again before it forms new keys,
-  so the head often has no key to offer. This limit is found by reasoning
-  from the restart's order and has not been traced in a waveform.
+  the slots in use, against the 0.93 of the line rate (row W9). A trace of
+  ``top_run_line_rate`` (debug prints in a copy) shows picks in bursts of
+  four, the most that the four keys allow, and then up to ten cycles
+  without a head key. A restart drops the steps in flight and steps the
+  undeparted picks again before it forms new keys, and the packets of a
+  burst depart after their *E*, so a new restart is marked before the keys
+  come back. The run keeps its slot, but in 300 traced cycles the slot
+  offered in 135 and was picked in 105.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
