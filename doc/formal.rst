@@ -89,7 +89,9 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   head pops or releases, and a read can be offered in every cycle.
   The pop client is assumed to pop only a queue that holds a descriptor, to
   give the head's link with a release (unless the head is the last
-  descriptor), and to read only a linked descriptor.
+  descriptor), to read only a linked descriptor, and to offer no head pop
+  in a cycle that ``head_stall`` flags. A read may be marked urgent in any
+  cycle.
 - ``cbtm_wheel_formal`` wraps ``cbtm_wheel`` with two nodes. Each node is
   offered once, with a free eligible time *E* within 2\ :sup:`28` ticks
   either side of ``now`` and a free 4-bit tag in the due field, and the offer

@@ -17,6 +17,7 @@ module cbtm_desc_store_formal
     input logic         pop_release,
     input desc_t        pop_link,       // taken as the head's link unless the head is last
     input logic         read_valid,
+    input logic         read_urgent,
     input run_slot_t    read_slot,
     input run_number_t  read_run,
     input desc_t        read_desc,
@@ -77,6 +78,7 @@ module cbtm_desc_store_formal
   assign pop.req_kind = pop_release ? POP_RELEASE : POP_HEAD;
   assign pop.req_link = pop_link;
   assign pop.read_valid = read_valid;
+  assign pop.read_urgent = read_urgent;
   assign pop.read_slot = read_slot;
   assign pop.read_run = read_run;
   assign pop.read_desc = read_desc;
@@ -224,9 +226,11 @@ module cbtm_desc_store_formal
   );
 
   // The pop client only asks for a queue that holds a descriptor, gives the
-  // head's link with a release, and reads a descriptor of a queue.
+  // head's link with a release, reads a descriptor of a queue, and offers no
+  // head pop in a cycle the store flags for a waiting urgent read.
   always_comb begin
     assume (!pop_valid || (pop_depth != '0));
+    assume (!(pop_valid && !pop_release && pop.head_stall));
     assume (!(pop_valid && pop_release && (pop_depth > count_t'(1))) || (pop_link == pop_next));
     assume (!read1_valid || read_linked);
   end
