@@ -737,6 +737,25 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        ``group`` (``+phase=heads_waiting``, 7 heads in the return FIFO,
        longest wait 5 counted cycles). The case has not been run on the
        earlier RTL.
+   * - L28
+     - After a disabling commit a new entry of the group leaves the merge
+       register straight for its heap while older entries of its list are
+       still parked or on their way from the return side, so it can be
+       presented ahead of them. ``top_group_commit_traffic`` showed it
+       while the drain was slow and passes since the return take stopped
+       waiting for the return FIFO, which only hides it.
+     - high
+     - Not built. A new entry of a disabled group must park behind its list
+       while the list holds entries, has heads in the return FIFO, or has an
+       op in the merge register or the admission pipeline. Built that way,
+       the order held, but under a backlog the drain cannot keep up with the
+       appended entries, and ``top_group_commit_traffic`` showed class 1
+       entries parked for about 430 cycles after the switch while classes 2
+       and 3 were presented (model priority errors). Parking on flags of
+       the whole group also held the group to 78.27 % of its rate there.
+       The return drain must get faster before the rule can be built.
+     - ``group_disable_drain`` (286 order errors, in
+       ``doc/known_issues.rst``)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

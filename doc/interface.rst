@@ -552,7 +552,8 @@ nonconforming.
   after the record, up to and including the cycle of the switch, goes back
   at its load (to its parked list, or to its heap when its class is paused)
   and is never presented. A commit that disables a group sends its parked
-  entries to their heaps in list order.
+  entries to their heaps in list order, and a later entry of the same list
+  never reaches its heap ahead of them.
 - A pending group commit is applied within 32 cycles from the later of its
   record and the departure update or return of the last command of its
   group picked up to the record cycle. These are at most the eight commands

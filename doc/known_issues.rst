@@ -81,6 +81,11 @@ Failing tests
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
        burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
        checks pass.
+   * - ``group_disable_drain``
+     - New entries of a disabled group pass entries parked in their lists
+       before the disabling commit (286 order errors, seed 1). The bench
+       checks this rule in this case alone. The fix is not built (row L28 of
+       ``doc/design_review.rst``).
 
 Missed targets
 --------------

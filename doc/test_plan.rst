@@ -384,7 +384,11 @@ Unit tests
        holds charges beyond *R*. In a 150 Gb/s group whose class 0 asks for
        96 Gb/s, and then 91.2 Gb/s, of 64-byte frames while class 1 stays
        backlogged, class 0 must get 99 % of its demand and both classes
-       together 99 % of the group's rate over 12,000 cycles. Directed cases offer an entry from eight
+       together 99 % of the group's rate over 12,000 cycles. In
+       ``group_disable_drain`` a group with entries parked in two classes is
+       disabled under traffic. No new entry may pass an entry parked before
+       the switch, and the parked entries must leave in less than a tenth of
+       the time their old contract would take. Directed cases offer an entry from eight
        cycles before to four cycles after, or resume a class with a parked
        head from eight cycles before to six cycles after, a departure update
        that raises *E_g* as it retires the departed

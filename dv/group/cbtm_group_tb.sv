@@ -171,6 +171,7 @@ module cbtm_group_tb;
   held_t held[NUM_QUEUES];
   int source_seq[2] = '{0, 0};
   int last_disabled_seq[2] = '{-1, -1};
+  bit disable_order_check = 1'b0;  // set by the disable drain case alone
 
   // scheduler and dispatch stand-ins
   sched_entry_t pool[NUM_CLASSES][$];
@@ -710,6 +711,15 @@ module cbtm_group_tb;
         if (y == q || !held[y].valid) continue;
         o = held[y];
         if (o.item.entry.group != g || o.item.entry.cls != c || o.source == SRC_PAUSED) continue;
+        // A disabled group's entries leave their list in order, so a new
+        // entry never passes one parked before the group was disabled.
+        if (disable_order_check && (x.source == SRC_DIRECT || x.source == SRC_RELEASED) &&
+            x.mode == MODE_DISABLED &&
+            mode == MODE_DISABLED && o.mode != MODE_DISABLED && o.source != SRC_BOUNCED &&
+            o.admit_edge + ORDER_SLACK < x.admit_edge) begin
+          fail($sformatf("to_sched %s of a disabled group passed queue %0d, parked in its list before the group was disabled",
+                         where_of(item), y));
+        end
         if (o.mode != x.mode || x.mode == MODE_UNSURE) continue;
         if (x.source != SRC_BOUNCED && o.source != SRC_BOUNCED) begin
           if (o.key + ORDER_SLACK < x.key || o.source == x.source && o.key < x.key) begin
@@ -2115,6 +2125,74 @@ module cbtm_group_tb;
     set_map_default();
   endtask
 
+  // A slow group holds parked entries in two classes while its queues stay
+  // backlogged, and is then disabled. No new entry of the group may pass an
+  // entry parked before the switch (checked at every leave), and the lists
+  // must drain at the rate of the return path, not of the old contract.
+  task automatic phase_disable_drain();
+    localparam int QUEUES = 48;
+    localparam int CYCLES_PER_FRAME = 40;
+    group_t g;
+    int parked;
+    int switch_edge;
+    int start;
+    g = group_t'(5 % NUM_GROUPS);
+    disable_order_check = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < QUEUES; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k % 2);
+    end
+    commit_group(g, contract(1'b1, CYCLES_PER_FRAME, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    frame_override = 84;
+    sched_ready_percent = 100;
+    depart_percent = 100;
+    pick_percent = 100;
+    for (int k = 0; k < QUEUES; k++) queue_active[k] = 1'b1;
+    offer_percent = 100;
+    repeat (800) @(posedge clk);
+
+    parked = 0;
+    for (int q = 0; q < QUEUES; q++) if (held[q].valid && cycle - held[q].admit_edge > DECIDE) parked++;
+    if (parked < QUEUES / 2)
+      fail($sformatf("disable drain: only %0d entries of group %0d parked before the switch", parked, g));
+    commit_group(g, '0);
+    wait_commits();
+    while (pending[g]) @(posedge clk);
+    switch_edge = applied_edge[g];
+
+    // every entry admitted before the switch has left
+    start = cycle;
+    while (cycle - start < 2000) begin
+      bit any;
+      any = 1'b0;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (held[q].valid && held[q].admit_edge < switch_edge) any = 1'b1;
+      end
+      if (!any) break;
+      @(posedge clk);
+    end
+    $display("disable drain: group %0d had %0d parked entries, the last entry parked before the switch left %0d cycles after it",
+             g, parked, cycle - switch_edge);
+    // The old contract would send them in parked * CYCLES_PER_FRAME cycles.
+    // The drain is not held to it, so it must take less than a tenth of that,
+    // with the pipeline and the commit switch on top.
+    if (cycle - switch_edge > parked * CYCLES_PER_FRAME / 10 + 64)
+      fail($sformatf("disable drain: %0d parked entries of group %0d took %0d cycles to leave after the switch",
+                     parked, g, cycle - switch_edge));
+    repeat (400) @(posedge clk);
+
+    offer_percent = 0;
+    frame_override = 0;
+    sched_ready_percent = 75;
+    depart_percent = 80;
+    pick_percent = 90;
+    drain("disable drain", 20_000);
+    set_map_default();
+  endtask
+
   // Offer the entry of queue q in the given cycle, or as soon after as the
   // input is free
   task automatic inject(int q, int at);
@@ -2825,7 +2903,8 @@ module cbtm_group_tb;
              NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
     repeat (4) @(posedge clk);
     do_reset(4);
-    // +phase=class_share, charge_timer or heads_waiting runs that phase alone
+    // +phase=class_share, charge_timer, heads_waiting or disable_drain runs
+    // that phase alone
     if ($value$plusargs("phase=%s", only_phase)) begin
       if (only_phase == "class_share") begin
         phase_class_share(96.0);
@@ -2834,6 +2913,8 @@ module cbtm_group_tb;
         phase_charge_timer();
       end else if (only_phase == "heads_waiting") begin
         phase_heads_waiting();
+      end else if (only_phase == "disable_drain") begin
+        phase_disable_drain();
       end else begin
         fail($sformatf("unknown phase %s", only_phase));
       end

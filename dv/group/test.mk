@@ -2,7 +2,7 @@
 # dispatch, the register block and the time base
 
 TESTS += group group_seeds group_model group_model_faults group_short_resets group_short_resets_seeds \
-	group_charge_timer
+	group_charge_timer group_disable_drain
 
 GROUP_BUILD := $(BUILD)/group
 GROUP_SEED ?= 1
@@ -28,7 +28,8 @@ group_run = $(1) $(GROUP_RUN_ARGS) $(3) > $(GROUP_BUILD)/$(2).log 2>&1; \
 	[[ $$status -eq 0 ]] && grep -q '^PASS group:' $(GROUP_BUILD)/$(2).log
 
 .PHONY: test-group test-group_seeds test-group_model test-group_model_faults \
-	test-group_short_resets test-group_short_resets_seeds test-group_charge_timer
+	test-group_short_resets test-group_short_resets_seeds test-group_charge_timer \
+	test-group_disable_drain
 
 test-group: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group)
@@ -51,6 +52,11 @@ test-group_seeds: $(GROUP_BUILD)/Vcbtm_group_tb
 # A group timer set from the charges, alone
 test-group_charge_timer: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group_charge_timer,+phase=charge_timer)
+
+# A disabling commit with entries parked in two classes under traffic, with
+# the list order of new entries checked
+test-group_disable_drain: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group_disable_drain,+phase=disable_drain)
 
 test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	$(call group_run,$<,group_model)
