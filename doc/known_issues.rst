@@ -36,12 +36,12 @@ Failing tests
        The model reports no error.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
-       keep the link 37.32 % (four 50 Gb/s groups, peak 50 Gb/s) and 86.02 %
+       keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
        (peak 200 Gb/s) busy, against 99.5 %. The causes are traced in
        ``doc/architecture.rst`` ("Groups at the link rate (planned)"), and
-       no fix is built.
+       no fix is kept.
    * - ``top_group_util_1x200g``
-     - One 200 Gb/s group of 64-byte frames keeps the link 80.63 % busy,
+     - One 200 Gb/s group of 64-byte frames keeps the link 82.71 % busy,
        against 99.5 %, because its return walks send 21 heads in every 28
        cycles (weaknesses below).
    * - ``top_group_util_1x150g_classes``
@@ -115,10 +115,11 @@ Missed targets
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 37.32 % and 86.02 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
-       80.63 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
-       94.15 % and 100 %, the last with the group checker's send check
-       changed and ``top_park_classes`` failing
+     - 39.40 % and 89.99 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
+       82.71 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
+       99.98 % (admission class rule, three other tests failing) and 100 %,
+       the last with the group checker's send check changed and
+       ``top_park_classes`` failing
      - ``make test-top_group_util_4x50g_peak50``,
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
    * - Delivered rate of an over-rate group of 64-byte frames whose classes
@@ -128,8 +129,8 @@ Missed targets
      - ``make test-top_group_util_1x150g_classes``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
-     - -985.6 ps at 2,157 endpoints, all in the group limiter, worst in
-       the return walk's request scan (commit ``baba07a``,
+     - -915.9 ps at 1,637 endpoints, all in the group limiter, worst in
+       the return walk's first stage (commit ``38b7320``,
        ``doc/synthesis.rst``)
      - ``make synth``
    * - Line and branch coverage
@@ -298,7 +299,7 @@ Design
   (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
   admission's claim check and then the parked-list checks. Not traced.
 - One group at the link rate with 64 queues of 64-byte frames delivers
-  80.63 % (``top_group_util_1x200g``). Each return walk is decided on the
+  82.71 % (``top_group_util_1x200g``). Each return walk is decided on the
   room of its pass read (21 heads of 5,376 ticks), and the group's next pass
   sends 8 cycles after the walk's last head. A walk that re-reads its group
   state after every step reached 100 % in a trial build, but it lowered
@@ -446,6 +447,21 @@ Design
 
 Verification
 ~~~~~~~~~~~~
+
+- In the dispatch bench, placing the flagged-pop phase ahead of "Commit
+  while traffic runs" shifts the random stream, and that phase then reports
+  two write mismatches of group 4. The flagged-pop phase runs last, and the
+  mismatches are not traced.
+- A copy of the return side whose class row is cut to the start class
+  before the take (not kept) fired the group checker's send check ("return
+  sent a head of group 22 class 3 with E_p − now beyond R") about seven
+  cycles after class 2 was resumed in a group bench phase. Not run on the
+  present RTL, not traced.
+- With the admission class rule of the trial copy, an entry bounced into a
+  list of a just-disabled group waited 143 cycles (``group_seeds``, seed 7)
+  and a class 1 entry waited far past its due date in an enabled group.
+  Only the bench's 64-cycle check and the model's EDD check saw them, and
+  no checker did.
 
 - ``top_group_class_share`` opens its window at once, so the departures of
   its first cycles that were handshaken before it opened, up to Λ ahead,
@@ -698,9 +714,10 @@ Timing
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
 - The group limiter fails timing at full size: ``make synth`` on commit
-  ``baba07a`` measured -985.6 ps at 2,157 endpoints (return block 1,559,
-  remainder 553, admission 45). Admission's send of the same cycle masks the
-  return walk's 512-wide request scan, and the group found is decoded again.
+  ``38b7320`` measured -915.9 ps at 1,637 endpoints (return block 1,559,
+  remainder 78). The worst path runs from the groups of the heads in flight
+  through the return walk's request scan into the class row of its first
+  stage.
 - The run slot unit of the reduced build (``make synth-unit
   UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``) fails by 454.0 ps in
   the start test of ``cbtm_run_start``, and ``best_due`` misses the output

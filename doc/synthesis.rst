@@ -238,10 +238,15 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth SYNTH_JOBS=3`` on commit ``baba07a`` of the main line took
-about 50 minutes on a loaded shared machine. It measured a worst slack of
--985.6 ps and a total of -1,084,233.9 ps, at 2,157 endpoints, all in the
-group limiter. Every other unit meets timing.
+``make synth SYNTH_JOBS=3`` on commit ``38b7320`` of the main line took
+about 150 minutes on a loaded shared machine. It measured a worst slack of
+-915.9 ps and a total of -939,552.3 ps, at 1,637 endpoints, all in the
+group limiter: 1,559 in the return block (down to -915.9 ps) and 78 in the
+group remainder (down to -418.7 ps). Admission meets timing (+87.0 ps).
+The worst path starts at ``flight_group`` of the return walk's heads in
+flight and ends at ``row_1`` of its first stage. Every other unit meets
+timing. The table and the notes below it are those of the earlier run on
+``baba07a``.
 
 =============  =========  =======  ============  ==========  =======
 Unit           Cells      Flops    RAM bits      Slack (ps)  Failing

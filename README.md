@@ -164,8 +164,8 @@ are the requirements' figures.
 | 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.57 %, 293.87 Mpps (missed) | `make test-top_park_s3` |
 | Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.79 % and 297.00 Mpps, mixed 100 % | `make test-top_park_r2` |
 | Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 99.82 % of the group rate, class 1 at 50.68 Gb/s | `make test-top_park_classes` |
-| Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 37.32 % and 86.02 % (missed) | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
-| One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 80.63 % (missed) | `make test-top_group_util_1x200g` |
+| Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.40 % and 89.99 % (missed) | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
+| One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 82.71 % (missed) | `make test-top_group_util_1x200g` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles, every sample of a lone queue and the median of eight sharing a class | `make test-top_turnaround` |
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
 | 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
@@ -173,7 +173,7 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -985.6 ps at 2,157 endpoints, all in the group limiter, worst from the return walk's heads in flight through admission's send into the return walk's first stage, on commit baba07a (missed) | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -915.9 ps at 1,637 endpoints, all in the group limiter, worst from the return walk's heads in flight into the class row of its first stage, on commit 38b7320 (missed) | `make synth` |
 | Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | +298.8 ps on commit f94c490, from `rst_n` to `s_axil_arready`; worst register endpoint +325.4 ps in group admission, wire unit +360.3 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,558, group timer wheel 52,384, queue state table 42,688, dispatch 39,941, group admission 27,964, group return 27,808, group remainder 20,879, group commit 6,937, group park 5,113, the rest below 30,000, on commit f94c490 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
