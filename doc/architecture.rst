@@ -1924,10 +1924,11 @@ way, so it can give a head in every cycle. Rewind refills of other slots
 wait for a cycle in which the read port is free. The arbiter takes requests
 in a rotating order, and the slot that was picked in the last cycle first.
 
-The plan's restart files and the per-block RAMs are not built. The chain
-takes the products of the entry behind the last one keyed from the window
-(the slot's look-up), which covers the picked entry and five behind it, and
-a rewound slot gets its operands again as its window refills.
+The per-block RAMs are not built. The chain takes the products of the
+entry behind the last one keyed from the window (the slot's look-up), which
+covers the last picked entry and five behind it, or from the slot's restart
+file for an older picked entry, and a rewound slot gets its operands again
+as its window refills.
 
 Reading ahead
 ~~~~~~~~~~~~~
@@ -1947,7 +1948,10 @@ read         data, link and second link      the record, the link and the second
 descriptor store has it in pop stage 1 (enqueue count less the new pop count)
 and registers it. The pick's pop or release goes first. In a cycle whose pick
 needs no data or link read, one slot's read takes those RAMs, and the slots
-take turns.
+take turns. A read marked urgent (``read_urgent``) that waited for a head pop
+goes first in the next cycle. The store flags that cycle from a flop
+(``head_stall``), and the client offers no head pop in it, so a request on
+the pop port is never refused after the sweep (see "Slot control as built").
 
 In the descriptor store a release frees the head in pop stage 1 as a pop
 does, and stage 2 writes the given link as the new head. Its response carries
@@ -1993,7 +1997,9 @@ Read request and response, with the handshake in cycle *t*:
 ================================  ========================  =======  =================================================================================
 Field                             Type                      Cycle    Content
 ================================  ========================  =======  =================================================================================
-``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request
+``read_valid``, ``read_ready``    logic                     *t*      handshake, ``read_ready`` is low in a cycle with a ``POP_HEAD`` request, and high with ``head_stall``
+``head_stall``                    logic                     *t*      an urgent read waited in *t* − 1, and no ``POP_HEAD`` request may be offered
+``read_urgent``                   logic                     *t*      the slot holds fewer than eight unpicked entries
 ``read_slot``                     run_slot_t                *t*      slot, returned in the response
 ``read_run``                      run_number_t              *t*      the slot's run number, returned in the response
 ``read_desc``                     desc_t                    *t*      the descriptor to read, still in its queue
@@ -2561,8 +2567,10 @@ one cycle. The slots differ from the plan above in these places:
   take the unit from 4,784 to 15,283 cells, and it closes with +252.5 ps
   from its inputs and +568.0 ps between registers (``make synth-unit
   UNIT=cbtm_run_rank``).
-- The ring bodies of the 16 slots sit in one RAM, and the restart files
-  are not built (see "Ring as built").
+- The ring bodies of the 16 slots sit in one RAM (see "Ring as built").
+  Each slot keeps its own restart file of eight products, in place of one
+  file of nine per block of two slots (16 × 8 × 108 flops against
+  8 × 9 × 108).
 - The exact lane (``cbtm_dispatch_lane``) works on the presented run
   packet, from the stamp unit's departure time, with the calculator's rules
   and window compares. A run packet that waits behind the presented packet
@@ -2579,16 +2587,20 @@ one cycle. The slots differ from the plan above in these places:
   departure one cycle back, or from the slot's exact registers.
 - The chain restarts only when a departure shows that its bounds were low.
   A departure of the slot's queue at a time other than its exact *E* marks
-  a restart. The restart waits until no picked packet of the slot is left
-  undeparted and the head has its key. It then loads the chain with the
-  exact state of the head, from the lane in the cycle of an exact write or
-  from the exact registers otherwise, and steps again from there at one
-  entry per cycle, replacing the keys behind the head in place and
-  appending new ones as before. We do not step picked packets again, as
-  the plan does, because a presented packet can depart before ``now`` and
-  the chain's floor at ``now`` would then raise the packets behind it above
-  the recurrence. While every packet departs at its own *E*, the chain
-  equals the exact state and never restarts.
+  a restart. The restart loads the chain with the exact state of the next
+  packet to depart, from the lane in the cycle of an exact write or from the
+  exact registers otherwise, and steps again from there at one entry per
+  cycle. Picked packets that have not departed are stepped from a file of
+  the products of the last eight picks in each slot, and their keys are
+  dropped. The keys behind the head are replaced in place and new ones are
+  appended as before. A restart waits while more than eight picked packets
+  of the slot are undeparted, and while the head has no key when none is.
+  The step of a packet that was picked before it is not floored at
+  ``now``, because a presented packet can depart before the ``now`` of the
+  step. Without the floor the step follows the recurrence with departures
+  at their own *E*, which keeps every value a lower bound. While every
+  packet departs at its own *E*, the chain equals the exact state and never
+  restarts.
 - A slot stops after 16 picks with a restart marked. A key is formed at
   most three entries past the head, with at most nine picked packets
   undeparted and at most two picks between the departure and the mark, so
@@ -2605,14 +2617,27 @@ one cycle. The slots differ from the plan above in these places:
   without the run charges, and the group limiter does not add run charges
   to *E_p*.
 - One feedback credit is kept back from picks while any slot is in use, so
-  a run-end op always finds one. A run-end op takes a cycle without a
-  handshake, which at the line rate of 64-byte frames is about one cycle in
-  14. No run starts while a run-end op waits. In an oversubscribed class
-  the waiting heap entries have the earlier due dates, so a run started
-  there loses every pick and ends with a run-end op, and its packet costs
-  the write path of the queue state table two ops. With a run started at
-  every pick, these ops would take the write path from the departures and
-  wait many cycles for a cycle without a handshake.
+  a run-end op always finds one. The feedback port carries one op per
+  cycle, and a run-end op no longer waits for a cycle without a handshake.
+  When a departure and a run-end op meet, the later one waits in a hold of
+  four feedbacks in dispatch, in arrival order, and the hold drains in
+  cycles without a departure. Departure feedbacks behind it leave one cycle
+  later for each op held. A run-end op waits only while the hold is full.
+  No run starts while a run-end op waits. In an oversubscribed class the
+  waiting heap entries have the earlier due dates, so a run started there
+  loses every pick and ends with a run-end op, and its packet costs the
+  write path of the queue state table two ops.
+- A ring with fewer than eight unpicked entries (read or in flight) marks
+  its read urgent, and the read arbiter serves urgent rings first. An
+  urgent read that waited for a head pop is taken in the next cycle, which
+  the store flags on ``head_stall``, and dispatch holds back a pick that
+  needs a head pop in that cycle. A carried pick and a run pick that
+  releases still go. A slot beside heap roots that take
+  every pick therefore reads in every second cycle until it holds eight
+  entries, and from then on in cycles without a head pop, which include its
+  own picks, because a release reads neither RAM. A read without the mark
+  still yields to every head pop, so the read-ahead of a slot that loses
+  its picks takes few heap cycles.
 - The start test also reads the queue's pending commit flag from the queue
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.

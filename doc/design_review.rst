@@ -738,6 +738,25 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        longest wait 5 counted cycles). On the RTL before the fix it fails,
        group 13 waiting 45 cycles as counted by that RTL's group checker,
        against 9.
+   * - L28
+     - After a disabling commit a new entry of the group leaves the merge
+       register straight for its heap while older entries of its list are
+       still parked or on their way from the return side, so it can be
+       presented ahead of them. ``top_group_commit_traffic`` showed it
+       while the drain was slow and passes since the return take stopped
+       waiting for the return FIFO, which only hides it.
+     - high
+     - Not built. A new entry of a disabled group must park behind its list
+       while the list holds entries, has heads in the return FIFO, or has an
+       op in the merge register or the admission pipeline. Built that way,
+       the order held, but under a backlog the drain cannot keep up with the
+       appended entries, and ``top_group_commit_traffic`` showed class 1
+       entries parked for about 430 cycles after the switch while classes 2
+       and 3 were presented (model priority errors). Parking on flags of
+       the whole group also held the group to 78.27 % of its rate there.
+       The return drain must get faster before the rule can be built.
+     - ``group_disable_drain`` (286 order errors, in
+       ``doc/known_issues.rst``)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------
@@ -853,7 +872,8 @@ The plan change for R11 and R12 was reviewed by reading, with the
 requirements, the specification and the plan as input. Each case was worked
 by hand from the cycle numbers of the plan, and nothing was simulated. The
 plan includes the fixes. W1 to W3 are built with the ring RAM of row W5,
-W3 in another form, and W4 is not.
+W3 in another form, and W4 is not. W6 and W7 were found with the slots in
+use in the top-level tests, and their fixes are built.
 
 .. list-table::
    :header-rows: 1
@@ -949,12 +969,83 @@ W3 in another form, and W4 is not.
        cycles, and the queue has no entry meanwhile, so heap roots with later
        due dates are presented (four EDD errors of the model).
      - high
-     - None yet. Holding presentation while a run-end op waits removed the
-       four errors (``top_rate_s2`` −54.04 %, no model error) but took
-       ``top_r8_one_class`` with the slots in use from 297.63 to
-       190.24 Mpps, so it was taken out. The read starvation is not fixed
-       either (``doc/known_issues.rst``).
-     - not yet covered (``top_rate_s2`` with ``CBTM_RUNS_ON`` shows it)
+     - A ring with fewer than eight unpicked entries marks its read urgent
+       (``read_urgent``), and the read arbiter serves urgent rings first. An
+       urgent read that waited for a head pop is taken by the descriptor
+       store in the next cycle, and the head pop waits for that cycle. A
+       starved slot therefore reads in every second cycle until it holds
+       eight entries. Holding presentation while a run-end op waits, tried
+       first, took ``top_r8_one_class`` with the slots in use from 297.63 to
+       190.24 Mpps and was taken out. The wait of the run-end op is row W7.
+     - ``desc_store`` (head pops in every cycle beside urgent reads of
+       another queue: every urgent read taken in the cycle after it
+       waited, and a read without the mark held until the pops stop), which
+       fails on the RTL before the fix at the checker's bound of one cycle
+       of wait. Runs-on figures of ``top_rate_s2`` in
+       ``doc/known_issues.rst``
+   * - W7
+     - The case of W6 with the read fixed. A slot that stops with nothing
+       picked sends a run-end op, which took only a cycle without a
+       handshake. A full wire gave none for up to 75 cycles, the queue had
+       no entry meanwhile, and no run could start while the op waited.
+     - high
+     - A hold of four feedbacks in dispatch between the handshake and the
+       feedback port. The run-end op goes out in the cycle after it is
+       offered, and a departure or op that finds the port taken waits in
+       the hold in arrival order. The hold drains in cycles without a
+       departure and grows only when a run-end op meets a departure, so a
+       run-end op waits only while four are held. Each held op delays the
+       departure feedbacks behind it by one cycle.
+     - runs-on figures of ``top_rate_s2`` and ``top_r8_one_class`` in
+       ``doc/known_issues.rst``. No unit bench drives the run slots together
+       with dispatch, so no unit case covers the hold
+   * - W8
+     - The fix of W6 with the slots in use (``top_park_classes``,
+       ``top_rate_s2``). The store refused a head pop in the cycle after an
+       urgent read waited, but dispatch forms its pop request afresh in
+       every cycle from the heap root, the best slot and its pick gates, so
+       the refused request changed or dropped and the pop checker stopped
+       the test. By the valid and ready rule of the port the client was at
+       fault.
+     - high
+     - The store flags the cycle that it gives to the urgent read one cycle
+       ahead from a flop (``head_stall``), and dispatch offers no head pop
+       in it. ``req_ready`` is ``sys_ready`` again, so an offered request is
+       always taken, and the store's checker asserts both rules.
+     - ``dispatch`` (a stand-in store that flags about one cycle in four and
+       refuses a head pop offered in it, with gaps in the picks and
+       backpressure), which stops on the pop checker ("valid dropped before
+       ready") with dispatch before the fix. ``desc_store`` (urgent reads
+       beside head pops) and the runs-on ``top_park_classes`` and
+       ``top_rate_s2`` of ``doc/known_issues.rst``
+   * - W9
+     - A lone run of 64-byte frames with the slots in use
+       (``top_run_line_rate``, 101.36 Mpps). Its packets depart after their
+       exact *E*, which marks a chain restart at nearly every departure. The
+       restart waited until no picked packet of the slot was undeparted,
+       which never happens while the slot is picked in most cycles, so the
+       slot stopped after 16 picks with the mark, and the queue took the
+       normal-path turnaround before its next run.
+     - high
+     - A restart steps the undeparted picks again from a restart file of
+       the products of the slot's last eight picks, and waits only while
+       more than eight are undeparted. The step of a packet picked before it
+       is not floored at ``now``, because the packet can depart before that
+       ``now``. The rate target is still missed, because restarts that
+       follow each other leave the head without a key
+       (``doc/known_issues.rst``).
+     - runs-on ``top_run_line_rate`` (111.99 Mpps, no model error) and the
+       other runs-on figures of ``doc/known_issues.rst``. No unit bench
+       drives the slot, and the ``run_chain`` bench steps with the floor only
+   * - W10
+     - A slot whose issue pointer has moved more than half the ring pointer
+       range past its last restart edge, which happens after 16 entries
+       keyed without a restart. The signed compare then reads a restart in
+       progress, so the slot can never restart again in that run.
+     - medium
+     - The edge follows the issue pointer outside a restart.
+     - runs-on ``top_run_line_rate``, where the flag was seen stuck in a
+       trace of a copy with debug prints. No test isolates it
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -36,12 +36,12 @@ Failing tests
        The model reports no error.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
-       keep the link 37.32 % (four 50 Gb/s groups, peak 50 Gb/s) and 86.02 %
+       keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
        (peak 200 Gb/s) busy, against 99.5 %. The causes are traced in
        ``doc/architecture.rst`` ("Groups at the link rate (planned)"), and
-       no fix is built.
+       no fix is kept.
    * - ``top_group_util_1x200g``
-     - One 200 Gb/s group of 64-byte frames keeps the link 80.63 % busy,
+     - One 200 Gb/s group of 64-byte frames keeps the link 82.71 % busy,
        against 99.5 %, because its return walks send 21 heads in every 28
        cycles (weaknesses below).
    * - ``top_group_util_1x150g_classes``
@@ -85,6 +85,11 @@ Failing tests
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
        burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
        checks pass.
+   * - ``group_disable_drain``
+     - New entries of a disabled group pass entries parked in their lists
+       before the disabling commit (286 order errors, seed 1). The bench
+       checks this rule in this case alone. The fix is not built (row L28 of
+       ``doc/design_review.rst``).
 
 Missed targets
 --------------
@@ -110,10 +115,11 @@ Missed targets
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 37.32 % and 86.02 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
-       80.63 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
-       94.15 % and 100 %, the last with the group checker's send check
-       changed and ``top_park_classes`` failing
+     - 39.40 % and 89.99 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
+       82.71 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
+       99.98 % (admission class rule, three other tests failing) and 100 %,
+       the last with the group checker's send check changed and
+       ``top_park_classes`` failing
      - ``make test-top_group_util_4x50g_peak50``,
        ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
    * - Delivered rate of an over-rate group of 64-byte frames whose classes
@@ -123,8 +129,8 @@ Missed targets
      - ``make test-top_group_util_1x150g_classes``
    * - Worst slack at 320 MHz, slow corner, full size with group parking
      - 0 ps or more
-     - -985.6 ps at 2,157 endpoints, all in the group limiter, worst in
-       the return walk's request scan (commit ``baba07a``,
+     - -915.9 ps at 1,637 endpoints, all in the group limiter, worst in
+       the return walk's first stage (commit ``38b7320``,
        ``doc/synthesis.rst``)
      - ``make synth``
    * - Line and branch coverage
@@ -149,21 +155,67 @@ Not built yet
   dispatch to the top level, but the shipped builds keep the slot count at
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
-- With the slots in use (``make test-runs-NAME``) on commit ``9ab2cfd``,
-  ``top_smoke`` passes and ``top_run_line_rate`` reaches 101.36 Mpps
-  (−65.94 %) with no model error, presenting 4,212 of its 10,001 frames in
-  the cycle after the handshake before. ``top_park_classes`` fails on model
-  priority and EDD errors (39 on ``deb6084``: 11 priority, 3 EDD and 25
-  group list), and ``top_rate_s2`` draws two model errors beside its rate. On the run branch before the merge, the 100 Gb/s
-  queues of the run tests reached about −31.85 % and ``top_r1_rate``
-  −47.40 %, measured with presentation held while a run-end op waits, which
-  was then taken out (row W6). On ``baba07a``, before the restart and the
-  consecutive picks, ``top_reset_near_pick`` and ``top_park_r2`` also drew
-  model errors, and the fourteen 14 Gb/s queues of ``top_run_slots`` fell
-  to −47.49 % (−4.00 % without slots). The other passing tests were not
-  rerun with the slots in use on the merged tree.
-- The run slots lack the restart files, rewinds at a pause and the run
-  charges in the group limiter's *E_p* of the plan, and no synthesis run has
+- With the slots in use (``make test-runs-NAME``), the tests below were run
+  on the descriptor store's read priority (``b97e951``), on the pop
+  handshake fix (``c9a7f28``) and on the chain restart with picked packets
+  in flight (the present tree). None of them shows a checker stop on the
+  last two. The other tests of the verifier's runs-on table were not rerun.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 26 18 18 18
+
+     * - Test
+       - Figure (target)
+       - ``b97e951``
+       - ``c9a7f28``
+       - present
+     * - ``top_run_line_rate``
+       - rate error (0.01 %)
+       - −65.94 %
+       - −65.94 %
+       - −62.37 % (111.99 Mpps)
+     * - ``top_r1_rate``
+       - 100 Gb/s, 64 bytes (0.01 %)
+       - −46.58 %
+       - −46.58 %
+       - −52.96 %
+     * - ``top_rate_fast_short``
+       - 200 and 100 Gb/s, 64 bytes (0.01 %)
+       - −70.48 %, −40.96 %
+       - −70.48 %, −40.96 %
+       - −71.15 %, −39.91 %
+     * - ``top_rate_s2``
+       - 100 Gb/s, 64 bytes (0.01 %)
+       - pop checker stop
+       - −57.02 %, no model error
+       - not run
+     * - ``top_park_classes``
+       - group rate share (0.99)
+       - pop checker stop
+       - 0.7168, no model error
+       - 0.7168, no model error
+     * - ``top_park_r2``
+       - 64-byte link utilization (99.5 %)
+       - not run
+       - 53.76 %, one priority error
+       - not run
+     * - ``top_reset_near_pick``
+       - model errors
+       - not run
+       - not run
+       - pass
+     * - ``top_s4_group_rate``
+       - model errors
+       - not run
+       - not run
+       - pass
+
+  On ``deb6084`` ``top_park_r2`` reached 98.88 % with 204 model errors. Its
+  utilization fell between that commit and ``c9a7f28``, and the cause is not
+  traced.
+- The run slots lack the shared restart file per block, rewinds at a pause
+  and the run charges in the group limiter's *E_p* of the plan, and no synthesis run has
   timed the same-cycle load of a run packet. ``rtl/cbtm_dispatch.sv``
   (962 lines) is over the 600-line split. The list is under "Slot control as
   built" in ``doc/architecture.rst``.
@@ -247,7 +299,7 @@ Design
   (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
   admission's claim check and then the parked-list checks. Not traced.
 - One group at the link rate with 64 queues of 64-byte frames delivers
-  80.63 % (``top_group_util_1x200g``). Each return walk is decided on the
+  82.71 % (``top_group_util_1x200g``). Each return walk is decided on the
   room of its pass read (21 heads of 5,376 ticks), and the group's next pass
   sends 8 cycles after the walk's last head. A walk that re-reads its group
   state after every step reached 100 % in a trial build, but it lowered
@@ -349,32 +401,37 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A lone run of 64-byte frames stays near 0.28 to 0.32 packets per cycle
-  with the slots in use, against the 0.93 of the line rate, although a slot
-  now reads through the second link. On ``deb6084`` (``make
-  test-runs-NAME``) the 200 and 100 Gb/s cases of ``top_rate_fast_short``
-  miss by −70.48 % and −40.96 %, the 100 Gb/s case of ``top_r1_rate`` by
-  −46.58 %, and ``top_run_line_rate`` reaches 101.36 Mpps, while 256-byte
-  frames at 200 Gb/s and 64-byte frames at 50 Gb/s meet the target. No heap
-  root competes in these tests, so row W6 is not the cause, which is not
-  traced.
+- A lone run of 64-byte frames reaches about 0.35 packets per cycle with
+  the slots in use, against the 0.93 of the line rate (row W9). A trace of
+  ``top_run_line_rate`` (debug prints in a copy) shows picks in bursts of
+  four, the most that the four keys allow, and then up to ten cycles
+  without a head key. A restart drops the steps in flight and steps the
+  undeparted picks again before it forms new keys, and the packets of a
+  burst depart after their *E*, so a new restart is marked before the keys
+  come back. The run keeps its slot, but in 300 traced cycles the slot
+  offered in 135 and was picked in 105.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
   loads such packets, but neither path has been synthesized, because the
   shipped builds keep the run slots at zero.
-- A chain restart waits until every picked packet of its slot has
-  departed, and a slot stops after 16 picks with a restart marked
-  (``doc/architecture.rst``, "Slot control as built"). A queue whose
-  packets keep departing after their *E* therefore ends runs that the
-  plan's restart would keep. The count against the specification's lower
-  bound of the run due date is by reasoning, and the model checks the bound.
-- A run slot's descriptor read waits in every cycle with a heap pop, so a
-  slot beside heap roots that take most picks runs out of read entries,
-  idles for 16 cycles and ends its run. Its run-end op then waits for a
-  cycle without a handshake (up to 75 cycles in ``top_rate_s2`` with the
-  slots in use), and meanwhile heap roots with later due dates are
-  presented (row W6).
+- A chain restart waits while more than eight picked packets of its slot
+  are undeparted, and a slot stops after 16 picks with a restart marked
+  (``doc/architecture.rst``, "Slot control as built"). The step of a picked
+  packet without the floor at ``now`` is not covered by the ``run_chain``
+  bench, which steps with the floor only. The count against the
+  specification's lower bound of the run due date is by reasoning, and the
+  model checks the bound.
+- A slot short of entries takes every second cycle from head pops until it
+  holds eight (row W6), so heap picks can lose up to eight cycles to each
+  run that starts and then loses its picks. A run-end op that meets a
+  departure delays the departure feedbacks behind it by one cycle each,
+  up to four, until a cycle without a departure (row W7). Neither cost has
+  been measured, and the ``top_rate_s2`` case of W6 has not been run on the
+  fix, because its default build with the slots in use did not complete on
+  the shared machine.
+- The descriptor store's ``head_stall`` flop gates dispatch's pop request
+  and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
   rings in RAM the run slot unit still holds 63,742 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
@@ -390,6 +447,21 @@ Design
 
 Verification
 ~~~~~~~~~~~~
+
+- In the dispatch bench, placing the flagged-pop phase ahead of "Commit
+  while traffic runs" shifts the random stream, and that phase then reports
+  two write mismatches of group 4. The flagged-pop phase runs last, and the
+  mismatches are not traced.
+- A copy of the return side whose class row is cut to the start class
+  before the take (not kept) fired the group checker's send check ("return
+  sent a head of group 22 class 3 with E_p − now beyond R") about seven
+  cycles after class 2 was resumed in a group bench phase. Not run on the
+  present RTL, not traced.
+- With the admission class rule of the trial copy, an entry bounced into a
+  list of a just-disabled group waited 143 cycles (``group_seeds``, seed 7)
+  and a class 1 entry waited far past its due date in an enabled group.
+  Only the bench's 64-cycle check and the model's EDD check saw them, and
+  no checker did.
 
 - ``top_group_class_share`` opens its window at once, so the departures of
   its first cycles that were handshaken before it opened, up to Λ ahead,
@@ -642,9 +714,10 @@ Timing
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
 - The group limiter fails timing at full size: ``make synth`` on commit
-  ``baba07a`` measured -985.6 ps at 2,157 endpoints (return block 1,559,
-  remainder 553, admission 45). Admission's send of the same cycle masks the
-  return walk's 512-wide request scan, and the group found is decoded again.
+  ``38b7320`` measured -915.9 ps at 1,637 endpoints (return block 1,559,
+  remainder 78). The worst path runs from the groups of the heads in flight
+  through the return walk's request scan into the class row of its first
+  stage.
 - The run slot unit of the reduced build (``make synth-unit
   UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``) fails by 454.0 ps in
   the start test of ``cbtm_run_start``, and ``best_due`` misses the output
