@@ -1469,9 +1469,9 @@ top-level builds start at once and the unit builds fill the other cores.
 Tests whose bench is built inside their own recipe (``regs`` and the
 ``qstate`` tests) build it when they run.
 
-``top_rate_slow_jumbo`` runs for about 30 minutes of the wrap build's
-23.6 million cycles, longer than every other phase of CI together, so on
-four cores or more ``make ci`` starts it ahead of lint with ``scripts/run_tests
+``top_rate_slow_jumbo`` simulates 23.6 million cycles of the wrap build in
+about 30 minutes, longer than every other phase of CI together, so on four
+cores or more ``make ci`` starts it ahead of lint with ``scripts/run_tests
 --early-start``. That makes its build and runs the test in the background
 (``build/early``). The later builds leave that build out and wait for it,
 because the other wrap tests share it, and ``make test`` skips the test,
