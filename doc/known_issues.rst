@@ -142,8 +142,8 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 2,614 s on 8 cores on commit ``686d9a7``, over the 35 minutes (1,339 s
-       on ``a031e4c``, cause of the rise not traced), and on 2 cores inside 120 minutes
+     - 3,100 s on 8 cores on commit ``90035fe``, over the 35 minutes, set by
+       ``top_rate_slow_jumbo`` (2,807 s), and on 2 cores inside 120 minutes
        but short of the one-hour aim on an earlier tree, not measured on the
        present one (``doc/test_plan.rst``, "Measured CI runs")
      - ``.ci/run``

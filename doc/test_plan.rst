@@ -2261,6 +2261,15 @@ proofs (now with the two group limiter tasks) and the mutants (31 killed,
 2 waived) beside. That is 11 s over the 35-minute aim.
 
 The latest 8-core run on a clean clone with an empty HOME passed on commit
+``90035fe`` in 3,100 s, with ``top_rate_slow_jumbo`` started with its build
+ahead of lint: the build was done after 288 s and the test took 2,807 s,
+so it set the length of the run. The other builds took 684 s and ``make
+test`` 2,299 s with 95 passed and 23 listed failures, beside the proofs and
+the mutants (run_mutants passed). Every long test ran 40 to 60 % longer
+than in the run on ``686d9a7`` (``top_r6_empty`` 1,058 s against 719 s),
+with nothing else running, and the cause is not traced.
+
+The 8-core run before it passed on commit
 ``686d9a7`` in 2,614 s, over the 35-minute aim: simulator builds 508 s with
 43.6 % ccache hits, ``make test`` 2,026 s with 94 passed and 21 listed
 failures, the proofs before it and the mutants (31 killed, 2 waived) beside
