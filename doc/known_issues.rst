@@ -448,6 +448,11 @@ Design
 Verification
 ~~~~~~~~~~~~
 
+- ``group_disable_drain`` also bounds the drain after the switch by a tenth
+  of the old contract's time plus 64 cycles. The specification states no
+  drain time, so that bound is the bench's own. The case fails today on its
+  order check.
+
 - In the dispatch bench, placing the flagged-pop phase ahead of "Commit
   while traffic runs" shifts the random stream, and that phase then reports
   two write mismatches of group 4. The flagged-pop phase runs last, and the
