@@ -181,7 +181,7 @@ are the requirements' figures.
 | `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 3,100 s (51.7 minutes), passed, on commit 90035fe (missed) (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes on an earlier tree, short of the one-hour aim, not measured on the present one (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
-| One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 80.63 %, above) | `make test-dispatch` |
+| One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 82.71 %, above) | `make test-dispatch` |
 
 Every departure of every test is checked by the C policer against its queue
 and group contracts. Timing results are in `doc/synthesis.rst`.
