@@ -47,7 +47,9 @@ Failing tests
    * - ``top_group_util_1x150g_classes``
      - One 150 Gb/s group of 64 queues of 64-byte frames in classes 0 and 1
        delivers 98.03 % of its rate, all of it to class 0, against 99.5 %.
-       Every departure conforms. The cause is not traced.
+       Every departure conforms. Class 1 is owed nothing, because class 0 alone asks for more than the
+       group's rate. Its walks send 13 heads in every 19 cycles (weaknesses
+       below).
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -306,6 +308,14 @@ Design
   ``top_park_classes`` to 89.57 % of the group rate, drew model EDD errors
   in ``top_group_commit_traffic``, and the group checker judges every step
   on the read of its pass.
+- One 150 Gb/s group whose class 0 asks for more than the group's rate
+  delivers 98.03 % (``top_group_util_1x150g_classes``) for the same reason.
+  *E_g* stays behind ``now``, and the charges of the ten heads sent and not
+  yet retired by a departure update leave 88,320 ticks of room at every pass
+  read, so each walk sends 13 heads. The next pass is taken two cycles after
+  the walk's last decision, once that head has left stage 6, and sends five
+  cycles later. A trace of a copy of the RTL over 10,000 cycles of steady
+  traffic showed no class 1 pass, admission hold or timer.
 - A group timer set from the charges (*E_g* within *R* of ``now`` and
   charges of at most *R*) cannot be moved. A departure or bounce retire that
   brings the projection forward without bringing it within *R* leaves the
@@ -661,11 +671,10 @@ Verification
   ahead of the round-robin order once it is ready. Groups that keep being
   held in this way can delay the others, which the *n* term of the
   return-pass bound allows but which is not fair. Found by reasoning.
-- No directed case of the group bench shows the round-robin skip of a
-  group held by admission. Every pass of another group taken while the held
-  group waits adds 2 to its return-pass bound, so such a case needs passes
-  of other groups that each cost more than two counted cycles, and none was
-  built.
+- The round-robin skip of a group held by admission is caught only by the
+  take order check of the ``held_take`` case. On a copy with the fix taken
+  out the group checker's return-pass bound did not fire, because every
+  pass of another group adds 2 to it.
 - The group checker takes retired charges from the update port, so a
   departure that retires a charge other than its entry carried is caught
   only when a class charge goes below zero. A check against the charges of

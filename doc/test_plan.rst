@@ -404,6 +404,11 @@ Unit tests
        refuses, so the first walk fills the return FIFO, and once the port
        takes heads again the group checker's count for the next pass must
        stay within 9 (``+phase=heads_waiting`` runs this case alone).
+       A group with a class 0 send waiting in the admission FIFO behind a
+       refusing port parks a class 1 entry and is held by admission, while
+       the parked entries of fifteen other groups move the round-robin
+       pointer past it. Once its send leaves, it must be the next group the
+       return pipeline takes (``+phase=held_take``).
        An entry offered once ``GROUP_STATUS`` shows applied a commit that
        takes the burst tolerance away from a group in debt must stay parked,
        and entries parked under one contract and sent after a commit must

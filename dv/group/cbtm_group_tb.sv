@@ -2595,6 +2595,137 @@ module cbtm_group_tb;
     set_map_default();
   endtask
 
+  // A group that asks for a return pass while admission holds a charged send
+  // of it is held. While the port refuses, passes of fifteen other groups,
+  // whose entries park behind class 1 jumbos in their heaps, move the
+  // round-robin pointer past it. Once the held send leaves, the held group
+  // must be the next group the return pipeline takes, ahead of the
+  // requesting groups above the pointer.
+  task automatic phase_held_take();
+    localparam int HELD = 1;
+    localparam int OTHERS = 15;
+    localparam int OTHER_QUEUES = 8;  // class 1 entries per other group
+    group_t g;
+    group_t others[OTHERS];
+    int start;
+    int ready_cycle;
+    int take_cycle;
+    int other_takes;
+    int stream_takes;
+    bit held_seen;
+    g = group_t'(HELD % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    others[0] = group_t'(0);
+    for (int i = 1; i < OTHERS; i++) others[i] = group_t'((i + 1) % NUM_GROUPS);
+
+    // queue 0 jumbo, 1 class 0, 2 class 1 of the held group, then per other
+    // group one jumbo and its class 1 entries
+    queue_group[0] = g;
+    queue_class[0] = class_t'(1);
+    queue_group[1] = g;
+    queue_class[1] = class_t'(0);
+    queue_group[2] = g;
+    queue_class[2] = class_t'(1);
+    for (int i = 0; i < OTHERS; i++) begin
+      queue_group[16+i] = others[i];
+      queue_class[16+i] = class_t'(1);
+      for (int k = 0; k < OTHER_QUEUES; k++) begin
+        queue_group[32+i*OTHER_QUEUES+k] = others[i];
+        queue_class[32+i*OTHER_QUEUES+k] = class_t'(1);
+      end
+    end
+    commit_group(g, contract(1'b1, 2, 0, 1'b0));
+    for (int i = 0; i < OTHERS; i++) commit_group(others[i], contract(1'b1, 2, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    for (int i = 0; i < OTHERS; i++) wait_group_eligible(others[i]);
+
+    // class 1 jumbos held in the heaps
+    freeze_picks = 1'b1;
+    frame_override = 9236;
+    for (int i = 0; i <= OTHERS; i++) begin
+      int q;
+      q = i == 0 ? 0 : 16 + i - 1;
+      start = cycle;
+      inject(q, cycle);
+      while (leave_cycle[q] < start && cycle - start < 100) @(posedge clk);
+      if (leave_cycle[q] < start) fail($sformatf("held take: the jumbo of queue %0d did not reach the scheduler", q));
+    end
+    frame_override = 84;
+
+    // the port refuses, a class 0 send waits in the admission FIFO, and a
+    // class 1 entry of the same group parks and asks for a pass
+    sched_ready_percent = 0;
+    repeat (4) @(posedge clk);
+    start = cycle;
+    inject(1, cycle);
+    repeat (DECIDE + 4) @(posedge clk);
+    if (!held[1].valid || leave_cycle[1] >= start) fail("held take: the class 0 entry left although the port refuses");
+    start = cycle;
+    inject(2, cycle);
+    held_seen = 1'b0;
+    repeat (DECIDE + 4) begin
+      @(negedge clk);
+`ifndef GROUP_MODEL
+      if (u_group.u_return.admit_hold[g]) held_seen = 1'b1;
+`endif
+    end
+    if (count_class(g, 1) != 1) fail("held take: the class 1 entry of the held group did not park");
+`ifndef GROUP_MODEL
+    if (!held_seen) fail($sformatf("held take: group %0d not held by admission", g));
+`endif
+
+    // passes of the other groups move the pointer on
+    for (int q = 32; q < 32 + OTHERS * OTHER_QUEUES; q++) queue_active[q] = 1'b1;
+    offer_percent = 100;
+    stream_takes = 0;
+    repeat (30) begin
+      @(negedge clk);
+`ifndef GROUP_MODEL
+      if (u_group.u_return.take && u_group.u_return.take_group != g) stream_takes++;
+`endif
+    end
+
+    // the held send leaves, and the held group is taken next
+    sched_ready_percent = 100;
+    ready_cycle = -1;
+    take_cycle = -1;
+    other_takes = 0;
+    start = cycle;
+    while (take_cycle < 0 && cycle - start < 200) begin
+      @(negedge clk);
+`ifndef GROUP_MODEL
+      if (ready_cycle >= 0 && u_group.u_return.take) begin
+        if (u_group.u_return.take_group == g) take_cycle = cycle;
+        else other_takes++;
+      end
+      if (ready_cycle < 0 && to_sched.valid && to_sched.ready && to_sched.data.entry.queue == queue_t'(1))
+        ready_cycle = cycle;
+`else
+      take_cycle = cycle;
+`endif
+    end
+    offer_percent = 0;
+`ifndef GROUP_MODEL
+    $display("INFO held take: %0d passes of other groups before the send left, the held group taken %0d cycles after it left, behind %0d passes of other groups",
+             stream_takes, take_cycle < 0 ? -1 : take_cycle - ready_cycle, other_takes);
+    if (stream_takes < OTHERS) fail($sformatf("held take: only %0d passes of other groups while the group was held", stream_takes));
+    if (ready_cycle < 0) fail("held take: the held class 0 send did not leave");
+    else if (take_cycle < 0) fail($sformatf("held take: group %0d not taken within 200 cycles of its send leaving", g));
+    else if (other_takes != 0)
+      fail($sformatf("held take: group %0d taken behind %0d passes of other groups once ready", g, other_takes));
+`endif
+
+    sched_ready_percent = 75;
+    freeze_picks = 1'b0;
+    drain("held take", 30_000);
+    frame_override = 0;
+    commit_group(g, '0);
+    for (int i = 0; i < OTHERS; i++) commit_group(others[i], '0);
+    settle_commits();
+    set_map_default();
+  endtask
+
   // A commit that takes away the burst tolerance of a group in debt moves E_g
   // far ahead. An entry that reaches the limiter once GROUP_STATUS shows the
   // commit applied must stay parked until E_g comes within R.
@@ -2893,6 +3024,8 @@ module cbtm_group_tb;
     phase_sweep_read();
     $display("cycle %0d: return pass behind the group's own heads", cycle);
     phase_heads_waiting();
+    $display("cycle %0d: return take of a group held by admission", cycle);
+    phase_held_take();
   endtask
 
   initial begin
@@ -2903,8 +3036,8 @@ module cbtm_group_tb;
              NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
     repeat (4) @(posedge clk);
     do_reset(4);
-    // +phase=class_share, charge_timer, heads_waiting or disable_drain runs
-    // that phase alone
+    // +phase=class_share, charge_timer, heads_waiting, held_take or
+    // disable_drain runs that phase alone
     if ($value$plusargs("phase=%s", only_phase)) begin
       if (only_phase == "class_share") begin
         phase_class_share(96.0);
@@ -2913,6 +3046,8 @@ module cbtm_group_tb;
         phase_charge_timer();
       end else if (only_phase == "heads_waiting") begin
         phase_heads_waiting();
+      end else if (only_phase == "held_take") begin
+        phase_held_take();
       end else if (only_phase == "disable_drain") begin
         phase_disable_drain();
       end else begin
