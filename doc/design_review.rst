@@ -724,10 +724,10 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        a group held by admission" of ``group`` (``+phase=held_take``, seeds 1
        to 11). On the RTL the held group is taken in the cycle after its
        send leaves, behind no pass of another group. On a copy with the fix
-       taken out it is taken behind 1 to 4 passes of other groups (4 on seed
-       1 alone), and the case fails, the only error of the full ``group``
-       run there. The group checker's return-pass bound does not fire on
-       that copy.
+       taken out it is taken behind 1 to 4 passes of other groups, and the
+       case fails. In the full ``group`` run of seed 1 on that copy it is
+       the only error (behind 1 pass). The group checker's return-pass bound
+       does not fire there.
    * - L26
      - A group is taken again only once the heads of its last pass have
        left the return FIFO, so a pass that fills the FIFO while the port

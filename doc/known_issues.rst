@@ -47,9 +47,9 @@ Failing tests
    * - ``top_group_util_1x150g_classes``
      - One 150 Gb/s group of 64 queues of 64-byte frames in classes 0 and 1
        delivers 98.03 % of its rate, all of it to class 0, against 99.5 %.
-       Every departure conforms. Class 1 is owed nothing, because class 0 alone asks for more than the
-       group's rate. Its walks send 13 heads in every 19 cycles (weaknesses
-       below).
+       Every departure conforms. Class 1 is owed nothing, because class 0
+       alone asks for more than the group's rate. Its walks send 13 heads in
+       every 19 cycles (weaknesses below).
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
