@@ -438,6 +438,15 @@ module cbtm_tb #(
   logic [47:0] present_due;
   bit traced[NQ];
   trace_t trace_log[$];
+
+  // Printed trace of one queue (+TRACE_QUEUE, +TRACE_FROM and +TRACE_CYCLES)
+  int trace_queue = -1;
+  longint unsigned trace_from = 0;
+  longint unsigned trace_cycles = 0;
+
+  function automatic bit trace_on(int q);
+    return q == trace_queue && cycle >= trace_from && cycle < trace_from + trace_cycles;
+  endfunction
   longint unsigned class_departures[8];
   logic [47:0] last_dep_time[NQ];
   longint unsigned dep_count[NQ];
@@ -822,6 +831,10 @@ module cbtm_tb #(
     present_cycle = cycle;
     present_eligible = m_axis_disp_tuser[47:0];
     present_due = m_axis_disp_tuser[95:48];
+    if (trace_on(q))
+      $display("TRACE cycle %0d present queue %0d class %0d E %012x D %012x stamp %012x now %012x", cycle, q, cls,
+               m_axis_disp_tuser[47:0], m_axis_disp_tuser[95:48], m_axis_disp_tdata[127:80],
+               48'(cbtm_model_now(cycle)));
     near_stamp_now = 0;
     if (near_stamp_on) begin
       longint signed lead = time_diff(m_axis_disp_tdata[127:80], 48'(cbtm_model_now(cycle)));
@@ -899,6 +912,8 @@ module cbtm_tb #(
                          dep_time, wire_end));
     wire_end = dep_time + 48'(64 * w);
     wire_end_valid = 1;
+    if (trace_on(q))
+      $display("TRACE cycle %0d handshake queue %0d stamp %012x departs %012x", cycle, q, stamp, dep_time);
     cbtm_model_departure(q, {16'd0, dep_time}, cycle);
     park_departed(w, dep_time);
     review_departed(w, dep_time);
@@ -1456,6 +1471,9 @@ module cbtm_tb #(
     for (int p = 0; p < 8; p++) pause_rise[p] = 0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "top_smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TRACE_QUEUE=%d", trace_queue)) trace_queue = -1;
+    if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
+    if (!$value$plusargs("TRACE_CYCLES=%d", trace_cycles)) trace_cycles = 200;
     void'($urandom(seed));
     $display("TEST %s build %s seed %0d NOW_AT_RESET %012x", test_name, BUILD_NAME, seed, NOW_AT_RESET);
     begin
