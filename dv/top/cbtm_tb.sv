@@ -439,13 +439,15 @@ module cbtm_tb #(
   bit traced[NQ];
   trace_t trace_log[$];
 
-  // Printed trace of one queue (+TRACE_QUEUE, +TRACE_FROM and +TRACE_CYCLES)
+  // Printed trace of one queue (+TRACE_QUEUE, +TRACE_FROM and +TRACE_CYCLES),
+  // or of every queue with +TRACE_ALL
   int trace_queue = -1;
+  bit trace_all = 0;
   longint unsigned trace_from = 0;
   longint unsigned trace_cycles = 0;
 
   function automatic bit trace_on(int q);
-    return q == trace_queue && cycle >= trace_from && cycle < trace_from + trace_cycles;
+    return (trace_all || q == trace_queue) && cycle >= trace_from && cycle < trace_from + trace_cycles;
   endfunction
   longint unsigned class_departures[8];
   logic [47:0] last_dep_time[NQ];
@@ -1473,6 +1475,7 @@ module cbtm_tb #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TRACE_QUEUE=%d", trace_queue)) trace_queue = -1;
     if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
+    trace_all = $test$plusargs("TRACE_ALL");
     if (!$value$plusargs("TRACE_CYCLES=%d", trace_cycles)) trace_cycles = 200;
     void'($urandom(seed));
     $display("TEST %s build %s seed %0d NOW_AT_RESET %012x", test_name, BUILD_NAME, seed, NOW_AT_RESET);
