@@ -156,64 +156,88 @@ Not built yet
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
-  on the descriptor store's read priority (``b97e951``), on the pop
-  handshake fix (``c9a7f28``) and on the chain restart with picked packets
-  in flight (the present tree). None of them shows a checker stop on the
-  last two. The other tests of the verifier's runs-on table were not rerun.
+  on ``8a05bb8``. None of them shows a model error other than the one given,
+  a policer violation or a checker stop, and the only bench errors are the
+  packet counts of the 14 Gb/s queues of ``top_run_slots``. The nine reduced-build tests
+  ``top_smoke``, ``top_random_reduced``, ``top_pause``, ``top_reset``,
+  ``top_timely``, ``top_rejects``, ``top_commit_waiting``,
+  ``top_paused_pick`` and ``top_latency_group`` pass as well. The other
+  top-level tests were not run with the slots in use.
 
   .. list-table::
      :header-rows: 1
-     :widths: 22 26 18 18 18
+     :widths: 30 40 30
 
      * - Test
        - Figure (target)
-       - ``b97e951``
-       - ``c9a7f28``
-       - present
+       - ``8a05bb8``
      * - ``top_run_line_rate``
        - rate error (0.01 %)
-       - −65.94 %
-       - −65.94 %
        - −62.37 % (111.99 Mpps)
      * - ``top_r1_rate``
        - 100 Gb/s, 64 bytes (0.01 %)
-       - −46.58 %
-       - −46.58 %
        - −52.96 %
      * - ``top_rate_fast_short``
        - 200 and 100 Gb/s, 64 bytes (0.01 %)
-       - −70.48 %, −40.96 %
-       - −70.48 %, −40.96 %
        - −71.15 %, −39.91 %
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
-       - pop checker stop
-       - −57.02 %, no model error
-       - not run
+       - −58.05 %, no model error
      * - ``top_park_classes``
        - group rate share (0.99)
-       - pop checker stop
-       - 0.7168, no model error
        - 0.7168, no model error
      * - ``top_park_r2``
        - 64-byte link utilization (99.5 %)
-       - not run
-       - 53.76 %, one priority error
-       - not run
+       - 53.76 % (160.00 Mpps), one priority error
      * - ``top_reset_near_pick``
        - model errors
-       - not run
-       - not run
        - pass
      * - ``top_s4_group_rate``
        - model errors
-       - not run
-       - not run
        - pass
+     * - ``top_run_slots``
+       - fourteen 14 Gb/s queues (0.01 %)
+       - −51.52 %, 15 Gb/s of class 3 −1.06 % and −3.80 %
+     * - ``top_run_limits``
+       - 30 Gb/s, limit 4 (0.01 %)
+       - −3.52 % to −5.96 %
+     * - ``top_run_burst``
+       - peak and sustained rate (0.01 %)
+       - −62.73 %, −25.51 %
+     * - ``top_run_due_date``
+       - 40 Gb/s pair (0.01 %)
+       - −23.72 %, −23.65 %
+     * - ``top_run_park``
+       - 100 Gb/s alone, group share (0.01 %, 0.99)
+       - −24.75 %, 0.8610
+     * - ``top_run_pause``, ``top_run_stop``, ``top_run_reset``
+       - 100 Gb/s in every window (0.01 %)
+       - −24.75 % (stop −24.68 % after)
+     * - ``top_run_commit``
+       - 100 Gb/s, then three contracts (0.01 %)
+       - −24.75 %, then met
+     * - ``top_run_commit_held``
+       - seven cases (0.01 %)
+       - −24.75 % in cases 0, 2, 4 and 5, −0.04 % in case 3
+     * - ``top_run_idle``
+       - 100 Gb/s before and after starvation (0.01 %)
+       - −24.75 % before, 0.00 % after
+     * - ``top_run_group``
+       - group share, 100 Gb/s raised (0.99, 0.01 %)
+       - 1.0000, −24.75 %
 
-  On ``deb6084`` ``top_park_r2`` reached 98.88 % with 204 model errors. Its
-  utilization fell between that commit and ``c9a7f28``, and the cause is not
-  traced.
+  A lone run stalls for 11 cycles after every 7 packets at 200 Gb/s and at
+  100 Gb/s with a line-rate peak, and for 4 to 8 cycles in a period of 32
+  cycles with the peak at 100 Gb/s. A 100 Gb/s run that starts after its
+  queue has gone idle once meets its rate. Class 1 of ``top_park_classes``
+  gets one packet per queue every 1,152 cycles while its group bucket is
+  full. The fourteen 14 Gb/s queues of ``top_run_slots`` do worse than with
+  the slots at zero (−4.00 %). In ``top_park_r2`` the link carries exactly
+  one 64-byte frame every two cycles.
+- The specification may not promise the rate of ``top_run_limits`` under a
+  depth limit of 4, because a run can pick up to Λ ahead and its popped
+  descriptors count toward the limit. The test keeps its 0.01 % check until
+  this is decided.
 - The run slots lack the shared restart file per block, rewinds at a pause
   and the run charges in the group limiter's *E_p* of the plan, and no synthesis run has
   timed the same-cycle load of a run packet. ``rtl/cbtm_dispatch.sv``

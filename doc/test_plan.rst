@@ -327,6 +327,11 @@ Every top-level test also has a target ``test-runs-NAME`` that builds and
 runs it with the run slots in use (``CBTM_RUNS_ON``) under ``build/runs``.
 These targets are not part of ``make test``.
 
+The bench prints the presentations and handshakes of one queue with
+``+TRACE_QUEUE=N``, or of every queue with ``+TRACE_ALL``, from cycle
+``+TRACE_FROM`` for ``+TRACE_CYCLES`` cycles (200 unless given). The trace
+changes no check.
+
 Unit tests
 ----------
 
