@@ -56,7 +56,6 @@ all: lint elab test
 # past its 300 s limit on a shared, loaded core. A failure of the proofs
 # there is kept and reported at the end, after the tests have run.
 CI_WIDE := $(shell [ $(JOBS) -ge 4 ] && echo yes)
-CI_MUTANT_NICE := 10
 CI_FORMAL_FAILED := $(BUILD)/ci-formal-failed
 
 # On a wide machine the longest test starts first, beside lint and the
@@ -64,16 +63,33 @@ CI_FORMAL_FAILED := $(BUILD)/ci-formal-failed
 # share them with the proofs, whose engines have time limits.
 CI_EARLY_TESTS := top_rate_slow_jumbo
 
+# PRIORITIES
+# On a wide machine the early test and the proofs stay at nice 0, every
+# other step runs at nice 10 and the mutant pool at nice 19. With one nice
+# value for all, the early test shared the cores equally with the builds,
+# the tests and the proof jobs, and its wall time was more than twice its
+# CPU time. The scheduler weighs a nice-0 process about nine times a nice-10
+# one, so the early test keeps a core of its own, and the proofs, whose
+# engines have wall-clock limits, share the cores only with it. On two cores
+# nothing starts early and only the mutant pool runs below the tests.
+ifeq ($(CI_WIDE),yes)
+CI_NICE := 10
+CI_MUTANT_NICE := 19
+else
+CI_NICE := 0
+CI_MUTANT_NICE := 10
+endif
+
 ci:
 	rm -f $(CI_FORMAL_FAILED)
 ifeq ($(CI_WIDE),yes)
 	scripts/run_tests --early-start $(CI_EARLY_TESTS)
 endif
-	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
+	nice -n $(CI_NICE) $(MAKE) --no-print-directory -j $(JOBS) --output-sync=target lint elab
 ifneq ($(CI_WIDE),yes)
 	$(MAKE) --no-print-directory ci-formal || touch $(CI_FORMAL_FAILED)
 endif
-	scripts/run_tests --builds-only $(TESTS)
+	nice -n $(CI_NICE) scripts/run_tests --builds-only $(TESTS)
 ifeq ($(CI_WIDE),yes)
 	$(MAKE) --no-print-directory -j 3 ci-test ci-formal ci-mutants
 else
@@ -83,7 +99,7 @@ endif
 	@if [ -e $(CI_FORMAL_FAILED) ]; then echo "ci: the proofs failed, see above"; exit 1; fi
 
 ci-test:
-	$(MAKE) test
+	nice -n $(CI_NICE) $(MAKE) test
 
 ci-formal:
 	$(MAKE) formal

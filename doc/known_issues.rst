@@ -145,7 +145,9 @@ Missed targets
      - 3,100 s on 8 cores on commit ``90035fe``, over the 35 minutes, set by
        ``top_rate_slow_jumbo`` (2,807 s), and on 2 cores inside 120 minutes
        but short of the one-hour aim on an earlier tree, not measured on the
-       present one (``doc/test_plan.rst``, "Measured CI runs")
+       present one (``doc/test_plan.rst``, "Measured CI runs"). On 8 cores
+       that test now runs at a higher priority than the tests and builds
+       (``doc/test_plan.rst``, "Priorities"), not yet measured in CI
      - ``.ci/run``
 
 Not built yet

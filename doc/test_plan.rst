@@ -1388,8 +1388,9 @@ CI run time
 - ``make test`` and ``make mutants`` side by side, and with four cores or
   more ``make formal`` beside them. The last part of the tests is a few long
   simulations that leave cores idle, and the mutant pool fills them. It runs
-  under ``nice -n 10``, so while the tests and proofs keep every core busy its
-  jobs get about a tenth of a core each. Each mutant row runs in a process
+  below the tests (nice 10 on two cores, see "Priorities" for wider
+  machines), so while the tests keep every core busy its jobs get about a
+  tenth of a core each. Each mutant row runs in a process
   group of its own inside the session of ``make ci``. A new session would
   get a scheduler autogroup of its own at nice 0 on Linux, and the rows would
   then take an equal share of the cores from the tests. The three sby files
@@ -1402,6 +1403,19 @@ have finished. ``make test``, ``make formal`` and ``make mutants`` alone run
 as before, with every core.
 
 CI stops after 120 minutes, and machines have 2 to 8 cores.
+
+Priorities
+~~~~~~~~~~
+
+On four cores or more the early test (see "Scheduling") and the proofs run
+at nice 0. Lint, elaboration, the builds and the tests run at nice 10
+(``CI_NICE`` in the Makefile) and the mutant pool at nice 19. The Linux
+scheduler weighs a nice-0 process about nine times a nice-10 one and
+balances the cores by that weight, so the early test keeps a core of its own
+beside the builds and the tests, and the proofs, whose engines have
+wall-clock time limits, share the cores only with it and take them ahead of
+the tests. No step is left out or shortened. On two cores nothing starts
+early, the tests run at nice 0 and the mutant pool at nice 10.
 
 Compiler cache
 ~~~~~~~~~~~~~~
@@ -2268,6 +2282,24 @@ test`` 2,299 s with 95 passed and 23 listed failures, beside the proofs and
 the mutants (run_mutants passed). Every long test ran 40 to 60 % longer
 than in the run on ``686d9a7`` (``top_r6_empty`` 1,058 s against 719 s),
 with nothing else running, and the cause is not traced.
+
+``top_rate_slow_jumbo`` had about 0.37 of a core on average in that run,
+because every step beside it ran at the same nice value. One ``make
+test-top_rate_slow_jumbo`` on the tree of ``90035fe`` passed with 1,028 s
+of CPU time by the Verilator summary, on the shared machine at a load
+average of 7 to 15. The 944 s of its row in ``dv/test_times.tsv`` were
+measured on an older tree. A copy of the test whose second wait is set by a
+plusarg spent 23.7 µs of CPU time per simulated cycle on the tree of that
+row, 40.9 µs on ``686d9a7`` and 40 to 50 µs on ``90035fe``, so its cost per
+cycle grew before ``686d9a7`` and does not explain the slower run. Under
+callgrind 34 % of the instructions of that copy are copies made by the
+sampling of assertion values, about 75 KB four times a cycle, two thirds of
+it the ``last_point`` and ``last_order`` arrays of the two wheel checkers.
+Its resident set is 15 MB. Pinned to one core beside two busy processes at
+nice 0 the copy took three times its CPU time in wall time, and pinned to
+two cores beside five busy processes at nice 10 it took its CPU time. The
+priorities of "Priorities" come from this, and their effect on a CI run is
+not measured yet.
 
 The 8-core run before it passed on commit
 ``686d9a7`` in 2,614 s, over the 35-minute aim: simulator builds 508 s with
