@@ -1483,9 +1483,9 @@ top-level builds start at once and the unit builds fill the other cores.
 Tests whose bench is built inside their own recipe (``regs`` and the
 ``qstate`` tests) build it when they run.
 
-``top_rate_slow_jumbo`` simulates 23.6 million cycles of the wrap build in
-about 30 minutes, longer than every other phase of CI together, so on four
-cores or more ``make ci`` starts it ahead of lint with ``scripts/run_tests
+``top_rate_slow_jumbo`` simulates 23.6 million cycles of the wrap build,
+about 1,030 s of CPU time (see "Measured CI runs") and far longer than any
+other test, so on four cores or more ``make ci`` starts it ahead of lint with ``scripts/run_tests
 --early-start``. That makes its build and runs the test in the background
 (``build/early``). The later builds leave that build out and wait for it,
 because the other wrap tests share it, and ``make test`` skips the test,
@@ -2291,11 +2291,17 @@ average of 7 to 15. The 944 s of its row in ``dv/test_times.tsv`` were
 measured on an older tree. A copy of the test whose second wait is set by a
 plusarg spent 23.7 µs of CPU time per simulated cycle on the tree of that
 row, 40.9 µs on ``686d9a7`` and 40 to 50 µs on ``90035fe``, so its cost per
-cycle grew before ``686d9a7`` and does not explain the slower run. Under
-callgrind 34 % of the instructions of that copy are copies made by the
-sampling of assertion values, about 75 KB four times a cycle, two thirds of
-it the ``last_point`` and ``last_order`` arrays of the two wheel checkers.
-Its resident set is 15 MB. Pinned to one core beside two busy processes at
+cycle grew before ``686d9a7`` and does not explain the slower run. The
+runs were made at load averages of 6 to 12, and two runs of one binary on
+this shared machine differed by up to a quarter in CPU time. Callgrind, which does not depend on the load,
+counts 154,000 instructions per simulated cycle on the older tree and
+194,000 on ``90035fe`` (200,375 cycles each), so the CPU time grew faster
+than the instruction count. The machine gives no hardware counters, and that
+difference is not traced. On ``90035fe`` 34 % of the instructions are copies
+made by the sampling of assertion values, about 75 KB four times a cycle,
+two thirds of it the ``last_point`` and ``last_order`` arrays of the two
+wheel checkers, and the older tree made the same copies. The resident set
+is 15 MB. Pinned to one core beside two busy processes at
 nice 0 the copy took three times its CPU time in wall time, and pinned to
 two cores beside five busy processes at nice 10 it took its CPU time. The
 priorities of "Priorities" come from this, and their effect on a CI run is
