@@ -13,7 +13,7 @@ package cbtm_run_pkg;
   typedef logic [RING_INDEX_W-1:0] ring_index_t;
   typedef logic [RING_INDEX_W:0] ring_pointer_t;  // modulo twice the depth
 
-  localparam int RING_WINDOW = 6;  // entries from the head on kept in flops
+  localparam int RING_WINDOW = 8;  // entries from the head on kept in flops
 
   // One word of the ring RAM
   typedef struct packed {

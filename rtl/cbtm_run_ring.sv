@@ -82,7 +82,7 @@ module cbtm_run_ring
   localparam int KNOWN = 2;  // descriptors known and not read
   // Below this many unpicked entries a read goes ahead of a head pop. It
   // covers the head, the keys behind it and the reads in flight.
-  localparam int SHORT = RING_WINDOW + 2;
+  localparam int SHORT = 8;
 
   typedef ring_pointer_t pointer_t;
 

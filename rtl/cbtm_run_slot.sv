@@ -3,7 +3,7 @@ module cbtm_run_slot
   import cbtm_pkg::*;
   import cbtm_run_pkg::*;
 #(
-    parameter int KEYS = 4  // due dates formed ahead of the picks
+    parameter int KEYS = 6  // due dates formed ahead of the picks
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -124,6 +124,7 @@ module cbtm_run_slot
   logic          issue;
   logic    [1:0] issue_pipe;  // step in two cycles, in one cycle
   logic    [1:0] key_pipe;  // key in two cycles, in one cycle
+  logic    [1:0] restart_pipe;  // restarts one and two cycles back
   ring_pointer_t key_entry[ISSUE_STAGES];  // entry keyed by each step in flight
   ring_pointer_t restart_edge;  // next entry to key when the restart came
   ring_pointer_t look_pointer;
@@ -219,7 +220,12 @@ module cbtm_run_slot
   assign look_picked = $signed(look_pointer - picked_pointer) < 0;
   assign look_ready = look_picked ? (picked_pointer - look_pointer) <= ring_pointer_t'(PICKED_DEPTH)
       : look_valid;
-  assign keyed_ahead = $signed(issue_pointer - picked_pointer);
+  // This cycle's pick counts, so an entry keyed as the head leaves frees
+  // its place for the next issue at once. With the loop of six cycles from
+  // issue to pick, six keys then carry a pick in every cycle.
+  assign keyed_ahead = $signed(issue_pointer - picked_pointer) - $signed(
+      (RING_INDEX_W + 1)'(pick)
+  );
   assign issue = start || (active && look_ready
       && (restart || keyed_ahead < $signed((RING_INDEX_W + 1)'(KEYS))));
   assign restarting = $signed(restart_edge - issue_pointer) > 0;
@@ -248,9 +254,11 @@ module cbtm_run_slot
       restart_edge  <= '0;
       issue_pipe    <= '0;
       key_pipe      <= '0;
+      restart_pipe  <= '0;
     end else begin
-      issue_pipe <= {issue_pipe[0], issue};
-      key_pipe   <= {key_pipe[0], issue_pipe[1]};
+      issue_pipe   <= {issue_pipe[0], issue};
+      key_pipe     <= {key_pipe[0], issue_pipe[1]};
+      restart_pipe <= {restart_pipe[0], restart && !start};
       if (start) begin
         issue_pointer <= ring_pointer_t'(1);
         restart_edge  <= ring_pointer_t'(1);
@@ -267,9 +275,15 @@ module cbtm_run_slot
           restart_edge <= issue_pointer;
         end
       end
+      // A restart drops only the step that would meet its load. Steps made
+      // before it still key their entries, because they are lower bounds
+      // from an older exact state and keep the head keyed while the restart
+      // steps the picked packets again.
       if (start || restart || free) begin
         issue_pipe <= {1'b0, start || (restart && issue)};
-        key_pipe   <= '0;
+      end
+      if (start || free) begin
+        key_pipe <= '0;
       end
     end
   end
@@ -345,7 +359,10 @@ module cbtm_run_slot
   assign key_place = $signed(key_entry[ISSUE_STAGES-1] - picked_pointer) - $signed(
       (RING_INDEX_W + 1)'(pick)
   );
-  assign key_write = key_pipe[1] && chain_due_valid && key_place >= 0;
+  // The chain marks its due date invalid in the cycle after a load, for a
+  // new tau at a start. A restart keeps tau, so that due date still holds the
+  // step made in the restart cycle.
+  assign key_write = key_pipe[1] && (chain_due_valid || restart_pipe[1]) && key_place >= 0;
 
   cbtm_run_keys #(
       .DEPTH(KEYS)

@@ -112,13 +112,13 @@ module cbtm_run_slots
   localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
   localparam int IDLE_LIMIT = 16;
   // A marked restart can wait for the slot's picked packets to depart. A slot
-  // stops after 16 picks with a restart marked, so that every key stays
+  // stops after 14 picks with a restart marked, so that every key stays
   // within the specification's lower bound of the run due date.
-  localparam int STALE_LIMIT = 16;
+  localparam int STALE_LIMIT = 14;
   localparam int STALE_W = 5;
   localparam int OUT_W = 4;  // picked and not departed, at most nine
   localparam int IDLE_W = 5;
-  localparam int RUN_KEYS = 4;  // due dates formed ahead of the picks of one slot
+  localparam int RUN_KEYS = 6;  // due dates formed ahead of the picks of one slot
 
   typedef enum logic [1:0] {
     SLOT_FREE,
