@@ -1893,9 +1893,10 @@ Storage works as follows:
   write of an earlier run is dropped. There is one write per cycle at most.
 - The link found by a reread reaches the window with that write, so a pick
   of the entry in the three cycles before it still pops, which is safe.
-- The window holds the six entries from the picked pointer on, each with a
-  valid bit, in a shift register that moves by one at every pick. The head
-  is window entry 0, and the chain's look-ups read entries 0 to 5. The
+- The window holds the eight entries from the picked pointer on
+  (``RING_WINDOW``), each with a valid bit, in a shift register that moves
+  by one at every pick. The head is window entry 0, and the chain's
+  look-ups read entries 0 to 7. The
   products of the last picked entry are kept beside it, because a step can
   still need them after the pick.
 - Direct load. A write whose entry falls inside the window after this
@@ -1918,9 +1919,10 @@ Storage works as follows:
 In unobstructed flow a pick in cycle *t* is refilled by a request in *t* + 1
 and a load at the end of *t* + 2, so the entry is usable at *t* + 3, as the
 plan has it. A pick is made at most once per cycle, so at most one slot asks
-for a pick refill in a cycle. A slot picked in every cycle has four entries
+for a pick refill in a cycle. A slot picked in every cycle has six entries
 of its window in flops while the refills of its last two picks are on their
-way, so it can give a head in every cycle. Rewind refills of other slots
+way, so it can give a head in every cycle, and the chain finds the products
+of the entry five places behind the head. Rewind refills of other slots
 wait for a cycle in which the read port is free. The arbiter takes requests
 in a rotating order, and the slot that was picked in the last cycle first.
 
@@ -2544,11 +2546,14 @@ shipped builds.
 The chain runs ahead of the picks. A step is issued two cycles before it
 is made, with the products of the entry behind the last one keyed (the
 starting packet's products for the first step, issued at the allocation).
-Steps are issued while fewer than four entries from the head on are keyed
-or on their way (``RUN_KEYS``), one per cycle at most. The due date, *Ẽ*
-and the close test of each step are kept in the slot's keys, a shift
-register of four entries held as offsets from ``now``, and the head key
-leaves at the pick. A step made ahead of the pick takes its floor at
+Steps are issued while fewer than six entries from the head on, after this
+cycle's pick, are keyed or on their way (``RUN_KEYS``), one per cycle at
+most. The due date, *Ẽ* and the close test of each step are kept in the
+slot's keys, a shift register of six entries held as offsets from ``now``,
+and the head key leaves at the pick. A step issued in cycle *t* gives a key
+that can be picked at *t* + 6, and the pick frees its place for an issue in
+the same cycle, so six keys carry a pick in every cycle. The look-up of the
+sixth key reads window entry 5, which is why the window holds eight. A step made ahead of the pick takes its floor at
 ``now`` earlier than the plan's, which keeps every value a lower bound.
 
 An offer is formed from flops: the head key, its registered lead test, the
@@ -2593,16 +2598,19 @@ one cycle. The slots differ from the plan above in these places:
   cycle. Picked packets that have not departed are stepped from a file of
   the products of the last eight picks in each slot, and their keys are
   dropped. The keys behind the head are replaced in place and new ones are
-  appended as before. A restart waits while more than eight picked packets
-  of the slot are undeparted, and while the head has no key when none is.
+  appended as before. The held keys stay pickable during the restart, and
+  so do the keys of the two steps made before it. Only the step issued in
+  the cycle before the restart is dropped, because it would meet the load.
+  A restart waits while more than eight picked packets of the slot are
+  undeparted, and while the head has no key when none is.
   The step of a packet that was picked before it is not floored at
   ``now``, because a presented packet can depart before the ``now`` of the
   step. Without the floor the step follows the recurrence with departures
   at their own *E*, which keeps every value a lower bound. While every
   packet departs at its own *E*, the chain equals the exact state and never
   restarts.
-- A slot stops after 16 picks with a restart marked. A key is formed at
-  most three entries past the head, with at most nine picked packets
+- A slot stops after 14 picks with a restart marked. A key is formed at
+  most five entries past the head, with at most nine picked packets
   undeparted and at most two picks between the departure and the mark, so
   every key starts from the state after a departure no more than 31
   packets back, against the 32 of the specification's lower bound. The
@@ -2655,7 +2663,7 @@ leaves the data and link RAMs to one read per cycle. The slot reads one
 descriptor per cycle through the second link, its window gives it a head in
 every cycle, and the chain makes one step per cycle. The output takes a run
 packet in the cycle its predecessor departs. Picks are then limited by the
-lookahead gate alone, which gives the line rate. With a chain step of two
+lookahead gate alone, which would give the line rate. With a chain step of two
 cycles, or with one link per read, the same queue would reach about
 107 Gb/s.
 
@@ -2683,9 +2691,15 @@ packets that cannot be given back to the descriptor store:
   ends its run, and its next packet takes the normal-path turnaround once.
   With τ = 0 that delay is not made up, so frequent losses lower its rate.
 
-Nothing here has been measured, because nothing is built. The targets are
-the requirements', measured by ``make test-top_r1_rate`` and the run tests
-below.
+With the slots in use, ``make test-runs-top_run_line_rate`` gives the lone
+200 Gb/s queue of 64-byte frames 174.57 Mpps, a rate error of −41.34 %
+against the 0.01 % target. The slot is picked in every cycle while it holds
+keys, but every chain restart leaves its head without a key for several
+cycles. The wire then idles, the next packets depart after their *E*, and
+each of them marks a new restart, so the run never settles at its exact
+*E*. The figures of the other runs-on tests are in
+``doc/known_issues.rst``. The targets are the requirements', measured by
+``make test-top_r1_rate`` and the run tests below.
 
 Cost
 ~~~~
@@ -2764,6 +2778,7 @@ ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, 
 ``more`` in the pop response                  a subtraction already in pop stage 1, registered
 second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register, all outside the run slot blocks. The slot, the valid bits and the arbiter's choice come from registers
 window refill after a pick                    read address registered in the cycle after the pick, RAM word loaded into the window one cycle later
+pick into the slot's step issue               the pick enters the five-bit key count compare of the issue test in its own cycle, into the issue pointer and pipe enables, not synthesized
 chain operands from flops                     a window entry or a restart file entry straight into the operand stage, which had +458.2 ps alone behind its input registers
 ============================================  ===============================================================
 

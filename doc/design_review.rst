@@ -949,7 +949,7 @@ use in the top-level tests, and their fixes are built.
      - One RAM of 256 × 185 for the 16 ring bodies in ``cbtm_run_reads``,
        written once per read response with the products and read once per
        cycle for window refills, the slot picked in the last cycle first.
-       Each slot keeps a window of six entries in flops. Direct loads and
+       Each slot keeps a window of eight entries in flops (row W11). Direct loads and
        refill words reach the slots from registers, so blocks of two slots
        remain possible with the RAM in the remainder. No ASAP7 macro has the
        RAM's shape (``doc/known_issues.rst``).
@@ -1034,9 +1034,10 @@ use in the top-level tests, and their fixes are built.
        ``now``. The rate target is still missed, because restarts that
        follow each other leave the head without a key
        (``doc/known_issues.rst``).
-     - runs-on ``top_run_line_rate`` (111.99 Mpps, no model error) and the
-       other runs-on figures of ``doc/known_issues.rst``. No unit bench
-       drives the slot, and the ``run_chain`` bench steps with the floor only
+     - runs-on ``top_run_line_rate`` (174.57 Mpps with the fix of W11, no
+       model error) and the other runs-on figures of
+       ``doc/known_issues.rst``. No unit bench drives the slot, and the
+       ``run_chain`` bench steps with the floor only
    * - W10
      - A slot whose issue pointer has moved more than half the ring pointer
        range past its last restart edge, which happens after 16 entries
@@ -1046,6 +1047,26 @@ use in the top-level tests, and their fixes are built.
      - The edge follows the issue pointer outside a restart.
      - runs-on ``top_run_line_rate``, where the flag was seen stuck in a
        trace of a copy with debug prints. No test isolates it
+   * - W11
+     - A lone run of 64-byte frames at 200 Gb/s with the slots in use
+       (``top_run_line_rate``). A step issued in cycle *t* gives a key at
+       *t* + 4 that is picked at *t* + 6, and the pick frees the key's
+       place for an issue at *t* + 7, so four keys carry at most four picks
+       in seven cycles (0.57 per cycle) against the 0.93 of the line rate. A
+       restart also dropped the keys of the steps made before it. The
+       dispatch empties, packets depart after their *E*, and every such
+       departure marks a new restart.
+     - high
+     - Six keys (``RUN_KEYS``), with this cycle's pick counted at the issue,
+       carry a pick in every cycle. The window holds eight entries, so the
+       look-up of the sixth key finds window entry 5 while the refills of
+       the last two picks are on their way. A restart keeps the keys of the
+       two steps made before it. A slot stops after 14 picks with a restart
+       marked, in place of 16, so every key still starts from a state no
+       more than 31 packets back. The rate target is still missed (W9).
+     - runs-on ``top_run_line_rate`` (111.99 Mpps before, 174.57 Mpps
+       after, no model error), ``top_r1_rate`` and ``top_rate_fast_short``
+       (``doc/known_issues.rst``), and ``run_ring`` with the window of eight
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -157,42 +157,55 @@ Not built yet
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
   on the descriptor store's read priority (``b97e951``), on the pop
-  handshake fix (``c9a7f28``) and on the chain restart with picked packets
-  in flight (the present tree). None of them shows a checker stop on the
-  last two. The other tests of the verifier's runs-on table were not rerun.
+  handshake fix (``c9a7f28``), on the chain restart with picked packets in
+  flight (``8a05bb8``) and on six keys with the window of eight (the present
+  tree). None of them shows a checker stop on the last three. The other
+  tests of the verifier's runs-on table were not rerun.
 
   .. list-table::
      :header-rows: 1
-     :widths: 22 26 18 18 18
+     :widths: 18 22 15 15 15 15
 
      * - Test
        - Figure (target)
        - ``b97e951``
        - ``c9a7f28``
+       - ``8a05bb8``
        - present
      * - ``top_run_line_rate``
        - rate error (0.01 %)
        - −65.94 %
        - −65.94 %
        - −62.37 % (111.99 Mpps)
+       - −41.34 % (174.57 Mpps)
      * - ``top_r1_rate``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −46.58 %
        - −46.58 %
        - −52.96 %
+       - −48.80 %
      * - ``top_rate_fast_short``
        - 200 and 100 Gb/s, 64 bytes (0.01 %)
        - −70.48 %, −40.96 %
        - −70.48 %, −40.96 %
        - −71.15 %, −39.91 %
+       - −67.12 %, −34.24 %
+     * - ``top_run_slots``
+       - 14 Gb/s class 0, 15 Gb/s class 3 before and after the pause (0.01 %)
+       - not run
+       - not run
+       - not run
+       - −51.52 %, −0.54 %, −2.75 % (worst queue of each window)
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
        - pop checker stop
        - −57.02 %, no model error
        - not run
+       - not run
      * - ``top_park_classes``
        - group rate share (0.99)
        - pop checker stop
+       - 0.7168, no model error
        - 0.7168, no model error
        - 0.7168, no model error
      * - ``top_park_r2``
@@ -200,17 +213,23 @@ Not built yet
        - not run
        - 53.76 %, one priority error
        - not run
+       - not run
      * - ``top_reset_near_pick``
        - model errors
        - not run
        - not run
+       - pass
        - pass
      * - ``top_s4_group_rate``
        - model errors
        - not run
        - not run
        - pass
+       - pass
 
+  ``top_run_slots`` shows no model or policer error on the present tree, and
+  its 14 bench errors are the packet counts of the 14 Gb/s queues. The
+  ``top_smoke`` of the runs-on build passes on the present tree.
   On ``deb6084`` ``top_park_r2`` reached 98.88 % with 204 model errors. Its
   utilization fell between that commit and ``c9a7f28``, and the cause is not
   traced.
@@ -401,22 +420,27 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A lone run of 64-byte frames reaches about 0.35 packets per cycle with
-  the slots in use, against the 0.93 of the line rate (row W9). A trace of
-  ``top_run_line_rate`` (debug prints in a copy) shows picks in bursts of
-  four, the most that the four keys allow, and then up to ten cycles
-  without a head key. A restart drops the steps in flight and steps the
-  undeparted picks again before it forms new keys, and the packets of a
-  burst depart after their *E*, so a new restart is marked before the keys
-  come back. The run keeps its slot, but in 300 traced cycles the slot
-  offered in 135 and was picked in 105.
+- A lone run of 64-byte frames reaches 174.57 Mpps (rate error −41.34 %)
+  with the slots in use (rows W9 and W11). Six keys let the slot be picked
+  in every cycle, but a chain restart still leaves the head without a key.
+  Its first new key comes about eleven cycles after it with five picked
+  packets undeparted, which the held keys and the commands in dispatch do
+  not cover, so the next packets depart after their *E* and mark the next
+  restart. A trace of ``top_run_line_rate`` (debug prints in a copy, before
+  the keys of the steps made ahead of a restart were kept) shows a period
+  of 20 cycles with ten picks. A restart that does not hold up the forward
+  steps, for example a second stepper, is not built.
+- Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
+  (``top_run_slots``, seed 347), against −4.00 % with the slots at zero, and
+  no presentation of them comes within 16 cycles of the one before. The
+  cause is not traced.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
   loads such packets, but neither path has been synthesized, because the
   shipped builds keep the run slots at zero.
 - A chain restart waits while more than eight picked packets of its slot
-  are undeparted, and a slot stops after 16 picks with a restart marked
+  are undeparted, and a slot stops after 14 picks with a restart marked
   (``doc/architecture.rst``, "Slot control as built"). The step of a picked
   packet without the floor at ``now`` is not covered by the ``run_chain``
   bench, which steps with the floor only. The count against the
@@ -436,7 +460,9 @@ Design
   rings in RAM the run slot unit still holds 63,742 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
-  (``doc/synthesis.rst``, "Run slot flops").
+  (``doc/synthesis.rst``, "Run slot flops"). That run predates the restart
+  file, the window of eight and the six keys. ``make stat-unit`` now counts
+  92,477 flop bits for the unit before mapping.
 - The ring RAM of the run slots (256 × 185 in the default build) has no
   ASAP7 macro shape, and needs the wrapper change of row H3 of
   ``doc/design_review.rst``.

@@ -720,7 +720,7 @@ Run slot flops
 ~~~~~~~~~~~~~~
 
 The ring bodies of the 16 slots sit in one RAM (``doc/architecture.rst``,
-"Ring as built"), and each slot keeps a window of six entries in flops. The
+"Ring as built"), and each slot keeps a window of eight entries in flops. The
 counts below come from ``make stat-unit``, which sums the flop bits of yosys
 ``stat`` on the elaborated unit before mapping, with the RAM wrappers kept
 as memories. They run above mapped counts (2,063 against 1,851 for the
@@ -734,21 +734,23 @@ the slot and ring on ``rtl/cbtm_units.f``.
    * - Unit
      - Flop bits
      - With the rings in flops
-   * - ``cbtm_run_ring`` (pointers, read-ahead state, window of six
+   * - ``cbtm_run_ring`` (pointers, read-ahead state, window of eight
        entries, products of the last picked entry)
-     - 1,420
+     - 1,794
      - 3,116
-   * - ``cbtm_run_slot`` (ring, chain, four keys, step issue)
-     - 3,914
+   * - ``cbtm_run_slot`` (ring, chain, six keys, step issue, restart
+       file)
+     - 5,391
      - 5,610
    * - ``cbtm_run_slots`` (16 slots, slot control, exact and group
        registers, start test, ranking, read and refill arbiters, shared
        multipliers)
-     - 66,970
+     - 92,477
      - not counted
 
-The 16 slots take 62,624 of the unit's flop bits, against 89,760 with the
-rings in flops, and the window is 1,110 of each slot's. The chain, at
+The 16 slots take 86,256 of the unit's flop bits, and the window is 1,480
+of each slot's. The column with the rings in flops was counted on an
+earlier tree with a window of six and four keys. The chain, at
 2,063 per slot, is now the largest part, and its step logic is still one per
 slot. The unit holds two RAMs: the ring RAM (256 × 181 bits in the reduced
 build, 46,336 bits, and 256 × 185 in the default build, 47,360 bits) and
@@ -789,7 +791,9 @@ run took about 55 minutes on a shared machine.
      - −466.4
 
 The mapped unit holds 63,742 flops with the rings in RAM, against about
-84,400 estimated with them in flops. The RAM bits are the ring RAM
+84,400 estimated with them in flops. Both mapped runs were made before the
+restart file, the window of eight and the six keys, and have not been
+repeated. The RAM bits are the ring RAM
 (256 × 181) and the seed RAM (256 × 195) of the reduced build. In both runs
 the worst path between registers is in the start test (``cbtm_run_start``,
 into ``start_close_2``), and the ranked due date (``best_due``) misses the
