@@ -230,6 +230,11 @@ Not built yet
   ``top_run_slots`` shows no model or policer error on the present tree, and
   its 14 bench errors are the packet counts of the 14 Gb/s queues. The
   ``top_smoke`` of the runs-on build passes on the present tree.
+  On ``8a05bb8`` the runs-on ``top_park_classes`` (seed 199) presents each
+  class 1 queue of group 6 once every 1,152 cycles while the link is about
+  46 % idle, and ``top_park_r2`` (seed 181) picks once every two cycles in
+  its 64-byte phase and passes over one class 3 entry of group 4 in its
+  mixed phase (one model error). Neither cause is traced.
   On ``deb6084`` ``top_park_r2`` reached 98.88 % with 204 model errors. Its
   utilization fell between that commit and ``c9a7f28``, and the cause is not
   traced.
