@@ -426,15 +426,17 @@ Design
   packet that arrives during a run waits until the final feedback is
   written.
 - A lone run of 64-byte frames reaches 174.57 Mpps (rate error −41.34 %)
-  with the slots in use (rows W9 and W11). Six keys let the slot be picked
-  in every cycle, but a chain restart still leaves the head without a key.
-  Its first new key comes about eleven cycles after it with five picked
-  packets undeparted, which the held keys and the commands in dispatch do
-  not cover, so the next packets depart after their *E* and mark the next
-  restart. A trace of ``top_run_line_rate`` (debug prints in a copy, before
-  the keys of the steps made ahead of a restart were kept) shows a period
-  of 20 cycles with ten picks. A restart that does not hold up the forward
-  steps, for example a second stepper, is not built.
+  with the slots in use (rows W9 and W11). A trace of ``top_run_line_rate``
+  (debug prints in a copy) shows a period of 22 cycles with 12 picks in
+  consecutive cycles. A restart comes with five picked packets undeparted,
+  and the held keys are picked at one per cycle while the chain steps the
+  picked packets again at one per cycle, so the chain reaches the head only
+  after the keys run out. The first new key is picked 14 cycles after the
+  restart. Departure times lead ``now`` by under one cycle after such a gap,
+  because the lead grows by only 0.075 cycles per pick, so the next packets
+  depart after their *E* and mark the next restart. A restart that does not
+  hold up the forward steps (a second stepper, or the step of an exact state
+  over several packets at once) is not built.
 - Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
   (``top_run_slots``, seed 347), against −4.00 % with the slots at zero, and
   no presentation of them comes within 16 cycles of the one before. The
