@@ -431,10 +431,11 @@ Design
   consecutive cycles. A restart comes with five picked packets undeparted,
   and the held keys are picked at one per cycle while the chain steps the
   picked packets again at one per cycle, so the chain reaches the head only
-  after the keys run out. The first new key is picked 14 cycles after the
-  restart. Departure times lead ``now`` by under one cycle after such a gap,
-  because the lead grows by only 0.075 cycles per pick, so the next packets
-  depart after their *E* and mark the next restart. A restart that does not
+  after the keys run out. The first new key is picked 15 cycles after the
+  restart. By count, 12 picks after a gap give departure times a lead of
+  under one cycle over ``now`` (0.075 cycles per pick), so the next gap
+  leaves the packets behind it after their *E*, and they mark the next
+  restart. A restart that does not
   hold up the forward steps (a second stepper, or the step of an exact state
   over several packets at once) is not built.
 - Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
