@@ -160,84 +160,109 @@ Not built yet
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
-  on ``8a05bb8``. None of them shows a model error other than the one given,
-  a policer violation or a checker stop, and the only bench errors are the
-  packet counts of the 14 Gb/s queues of ``top_run_slots``. The nine reduced-build tests
-  ``top_smoke``, ``top_random_reduced``, ``top_pause``, ``top_reset``,
-  ``top_timely``, ``top_rejects``, ``top_commit_waiting``,
-  ``top_paused_pick`` and ``top_latency_group`` pass as well. The other
-  top-level tests were not run with the slots in use.
+  on ``8a05bb8`` and, where a figure is given, again on six keys with the
+  window of eight (the present tree). None of them shows a model error
+  other than the one given, a policer violation or a checker stop, and the
+  only bench errors are the packet counts of the 14 Gb/s queues of
+  ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
+  ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
+  ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
+  ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` on the
+  present tree. The other top-level tests were not run with the slots in
+  use.
 
   .. list-table::
      :header-rows: 1
-     :widths: 30 40 30
+     :widths: 24 30 23 23
 
      * - Test
        - Figure (target)
        - ``8a05bb8``
+       - present
      * - ``top_run_line_rate``
        - rate error (0.01 %)
        - −62.37 % (111.99 Mpps)
+       - −41.34 % (174.57 Mpps)
      * - ``top_r1_rate``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −52.96 %
+       - −48.80 %
      * - ``top_rate_fast_short``
        - 200 and 100 Gb/s, 64 bytes (0.01 %)
        - −71.15 %, −39.91 %
+       - −67.12 %, −34.24 %
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −58.05 %, no model error
+       - not run
      * - ``top_park_classes``
        - group rate share (0.99)
+       - 0.7168, no model error
        - 0.7168, no model error
      * - ``top_park_r2``
        - 64-byte link utilization (99.5 %)
        - 53.76 % (160.00 Mpps), one priority error
+       - not run
      * - ``top_reset_near_pick``
        - model errors
+       - pass
        - pass
      * - ``top_s4_group_rate``
        - model errors
        - pass
+       - pass
      * - ``top_run_slots``
-       - fourteen 14 Gb/s queues (0.01 %)
-       - −51.52 %, 15 Gb/s of class 3 −1.06 % and −3.80 %
+       - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
+       - −51.52 %, −1.06 %, −3.80 %
+       - −51.52 %, −0.54 %, −2.75 %
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
+       - not run
      * - ``top_run_burst``
        - peak and sustained rate (0.01 %)
        - −62.73 %, −25.51 %
+       - not run
      * - ``top_run_due_date``
        - 40 Gb/s pair (0.01 %)
        - −23.72 %, −23.65 %
+       - not run
      * - ``top_run_park``
        - 100 Gb/s alone, group share (0.01 %, 0.99)
        - −24.75 %, 0.8610
+       - not run
      * - ``top_run_pause``, ``top_run_stop``, ``top_run_reset``
        - 100 Gb/s in every window (0.01 %)
        - −24.75 % (stop −24.68 % after)
+       - not run
      * - ``top_run_commit``
        - 100 Gb/s, then three contracts (0.01 %)
        - −24.75 %, then met
+       - not run
      * - ``top_run_commit_held``
        - seven cases (0.01 %)
        - −24.75 % in cases 0, 2, 4 and 5, −0.04 % in case 3
+       - not run
      * - ``top_run_idle``
        - 100 Gb/s before and after starvation (0.01 %)
        - −24.75 % before, 0.00 % after
+       - not run
      * - ``top_run_group``
        - group share, 100 Gb/s raised (0.99, 0.01 %)
        - 1.0000, −24.75 %
+       - not run
 
-  A lone run stalls for 11 cycles after every 7 packets at 200 Gb/s and at
-  100 Gb/s with a line-rate peak, and for 4 to 8 cycles in a period of 32
-  cycles with the peak at 100 Gb/s. A 100 Gb/s run that starts after its
-  queue has gone idle once meets its rate. Class 1 of ``top_park_classes``
-  gets one packet per queue every 1,152 cycles while its group bucket is
-  full. The fourteen 14 Gb/s queues of ``top_run_slots`` do worse than with
-  the slots at zero (−4.00 %). In ``top_park_r2`` the link carries exactly
-  one 64-byte frame every two cycles.
+  On ``8a05bb8`` a lone run stalls for 11 cycles after every 7 packets at
+  200 Gb/s and at 100 Gb/s with a line-rate peak, and for 4 to 8 cycles in
+  a period of 32 cycles with the peak at 100 Gb/s. A 100 Gb/s run that
+  starts after its queue has gone idle once meets its rate. Class 1 of
+  ``top_park_classes`` (seed 199) gets one packet per queue every 1,152
+  cycles while its group bucket is full and the link is about 46 % idle.
+  The fourteen 14 Gb/s queues of ``top_run_slots`` do worse than with the
+  slots at zero (−4.00 %). In ``top_park_r2`` (seed 181) the link carries
+  exactly one 64-byte frame every two cycles, and its mixed phase passes
+  over one class 3 entry of group 4 (the priority error). None of these
+  three causes is traced.
 - The specification may not promise the rate of ``top_run_limits`` under a
   depth limit of 4, because a run can pick up to Λ ahead and its popped
   descriptors count toward the limit. The test keeps its 0.01 % check until
@@ -439,22 +464,30 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A lone run of 64-byte frames reaches about 0.35 packets per cycle with
-  the slots in use, against the 0.93 of the line rate (row W9). A trace of
-  ``top_run_line_rate`` (debug prints in a copy) shows picks in bursts of
-  four, the most that the four keys allow, and then up to ten cycles
-  without a head key. A restart drops the steps in flight and steps the
-  undeparted picks again before it forms new keys, and the packets of a
-  burst depart after their *E*, so a new restart is marked before the keys
-  come back. The run keeps its slot, but in 300 traced cycles the slot
-  offered in 135 and was picked in 105.
+- A lone run of 64-byte frames reaches 174.57 Mpps (rate error −41.34 %)
+  with the slots in use (rows W9 and W11). A trace of ``top_run_line_rate``
+  (debug prints in a copy) shows a period of 22 cycles with 12 picks in
+  consecutive cycles. A restart comes with five picked packets undeparted,
+  and the held keys are picked at one per cycle while the chain steps the
+  picked packets again at one per cycle, so the chain reaches the head only
+  after the keys run out. The first new key is picked 15 cycles after the
+  restart. By count, 12 picks after a gap give departure times a lead of
+  under one cycle over ``now`` (0.075 cycles per pick), so the next gap
+  leaves the packets behind it after their *E*, and they mark the next
+  restart. A restart that does not
+  hold up the forward steps (a second stepper, or the step of an exact state
+  over several packets at once) is not built.
+- Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
+  (``top_run_slots``, seed 347), against −4.00 % with the slots at zero, and
+  no presentation of them comes within 16 cycles of the one before. The
+  cause is not traced.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
   loads such packets, but neither path has been synthesized, because the
   shipped builds keep the run slots at zero.
 - A chain restart waits while more than eight picked packets of its slot
-  are undeparted, and a slot stops after 16 picks with a restart marked
+  are undeparted, and a slot stops after 14 picks with a restart marked
   (``doc/architecture.rst``, "Slot control as built"). The step of a picked
   packet without the floor at ``now`` is not covered by the ``run_chain``
   bench, which steps with the floor only. The count against the
@@ -474,7 +507,9 @@ Design
   rings in RAM the run slot unit still holds 63,742 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
-  (``doc/synthesis.rst``, "Run slot flops").
+  (``doc/synthesis.rst``, "Run slot flops"). That run predates the restart
+  file, the window of eight and the six keys. ``make stat-unit`` now counts
+  92,477 flop bits for the unit before mapping.
 - The ring RAM of the run slots (256 × 185 in the default build) has no
   ASAP7 macro shape, and needs the wrapper change of row H3 of
   ``doc/design_review.rst``.
