@@ -117,6 +117,7 @@ module cbtm_group_return
   logic [NUM_CLASSES-1:0] newly_paused;
   logic                  take;
   group_t                take_group;
+  logic [NUM_GROUPS-1:0] take_hit;  // take_group one-hot
   logic                  again_valid;
   group_t                again_group;
   logic                  done_valid;
@@ -197,8 +198,12 @@ module cbtm_group_return
         end
       end
       if (take) begin
-        request[take_group] <= 1'b0;
-        in_pass[take_group] <= 1'b1;
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          if (take_hit[g]) begin
+            request[g] <= 1'b0;
+            in_pass[g] <= 1'b1;
+          end
+        end
       end
       if (done_valid) begin
         in_pass[done_group] <= 1'b0;
@@ -330,6 +335,8 @@ module cbtm_group_return
   logic   [ADMIT_DEPTH-1:0]         admit_valid;
   logic   [$clog2(ADMIT_DEPTH)-1:0] admit_write;
   logic   [$clog2(ADMIT_DEPTH)-1:0] admit_read;
+  logic   [NUM_GROUPS-1:0]        ring_set;  // sends held in the ring
+  logic   [NUM_GROUPS-1:0]        send_set;  // group of the send of this cycle, valid or not
   logic   [NUM_GROUPS-1:0]        admit_set;
 
   always_ff @(posedge clk) begin
@@ -356,16 +363,20 @@ module cbtm_group_return
   end
 
   always_comb begin
-    admit_set = '0;
+    ring_set = '0;
     for (int f = 0; f < ADMIT_DEPTH; f++) begin
       if (admit_valid[f]) begin
-        admit_set[admit_group[f]] = 1'b1;
+        ring_set[admit_group[f]] = 1'b1;
       end
     end
-    if (admit_send_valid) begin
-      admit_set[admit_send_group] = 1'b1;
-    end
   end
+
+  always_comb begin
+    send_set = '0;
+    send_set[admit_send_group] = 1'b1;
+  end
+
+  assign admit_set = ring_set | (admit_send_valid ? send_set : '0);
 
   // ADMISSION HOLD
   // A group is not taken while admission sends of it wait in the admission
@@ -379,10 +390,7 @@ module cbtm_group_return
     if (!rst_n) begin
       admit_hold <= '0;
     end else begin
-      admit_hold <= admit_hold | (request & admit_set);
-      if (take) begin
-        admit_hold[take_group] <= 1'b0;
-      end
+      admit_hold <= (admit_hold | (request & admit_set)) & ~(take ? take_hit : '0);
     end
   end
 
@@ -393,53 +401,99 @@ module cbtm_group_return
   // within one round. A group held for admission was passed over while its
   // admission sends drained, so it goes ahead of the round as soon as it is
   // ready, and its take leaves the pointer where it is.
-  logic [NUM_GROUPS-1:0] ready_set;
-  logic [NUM_GROUPS-1:0] upper_set;
-  logic [NUM_GROUPS-1:0] held_set;
+  // The admission send of a cycle is decided late in that cycle, so the
+  // choice is made twice, once with the send's group left in the ready set
+  // and once with it masked, and the send only selects between the two
+  // results and the rows read for them.
+  localparam int CHOICES = 2;  // without and with the admission send
+
+  logic [NUM_GROUPS-1:0] ready_base;
   group_t                pointer;
   logic                  held_found;
-  group_t                held_group;
-  logic                  upper_found;
-  group_t                upper_group;
   logic                  any_found;
-  group_t                any_group;
+  logic                  choice_held[CHOICES];
+  logic                  choice_found[CHOICES];
+  group_t                choice_group[CHOICES];
+  logic [NUM_GROUPS-1:0] choice_hit[CHOICES];
+  logic [NUM_CLASSES-1:0] choice_row[CHOICES];
+  logic                  choice_drain[CHOICES];
+  class_t                choice_start[CHOICES];
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] in_flight;
   logic [STAGES:1] stage_valid;
   pass_t stage_pass[STAGES+1];
+  class_t start_class[NUM_GROUPS];
 
-  assign ready_set = request & ~in_pass & ~charging_set & ~admit_set & ~pending & ~locked;
-  assign held_set  = ready_set & admit_hold;
+  assign ready_base = request & ~in_pass & ~charging_set & ~ring_set & ~pending & ~locked;
 
-  always_comb begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
+  for (genvar c = 0; c < CHOICES; c++) begin : g_choice
+    logic [NUM_GROUPS-1:0] ready_set;
+    logic [NUM_GROUPS-1:0] upper_set;
+    logic [NUM_GROUPS-1:0] held_set;
+    logic                  held_seen;
+    group_t                held_group;
+    logic                  upper_seen;
+    group_t                upper_group;
+    logic                  any_seen;
+    group_t                any_group;
+    group_t                chosen;
+
+    assign ready_set = (c == 0) ? ready_base : (ready_base & ~send_set);
+    assign held_set  = ready_set & admit_hold;
+
+    always_comb begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
+      end
     end
+
+    cbtm_first_set #(
+        .WIDTH(NUM_GROUPS)
+    ) u_upper_first (
+        .bits (upper_set),
+        .found(upper_seen),
+        .index(upper_group)
+    );
+
+    cbtm_first_set #(
+        .WIDTH(NUM_GROUPS)
+    ) u_held_first (
+        .bits (held_set),
+        .found(held_seen),
+        .index(held_group)
+    );
+
+    cbtm_first_set #(
+        .WIDTH(NUM_GROUPS)
+    ) u_any_first (
+        .bits (ready_set),
+        .found(any_seen),
+        .index(any_group)
+    );
+
+    always_comb begin
+      if (held_seen) begin
+        chosen = held_group;
+      end else if (upper_seen) begin
+        chosen = upper_group;
+      end else begin
+        chosen = any_group;
+      end
+    end
+
+    // Row lookup of the choice
+    always_comb begin
+      choice_hit[c] = '0;
+      choice_hit[c][chosen] = 1'b1;
+    end
+
+    assign choice_held[c]  = held_seen;
+    assign choice_found[c] = any_seen;
+    assign choice_group[c] = chosen;
+    assign choice_row[c]   = nonempty[chosen];
+    assign choice_drain[c] = !enabled[chosen];
+    assign choice_start[c] = start_class[chosen];
   end
-
-  cbtm_first_set #(
-      .WIDTH(NUM_GROUPS)
-  ) u_upper_first (
-      .bits (upper_set),
-      .found(upper_found),
-      .index(upper_group)
-  );
-
-  cbtm_first_set #(
-      .WIDTH(NUM_GROUPS)
-  ) u_held_first (
-      .bits (held_set),
-      .found(held_found),
-      .index(held_group)
-  );
-
-  cbtm_first_set #(
-      .WIDTH(NUM_GROUPS)
-  ) u_any_first (
-      .bits (ready_set),
-      .found(any_found),
-      .index(any_group)
-  );
 
   always_comb begin
     in_flight = $bits(in_flight)'(send_6);
@@ -448,16 +502,13 @@ module cbtm_group_return
     end
   end
 
+  // Late select by the admission send
+  assign held_found = admit_send_valid ? choice_held[1] : choice_held[0];
+  assign any_found  = admit_send_valid ? choice_found[1] : choice_found[0];
+  assign take_group = admit_send_valid ? choice_group[1] : choice_group[0];
+  assign take_hit   = admit_send_valid ? choice_hit[1] : choice_hit[0];
+
   assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
-  always_comb begin
-    if (held_found) begin
-      take_group = held_group;
-    end else if (upper_found) begin
-      take_group = upper_group;
-    end else begin
-      take_group = any_group;
-    end
-  end
 
   assign read_valid = take;
   assign read_group = take_group;
@@ -491,7 +542,6 @@ module cbtm_group_return
   // older entries cannot keep the classes below it out of the pipeline. It
   // goes back to class 0 when a walk ends without room, because every lower
   // class is then over as well.
-  class_t start_class[NUM_GROUPS];
   logic   rotate_valid;
   class_t rotate_class;
 
@@ -518,9 +568,9 @@ module cbtm_group_return
   end
 
   always_ff @(posedge clk) begin
-    row_1   <= nonempty[take_group];
-    drain_1 <= !enabled[take_group];
-    start_1 <= start_class[take_group];
+    row_1   <= admit_send_valid ? choice_row[1] : choice_row[0];
+    drain_1 <= admit_send_valid ? choice_drain[1] : choice_drain[0];
+    start_1 <= admit_send_valid ? choice_start[1] : choice_start[0];
   end
 
   assign candidates = row_1 & (drain_1 ? '1 : ~class_paused);
