@@ -1227,7 +1227,7 @@ A group is put on the return request set by:
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a group held for admission first, read the return copies of *E_g* and both charge sums, take the non-empty row and the start class
+0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a group held for admission first, made with and without the group of admission's send of the cycle, each with its non-empty row and start class, the send selecting one, read the return copies of *E_g* and both charge sums
 1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one, read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*

@@ -718,11 +718,10 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
-- The group limiter fails timing at full size: ``make synth`` on commit
-  ``38b7320`` measured -915.9 ps at 1,637 endpoints (return block 1,559,
-  remainder 78). The worst path runs from the groups of the heads in flight
-  through the return walk's request scan into the class row of its first
-  stage.
+- The group limiter fails timing at full size in ``make synth`` on commit
+  ``38b7320`` (-915.9 ps at 1,637 endpoints), and no ``make synth`` has run
+  on the present RTL. Timed alone by hand with its inputs from flops, it
+  meets timing on ``252bab5`` (+29.2 ps, ``doc/synthesis.rst``).
 - The run slot unit of the reduced build (``make synth-unit
   UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``) fails by 454.0 ps in
   the start test of ``cbtm_run_start``, and ``best_due`` misses the output

@@ -311,6 +311,38 @@ set by the return walk's stage 5 decision.
 Group limiter alone at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+On commit ``252bab5`` the group limiter's own parts meet timing at full
+size. We ran the read step of ``make synth`` (``syn/synth_read.tcl`` on
+``rtl/cbtm.f``) and ``syn/synth.tcl`` on the part ``group_return`` by hand,
+with the arguments that the Makefile gives them. The other group parts came
+from ``make synth`` on ``8a05bb8``, whose RTL they share (the RTLIL of the
+group remainder read on both commits differs only in internal names). The
+parts were stitched and timed with OpenSTA, ``syn/cbtm.sdc`` and
+``syn/cbtm_unit.sdc``. Timed the same way, the parts of ``8a05bb8`` give
+-915.9 ps at 1,637 endpoints, the figure of ``make synth`` on ``38b7320``.
+The table gives the worst slack of each block and its failing endpoints.
+
+=================  ==================  ==================
+Block              ``8a05bb8``         ``252bab5``
+=================  ==================  ==================
+return             -915.9 ps at 1,559  +135.4 ps
+remainder, timers  -418.7 ps at 78     +29.2 ps
+admission          +87.0 ps            +60.2 ps
+parked lists       +352.6 ps           +481.7 ps
+commit             +574.1 ps           +574.1 ps
+=================  ==================  ==================
+
+The return walk now makes its take twice, with the group of admission's
+send of the cycle left in the ready set and with it masked, and reads the
+class row, drain flag and start class of both groups found. The send,
+which admission decides late, only selects between the two. The worst path
+is now the return walk's stage 5 group through the timer arm into the arm
+skid buffer (+29.2 ps), and the worst in the return block is the scan
+pointer from admission's request group (+135.4 ps). The return part grew
+from 119,190 to 130,095 cells with the same 7,061 flops. As in the
+breakdown above, this setup takes the limiter's inputs from flops, so a
+path that enters it from dispatch is not in these figures.
+
 We timed the group limiter's own parts at full size by hand. The read step
 of ``make synth`` (``syn/synth_read.tcl`` on ``rtl/cbtm.f``) and
 ``syn/synth.tcl`` on the parts ``group``, ``group_admit`` and
