@@ -407,36 +407,36 @@ module cbtm_group_return
   // results and the rows read for them.
   localparam int CHOICES = 2;  // without and with the admission send
 
-  logic [NUM_GROUPS-1:0] ready_base;
-  group_t                pointer;
-  logic                  held_found;
-  logic                  any_found;
-  logic                  choice_held[CHOICES];
-  logic                  choice_found[CHOICES];
-  group_t                choice_group[CHOICES];
-  logic [NUM_GROUPS-1:0] choice_hit[CHOICES];
-  logic [NUM_CLASSES-1:0] choice_row[CHOICES];
-  logic                  choice_drain[CHOICES];
-  class_t                choice_start[CHOICES];
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] in_flight;
-  logic [STAGES:1] stage_valid;
-  pass_t stage_pass[STAGES+1];
-  class_t start_class[NUM_GROUPS];
+  logic   [         NUM_GROUPS-1:0] ready_base;
+  group_t                           pointer;
+  logic                             held_found;
+  logic                             any_found;
+  logic                             choice_held [   CHOICES];
+  logic                             choice_found[   CHOICES];
+  group_t                           choice_group[   CHOICES];
+  logic   [         NUM_GROUPS-1:0] choice_hit  [   CHOICES];
+  logic   [        NUM_CLASSES-1:0] choice_row  [   CHOICES];
+  logic                             choice_drain[   CHOICES];
+  class_t                           choice_start[   CHOICES];
+  logic   [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic   [$clog2(OUT_DEPTH+1)-1:0] in_flight;
+  logic   [               STAGES:1] stage_valid;
+  pass_t                            stage_pass  [  STAGES+1];
+  class_t                           start_class [NUM_GROUPS];
 
   assign ready_base = request & ~in_pass & ~charging_set & ~ring_set & ~pending & ~locked;
 
   for (genvar c = 0; c < CHOICES; c++) begin : g_choice
-    logic [NUM_GROUPS-1:0] ready_set;
-    logic [NUM_GROUPS-1:0] upper_set;
-    logic [NUM_GROUPS-1:0] held_set;
-    logic                  held_seen;
-    group_t                held_group;
-    logic                  upper_seen;
-    group_t                upper_group;
-    logic                  any_seen;
-    group_t                any_group;
-    group_t                chosen;
+    logic   [NUM_GROUPS-1:0] ready_set;
+    logic   [NUM_GROUPS-1:0] upper_set;
+    logic   [NUM_GROUPS-1:0] held_set;
+    logic                    held_seen;
+    group_t                  held_group;
+    logic                    upper_seen;
+    group_t                  upper_group;
+    logic                    any_seen;
+    group_t                  any_group;
+    group_t                  chosen;
 
     assign ready_set = (c == 0) ? ready_base : (ready_base & ~send_set);
     assign held_set  = ready_set & admit_hold;
@@ -504,9 +504,9 @@ module cbtm_group_return
 
   // Late select by the admission send
   assign held_found = admit_send_valid ? choice_held[1] : choice_held[0];
-  assign any_found  = admit_send_valid ? choice_found[1] : choice_found[0];
+  assign any_found = admit_send_valid ? choice_found[1] : choice_found[0];
   assign take_group = admit_send_valid ? choice_group[1] : choice_group[0];
-  assign take_hit   = admit_send_valid ? choice_hit[1] : choice_hit[0];
+  assign take_hit = admit_send_valid ? choice_hit[1] : choice_hit[0];
 
   assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
 
