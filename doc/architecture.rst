@@ -498,11 +498,7 @@ turns when both wait. New entries are stamped with ``now`` as their tie stamp
 there, and a returned entry keeps its tie stamp and carried descriptor. An
 entry of a disabled group with no pending commit, and a paused pick going
 back to its heap, leave the merge register straight for the scheduler, so
-their path is as short as before parking. A new entry of a disabled group
-waits in the merge register while its group has a parked list, a head on
-the return side (the ``busy`` set of "Return") or an op in the admission
-pipeline or its output FIFO, so it never passes the entries that the
-disabling commit sends from the lists. The choice is taken from the live
+their path is as short as before parking. The choice is taken from the live
 enable and pending flags, and once such an entry is offered it stays on
 that path until the insert takes it, even when a commit of its group is
 recorded meanwhile, because a valid offer must not be withdrawn. Every other
@@ -1132,8 +1128,7 @@ M      merge register, read admission copies of *E_g*, *I_s* and the three charg
 5      decide with the live enable, pending, non-empty and armed flags, then append, push or send and add the charge
 =====  ==============================================================================
 
-A new entry of a disabled group goes to its heap with charge 0, and parks
-with a return request when its list is not empty. An entry of an
+A new entry of a disabled group goes to its heap with charge 0. An entry of an
 enabled group is appended to its list while a commit is pending, while the
 list is not empty, while *E_p* lies beyond ``now`` + *R*, while the
 return pipeline sends a counted head of its group in the same cycle, or when
@@ -1248,9 +1243,7 @@ starts a step on the successor of its head when all of these hold:
 
 - the head is not the tail that the walk's first pass saw in stage 4, so a
   walk never sends an entry that reached the limiter after the walk read its
-  group state. A draining walk instead follows the tail as it stands in
-  stage 4, for at most ``NUM_QUEUES`` steps, because its sends carry no
-  charge
+  group state
 - the element in stage 4 passes its own test, its class is not paused and no
   commit of the group is pending
 - the charge of its head, read from the payload RAM, fits in the room left
@@ -1424,9 +1417,6 @@ cycle of the write, so a pick answered with the old contract always reads
 ``rsp_pending`` = 1. While a commit is pending new entries of the group park
 and no pass of the group sends a head. A disabled group's passes drain its
 lists in list order without the *E_p* test, with charge 0, in all classes.
-New entries of the group wait in the merge register until the drain is
-done (see "Group limiter" above). The wait holds the merge for every
-source, for about one cycle per drained entry.
 
 ``GROUP_STATUS`` is answered on ``group_status_*`` two cycles after the
 request. The pending flag and the generation from the side copy are both

@@ -599,7 +599,6 @@ module cbtm_group
   logic   [LIST_W-1:0] return_list_read_list;
   logic                return_list_step;
   logic                return_list_more;
-  logic                return_list_next;
   charge_t             return_list_charge;
   len_t                return_list_wire_len;
   logic                return_list_remove;
@@ -618,7 +617,6 @@ module cbtm_group
       .return_read_list (return_list_read_list),
       .return_step      (return_list_step),
       .return_more      (return_list_more),
-      .return_next      (return_list_next),
       .return_charge    (return_list_charge),
       .return_wire_len  (return_list_wire_len),
       .return_remove    (return_list_remove),
@@ -659,8 +657,6 @@ module cbtm_group
   // of the group, so a new entry parks behind them instead of overtaking.
   logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] admit_nonempty;
   logic         admit_request_valid;
-  logic         admit_waiting_valid;
-  group_t       admit_waiting_group;
   group_t       admit_request_group;
   logic         fast_valid;
   sched_entry_t fast_data;
@@ -716,8 +712,6 @@ module cbtm_group
       .in_return      (in_return),
       .nonempty       (admit_nonempty),
       .locked         (locked),
-      .waiting_valid  (admit_waiting_valid),
-      .waiting_group  (admit_waiting_group),
       .read_group     (admit_rd_group),
       .read_sustain   (admit_sustain_rd),
       .read_eligible  (admit_state_rd.eligible),
@@ -790,8 +784,6 @@ module cbtm_group
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
-      .waiting_valid      (admit_waiting_valid),
-      .waiting_group      (admit_waiting_group),
       .armed              (armed),
       .nonempty           (nonempty),
       .in_return          (in_return),
@@ -818,7 +810,6 @@ module cbtm_group
       .list_read_list     (return_list_read_list),
       .list_step          (return_list_step),
       .list_more          (return_list_more),
-      .list_next          (return_list_next),
       .list_charge        (return_list_charge),
       .list_wire_len      (return_list_wire_len),
       .list_remove        (return_list_remove),

@@ -45,8 +45,6 @@ module cbtm_group_admit
     input  logic         [NUM_GROUPS-1:0]             in_return,
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             locked,  // a bounce push is on its way
-    output logic                                      waiting_valid,  // the merge waits for a drain
-    output group_t                                    waiting_group,
     input  logic                                      applied_valid,  // a commit switch is written
     input  group_t                                    applied_group,
 
@@ -142,8 +140,6 @@ module cbtm_group_admit
   logic     direct_claimed;  // the direct entry is a copy of one the early lane has claimed
   logic     inject;
   logic     fast_held;  // a fast offer not taken last cycle
-  logic     drain_held;  // the disabled group has entries parked, returning or in this pipeline
-  logic     merge_wait;  // a new entry of a disabled group waits for its group to drain
 
   logic     retire_pending;
   group_t   retire_group_q;
@@ -155,20 +151,9 @@ module cbtm_group_admit
   assign merge_group = merge_op.item.entry.group;
   // A fast offer stays fast until taken, because a commit recorded while it
   // waits would otherwise withdraw it from the scheduler insert.
-  //
-  // A new entry of a disabled group waits in the merge register while its
-  // group still has entries parked, returning or in the pipeline. Parking it
-  // behind them would keep the group's lists filled for as long as its
-  // traffic lasts, because every later entry would park behind it, and the
-  // wait keeps the entries of disabled groups in the order they came in.
   assign merge_fast = (merge_op.kind == OP_PAUSED) || (merge_op.kind == OP_NEW
-      && ((!enabled[merge_group] && !pending[merge_group] && !drain_held) || fast_held));
-  assign merge_wait = merge_op.kind == OP_NEW && !fast_held && !enabled[merge_group]
-      && !pending[merge_group] && drain_held;
-  assign waiting_valid = merge_valid && merge_wait;
-  assign waiting_group = merge_group;
-  assign merge_advance = merge_valid && !merge_wait
-      && (merge_fast ? fast_ready : pipe_room && !inject);
+      && ((!enabled[merge_group] && !pending[merge_group]) || fast_held));
+  assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room && !inject);
   assign merge_take = init_done && (!merge_valid || merge_advance);
   assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending);
   assign take_released = released.valid && (!direct_live || prefer_released);
@@ -385,12 +370,10 @@ module cbtm_group_admit
     end
   end
 
-  // Bounce lock: from the merge to the push. A bounce is not locked while a
-  // waiting entry keeps it out of the merge, because that entry waits for a
-  // pass of its group, which may be the bounce's own group.
+  // Bounce lock: from the merge to the push
   always_comb begin
     locked = '0;
-    if (returned.valid && returned_bounce && !(merge_valid && merge_wait)) begin
+    if (returned.valid && returned_bounce) begin
       locked[returned_group] = 1'b1;
     end
     if (merge_valid && merge_op.kind == OP_BOUNCE) begin
@@ -596,10 +579,9 @@ module cbtm_group_admit
   assign list_read_list  = {stage_op[3].item.entry.group, stage_op[3].item.entry.cls};
 
   // DECISION
-  // A disabled group sends with no charge and parks behind older entries of
-  // its list. An enabled group parks while a commit is pending, while the
-  // list holds older entries, or while the projection is beyond the release
-  // lead. An entry whose group was switched
+  // A disabled group sends with no charge. An enabled group parks while a
+  // commit is pending, while the list holds older entries, or while the
+  // projection is beyond the release lead. An entry whose group was switched
   // after its reads parks as well, because its charge and projection are of
   // the old contract. A parked entry leaves a return request behind unless
   // its group has a timer or a pending commit, so it is never forgotten.
@@ -653,7 +635,7 @@ module cbtm_group_admit
   assign yield_5 = return_send_valid && return_send_group == group_5
       && return_send_class <= class_5 && !class_paused[return_send_class];
   assign park_5 = fresh_5
-      && (pending_5 || switched[STAGES] || filled_5 || (enabled_5 && (over_d || yield_5)));
+      && (pending_5 || switched[STAGES] || (enabled_5 && (filled_5 || over_d || yield_5)));
   assign send_5 = live_5 && !push_5 && !park_5;
 
   // The charge of a send is added here, so the next decision of the group
@@ -669,64 +651,9 @@ module cbtm_group_admit
   assign list_op_item  = item_5;
 
   // Returns arm every timer, so a parked entry of a group without one asks
-  // for a pass instead. A disabled group has no use for its timer and
-  // always asks.
-  assign request_valid = !pending_5 && (park_5 || push_5)
-      && (!armed_5 || !enabled_5 || (park_5 && !over_d));
+  // for a pass instead.
+  assign request_valid = !pending_5 && (park_5 || push_5) && (!armed_5 || (park_5 && !over_d));
   assign request_group = group_5;
-
-  // DISABLED GROUP HOLD
-  // The merge entry of a disabled group leaves straight only when its group
-  // has no parked list, no head on the return side, and no op in the
-  // pipeline or the output FIFO, all of which it could pass.
-  localparam int OUT_W = $clog2(OUT_DEPTH);
-
-  group_t               out_group[OUT_DEPTH];
-  logic [OUT_DEPTH-1:0] out_valid;
-  logic [OUT_W-1:0]     out_write;
-  logic [OUT_W-1:0]     out_read;
-  logic                 merge_in_pipe;
-  logic                 merge_in_out;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= '0;
-      out_write <= '0;
-      out_read  <= '0;
-    end else begin
-      if (send_5) begin
-        out_valid[out_write] <= 1'b1;
-        out_write <= out_write + 1'b1;
-      end
-      if (queued_valid && queued_ready) begin
-        out_valid[out_read] <= 1'b0;
-        out_read <= out_read + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (send_5) begin
-      out_group[out_write] <= group_5;
-    end
-  end
-
-  always_comb begin
-    merge_in_pipe = 1'b0;
-    for (int s = 1; s <= STAGES; s++) begin
-      if (stage_valid[s] && stage_op[s].item.entry.group == merge_group) begin
-        merge_in_pipe = 1'b1;
-      end
-    end
-    merge_in_out = 1'b0;
-    for (int f = 0; f < OUT_DEPTH; f++) begin
-      if (out_valid[f] && out_group[f] == merge_group) begin
-        merge_in_out = 1'b1;
-      end
-    end
-  end
-
-  assign drain_held = (nonempty[merge_group] != '0) || merge_in_pipe || merge_in_out;
 
   // CLAIMED ENTRIES
   // The route still hands a claimed entry to the limiter, at the earliest in

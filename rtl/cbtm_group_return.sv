@@ -30,8 +30,6 @@ module cbtm_group_return
     input  logic         [NUM_GROUPS-1:0]             enabled,
     input  logic         [NUM_GROUPS-1:0]             pending,
     input  logic         [NUM_GROUPS-1:0]             locked,
-    input  logic                                      waiting_valid,  // the merge waits for this group
-    input  group_t                                    waiting_group,
     input  logic         [NUM_GROUPS-1:0]             armed,
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             in_return,
@@ -69,7 +67,6 @@ module cbtm_group_return
     output logic         [LIST_W-1:0]                 list_read_list,
     output logic                                      list_step,
     input  logic                                      list_more,
-    input  logic                                      list_next,  // the stage 4 head has a successor now
     input  charge_t                                   list_charge,
     input  len_t                                      list_wire_len,
     output logic                                      list_remove,
@@ -98,7 +95,6 @@ module cbtm_group_return
   localparam int OUT_DEPTH = 8;
   localparam int STAGES = 5;
   localparam int RECENT = 8;  // cycles from an insert until every admission decision has read its charge
-  localparam int DRAIN_STEPS = NUM_QUEUES;  // longest drain walk, as long as the longest list
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
 
   typedef logic [TOTAL_W-1:0] total_t;
@@ -396,15 +392,12 @@ module cbtm_group_return
   // Groups at or above the pointer go first, so every request is served
   // within one round. A group held for admission was passed over while its
   // admission sends drained, so it goes ahead of the round as soon as it is
-  // ready, and its take leaves the pointer where it is. A disabled group
-  // that admission waits for goes ahead of both, because the merge holds
-  // every source until its lists are empty.
+  // ready, and its take leaves the pointer where it is.
   logic [NUM_GROUPS-1:0] ready_set;
   logic [NUM_GROUPS-1:0] upper_set;
   logic [NUM_GROUPS-1:0] held_set;
   group_t                pointer;
   logic                  held_found;
-  logic                  wait_found;
   group_t                held_group;
   logic                  upper_found;
   group_t                upper_group;
@@ -417,7 +410,6 @@ module cbtm_group_return
 
   assign ready_set = request & ~in_pass & ~charging_set & ~admit_set & ~pending & ~locked;
   assign held_set  = ready_set & admit_hold;
-  assign wait_found = waiting_valid && ready_set[waiting_group];
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -458,9 +450,7 @@ module cbtm_group_return
 
   assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
   always_comb begin
-    if (wait_found) begin
-      take_group = waiting_group;
-    end else if (held_found) begin
+    if (held_found) begin
       take_group = held_group;
     end else if (upper_found) begin
       take_group = upper_group;
@@ -475,7 +465,7 @@ module cbtm_group_return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
-    end else if (take && !held_found && !wait_found) begin
+    end else if (take && !held_found) begin
       pointer <= take_group + 1'b1;
     end
   end
@@ -609,8 +599,6 @@ module cbtm_group_return
   // its group back to the request set.
   pass_t pass_4;
   logic  spawn_room;
-  logic  walk_more;
-  logic  [$clog2(DRAIN_STEPS+1)-1:0] walk_steps_4;
 
   assign pass_4 = stage_pass[4];
   assign spawn_room = (32'(out_count) + 32'(in_flight) + 32'(!stage_valid[3])) < unsigned'(OUT_DEPTH);
@@ -618,24 +606,6 @@ module cbtm_group_return
   assign kill_valid = spawn && stage_valid[3];
   assign kill_found = stage_pass[3].found;
   assign kill_group = stage_pass[3].group;
-
-  // A drain walk follows the entries appended behind it, because new entries
-  // of a disabled group park while its lists drain and a walk that stopped at
-  // its first tail would leave the list behind the arrivals. Its length is
-  // capped so that it delays other groups no more than a walk over the
-  // longest list.
-  assign walk_more = pass_4.drain ? list_next && 32'(walk_steps_4) < unsigned'(DRAIN_STEPS)
-      : list_more;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_steps_4 <= '0;
-    end else if (spawn) begin
-      walk_steps_4 <= walk_steps_4 + 1'b1;
-    end else begin
-      walk_steps_4 <= '0;
-    end
-  end
 
   always_ff @(posedge clk) begin
     stage_pass[1] <= '{
@@ -801,7 +771,7 @@ module cbtm_group_return
   // comes straight from the payload RAM and meets a room computed from
   // flops, one compare after the read.
   assign room_left_4 = !(room_t'(list_charge) > room_next);
-  assign spawn = stage_valid[4] && pass_4.found && walk_more && !pending[pass_4.group]
+  assign spawn = stage_valid[4] && pass_4.found && list_more && !pending[pass_4.group]
       && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4))
       && (!pass_4.step || send_5) && spawn_room;
 

@@ -158,7 +158,6 @@ module cbtm_group_return_formal
   list_t                                  list_read_list;
   logic                                   list_step;
   logic                                   list_more;
-  logic                                   list_next;
   charge_t                                list_charge;
   len_t                                   list_wire_len;
   logic                                   list_remove;
@@ -238,8 +237,6 @@ module cbtm_group_return_formal
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
-      .waiting_valid      (1'b0),  // the admission model here never waits at its merge
-      .waiting_group      ('0),
       .armed              (armed),
       .nonempty           (nonempty),
       .in_return          (in_return),
@@ -266,7 +263,6 @@ module cbtm_group_return_formal
       .list_read_list     (list_read_list),
       .list_step          (list_step),
       .list_more          (list_more),
-      .list_next          (list_next),
       .list_charge        (list_charge),
       .list_wire_len      (list_wire_len),
       .list_remove        (list_remove),
@@ -299,7 +295,6 @@ module cbtm_group_return_formal
       .return_read_list (list_read_list),
       .return_step      (list_step),
       .return_more      (list_more),
-      .return_next      (list_next),
       .return_charge    (list_charge),
       .return_wire_len  (list_wire_len),
       .return_remove    (list_remove),
