@@ -755,6 +755,15 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        and 3 were presented (model priority errors). Parking on flags of
        the whole group also held the group to 78.27 % of its rate there.
        The return drain must get faster before the rule can be built.
+       Parking at all keeps the lists filled while the group's traffic
+       lasts, because each later entry parks behind the last one. Holding
+       the new entry in the merge register until the drain is done, with
+       the waiting group taken first and a draining walk that follows the
+       live tail, passes ``group_disable_drain`` (drained 57 cycles after
+       the switch) and ``group_seeds``. But ``top_group_commit_traffic``
+       then delivers 97.65 % across the disabling step against 99.16 % on
+       main, probably from the pass gap of about 7 cycles at each class
+       change of the drain, which the wait leaves with nothing to send.
      - ``group_disable_drain`` (286 order errors, in
        ``doc/known_issues.rst``)
 
