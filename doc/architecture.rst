@@ -64,7 +64,8 @@ Group limiter          ``cbtm_group``, ``_mult``, ``_admit``, ``_return``,    gr
                        ``_commit``, ``_insert``, ``_scrub``
 Scheduler              ``cbtm_sched``, ``cbtm_sched_heap``                    one heap per class, strict priority select, entry payload
 Wire-time unit         ``cbtm_wire``                                          ``now``, pause and stop masks, projected wire end, pick gate
-Dispatch               ``cbtm_dispatch``, ``cbtm_dispatch_stamp``             picks, pop, stamp loop with the group recurrence, command output, feedback
+Dispatch               ``cbtm_dispatch``, ``_command``, ``_feedback``,        picks, pop, waiting commands, stamp loop with the group recurrence, command output, feedback and its hold
+                       ``_stamp``
 =====================  =====================================================  ==================================================
 
 Shared primitives are the RAM wrappers (mapped to macros under
@@ -862,7 +863,7 @@ L1, L2 tail copies     ``cbtm_wheel_coarse``       4,096 × 13                  
 group contract         ``cbtm_group``              512 × 137                   1R1W   enable, generation, *I_s*, *I_p*, τ
 group state, 2 copies  ``cbtm_group``              512 × 113                   1R1W   *S_g*, *E_g*, full flag (pick lookups, scrubber)
 scrubber τ copy        ``cbtm_group``              512 × 48                    1R1W   τ\ *_g* of the active contract, for the full test
-waiting commands       ``cbtm_dispatch``           8 × 533                     1R1W   picked entry with tie stamp and carried descriptor, group contract terms
+waiting commands       ``cbtm_dispatch_command``   8 × 533                     1R1W   picked entry with tie stamp and carried descriptor, group contract terms
 scheduler payload      ``cbtm_sched``              8,192 × 374                 1R1W   ``sched_entry_t`` (entry, tie stamp, carried descriptor) of every queue in a heap
 heap levels 5 to 11    ``cbtm_sched_heap``         16–1,024 × 242              1R1W   one side of the sibling pairs of a level, 14 RAMs per class
 route FIFO banks       ``cbtm_qstate_entry_fifo``  4 × 12 × 251                1R1W   two banks per route FIFO, written in turn

@@ -216,9 +216,8 @@ Not built yet
   traced.
 - The run slots lack the shared restart file per block, rewinds at a pause
   and the run charges in the group limiter's *E_p* of the plan, and no synthesis run has
-  timed the same-cycle load of a run packet. ``rtl/cbtm_dispatch.sv``
-  (962 lines) is over the 600-line split. The list is under "Slot control as
-  built" in ``doc/architecture.rst``.
+  timed the same-cycle load of a run packet. The list is under "Slot control
+  as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
   every block and the slack across every block boundary, but no layout run

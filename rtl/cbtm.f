@@ -68,4 +68,6 @@ rtl/cbtm_run_slots.sv
 rtl/cbtm_dispatch_lane.sv
 rtl/cbtm_dispatch.sv
 rtl/cbtm_dispatch_stamp.sv
+rtl/cbtm_dispatch_command.sv
+rtl/cbtm_dispatch_feedback.sv
 rtl/cbtm_top.sv

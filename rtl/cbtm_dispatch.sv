@@ -27,54 +27,19 @@ module cbtm_dispatch
   localparam int FLIGHT_W = $clog2(CAPACITY + 1);
   localparam int CREDIT_W = $clog2(FEEDBACK_DEPTH + 1);
   localparam int CHECK_LATENCY = 3;
-  localparam int SLOT_W = $clog2(CAPACITY);
   localparam logic [FLIGHT_W-1:0] CAPACITY_COUNT = FLIGHT_W'(CAPACITY);
   localparam logic [CREDIT_W-1:0] CREDIT_LIMIT = CREDIT_W'(FEEDBACK_DEPTH);
-  localparam int AGE_W = 4;
-  // Last pause or stop age at which a command may still be loaded. Ages count
-  // from the first cycle the registered mask is high, which is one cycle after
-  // the input, and a load shows on the port one cycle later again.
-  localparam logic [AGE_W-1:0] PRESENT_CUTOFF = AGE_W'(12);
-  localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
-  localparam time_t BYTE_TICKS = TIME_W'(TICKS_PER_BYTE);
-  localparam spoint_t STEP_POINT = {STEP, FRAC_W'(0)};
-  localparam spoint_t ROUND_UP = SPOINT_W'((1 << FRAC_W) - 1);
-
-  // Static part of a waiting command
-  typedef struct packed {
-    sched_entry_t pick;
-    logic         pending;    // a commit of the group waits at the lookup
-    logic         enable;
-    gen_t         gen;
-    time_t        tau;
-    product_t     sustain;
-    time_t        peak_ceil;
-  } command_t;
-
-  typedef struct packed {
-    spoint_t s_point;
-    time_t   eligible;
-    logic    full;
-  } group_state_t;
 
   logic handshake;
   logic out_valid;
+  logic out_lane;
+  logic out_ring;
+  run_slot_t out_slot;
   logic load;
   logic load_ready;
   logic load_idle;
   logic [FLIGHT_W-1:0] in_flight;
   logic [CREDIT_W-1:0] credit_used;
-
-  // Run side of a command
-  typedef struct packed {
-    logic      lane;  // a run queue's packet, whose E and state come from the slot
-    logic      ring;  // picked from the slot, not the starting packet
-    run_slot_t slot;
-    handle_t   handle;
-    len_t      len;
-    logic      released;
-    len_t      next_len;  // from the ring entry, for a release
-  } run_command_t;
 
   // PICK
   // An entry that dispatch returned to its heap brings its popped descriptor
@@ -181,315 +146,123 @@ module cbtm_dispatch
     end
   end
 
-  // POP RESPONSES
-  // The descriptor store answers after a fixed latency without backpressure.
-  // The in-flight limit leaves room here for every pick. Every response is
-  // written, also one that passes straight through, so the write enable does
-  // not depend on TREADY.
-  pop_rsp_t                pop_slots      [CAPACITY];
-  logic     [  SLOT_W-1:0] pop_head_index;
-  logic     [  SLOT_W-1:0] pop_tail_index;
-  logic     [FLIGHT_W-1:0] pop_count;
-  logic                    pop_head_valid;
-  pop_rsp_t                pop_head;
-  logic                    pop_take;
-  logic                    pop_push;
+  // WAITING COMMANDS AND NEXT STAGE
+  logic      command_take;
+  group_t    take_group;
+  logic      take_enable;
+  logic      alloc_valid;
+  run_slot_t alloc_slot;
+  logic      written_valid;
+  group_t    written_group;
+  spoint_t   written_s_point;
+  time_t     written_eligible;
+  spoint_t   written_s_offset;
+  time_t     written_e_offset;
+  logic      send_back;
 
-  assign pop_head_valid = (pop_count != '0) || pop.rsp_valid;
-  assign pop_head = (pop_count != '0) ? pop_slots[pop_head_index] : pop.rsp;
-  assign pop_push = pop.rsp_valid;
+  logic      next_valid;
+  entry_t    next_entry;
+  time_t     next_tie;
+  charge_t   next_charge;
+  logic      next_pending;
+  queue_t    next_queue;  // as popped
+  handle_t   next_handle;
+  len_t      next_len;
+  logic      next_last;
+  len_t      next_next_len;
+  logic      next_enable;
+  gen_t      next_group_gen;
+  time_t     next_eligible;
+  spoint_t   next_s_point;
+  time_t     next_group_eligible;
+  logic      next_full;
+  time_t     next_wire;
+  time_t     next_peak;
+  spoint_t   next_tail;
+  time_t     next_tail_ceil;
+  time_t     next_wire_step;
+  time_t     next_peak_step;
+  spoint_t   next_tail_step;
+  time_t     next_tail_ceil_step;
+  spoint_t   next_sustain_step;
+  spoint_t   next_sustain_up_step;
+  logic      next_lane;
+  logic      next_ring;
+  run_slot_t next_slot;
+  logic      next_paused;
+  logic      next_stopped;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pop_head_index <= '0;
-      pop_tail_index <= '0;
-      pop_count      <= '0;
-    end else begin
-      if (pop_push) begin
-        pop_tail_index <= pop_tail_index + 1'b1;
-      end
-      if (pop_take) begin
-        pop_head_index <= pop_head_index + 1'b1;
-      end
-      pop_count <= pop_count + FLIGHT_W'(pop_push) - FLIGHT_W'(pop_take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_push) begin
-      pop_slots[pop_tail_index] <= pop.rsp;
-    end
-  end
-
-  // COMMANDS AWAITING THE NEXT STAGE
-  // The static part of each waiting command is kept in a RAM. Its group state
-  // is kept beside it in flops, where it follows the group state write port.
-  // Every lookup response is written, also one that passes straight through,
-  // and the head of the next cycle is read in every cycle. A word written to
-  // the slot being read is forwarded, because the RAM returns the old word.
-  logic                        written_valid;
-  group_t                      written_group;
-  spoint_t                     written_s_point;
-  time_t                       written_eligible;
-  spoint_t                     written_s_offset;
-  time_t                       written_e_offset;
-
-  command_t                    incoming;
-  group_state_t                incoming_state;
-  group_t                      slot_group       [CAPACITY];
-  group_state_t                slot_state       [CAPACITY];
-  logic         [  SLOT_W-1:0] slot_head;
-  logic         [  SLOT_W-1:0] slot_tail;
-  logic         [FLIGHT_W-1:0] slot_count;
-  logic         [  SLOT_W-1:0] read_slot;
-  command_t                    stored;
-  logic                        forward_valid;
-  command_t                    forward_word;
-  logic                        command_valid;
-  command_t                    command_head;
-  group_state_t                command_state;
-  pop_rsp_t                    command_desc;
-  logic                        command_ready;
-  logic                        command_take;
-  run_command_t                incoming_run;
-  run_command_t                slot_run         [CAPACITY];
-  run_command_t                command_run;
-  logic                        alloc_valid;
-  run_slot_t                   alloc_slot;
-
-  always_comb begin
-    incoming_run = lookup_run[CHECK_LATENCY-1];
-    if (alloc_valid) begin
-      incoming_run.lane = 1'b1;
-      incoming_run.slot = alloc_slot;
-    end
-  end
-
-  assign incoming = '{
-          pick: lookup_pick[CHECK_LATENCY-1],
-          pending: grp.rsp_pending,
-          enable: grp.rsp_enable,
-          gen: grp.rsp_gen,
-          tau: grp.rsp_tau,
-          sustain: grp.rsp_sustain,
-          peak_ceil: grp.rsp_peak_ceil
-      };
-
-  always_comb begin
-    incoming_state = '{s_point: grp.rsp_s_point, eligible: grp.rsp_eligible, full: grp.rsp_full};
-    if (written_valid && written_group == incoming.pick.entry.group) begin
-      incoming_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
-    end
-  end
-
-  cbtm_ram_1r1w #(
-      .DEPTH(CAPACITY),
-      .WIDTH($bits(command_t))
-  ) u_command_ram (
-      .clk    (clk),
-      .wr_en  (grp.rsp_valid),
-      .wr_addr(slot_tail),
-      .wr_data(incoming),
-      .rd_en  (1'b1),
-      .rd_addr(read_slot),
-      .rd_data(stored)
+  cbtm_dispatch_command #(
+      .CAPACITY(CAPACITY)
+  ) u_command (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .now                 (tm.now),
+      .class_paused        (tm.class_paused),
+      .stop                (tm.stop),
+      .pop_rsp_valid       (pop.rsp_valid),
+      .pop_rsp             (pop.rsp),
+      .rsp_valid           (grp.rsp_valid),
+      .rsp_enable          (grp.rsp_enable),
+      .rsp_gen             (grp.rsp_gen),
+      .rsp_tau             (grp.rsp_tau),
+      .rsp_sustain         (grp.rsp_sustain),
+      .rsp_peak_ceil       (grp.rsp_peak_ceil),
+      .rsp_s_point         (grp.rsp_s_point),
+      .rsp_eligible        (grp.rsp_eligible),
+      .rsp_full            (grp.rsp_full),
+      .rsp_pending         (grp.rsp_pending),
+      .lookup_pick         (lookup_pick[CHECK_LATENCY-1]),
+      .lookup_run          (lookup_run[CHECK_LATENCY-1]),
+      .alloc_valid         (alloc_valid),
+      .alloc_slot          (alloc_slot),
+      .written_valid       (written_valid),
+      .written_group       (written_group),
+      .written_s_point     (written_s_point),
+      .written_eligible    (written_eligible),
+      .written_s_offset    (written_s_offset),
+      .written_e_offset    (written_e_offset),
+      .handshake           (handshake),
+      .load                (load),
+      .load_ready          (load_ready),
+      .load_idle           (load_idle),
+      .send_back           (send_back),
+      .command_take        (command_take),
+      .take_group          (take_group),
+      .take_enable         (take_enable),
+      .next_valid          (next_valid),
+      .next_entry          (next_entry),
+      .next_tie            (next_tie),
+      .next_charge         (next_charge),
+      .next_pending        (next_pending),
+      .next_queue          (next_queue),
+      .next_handle         (next_handle),
+      .next_len            (next_len),
+      .next_last           (next_last),
+      .next_next_len       (next_next_len),
+      .next_enable         (next_enable),
+      .next_group_gen      (next_group_gen),
+      .next_eligible       (next_eligible),
+      .next_s_point        (next_s_point),
+      .next_group_eligible (next_group_eligible),
+      .next_full           (next_full),
+      .next_wire           (next_wire),
+      .next_peak           (next_peak),
+      .next_tail           (next_tail),
+      .next_tail_ceil      (next_tail_ceil),
+      .next_wire_step      (next_wire_step),
+      .next_peak_step      (next_peak_step),
+      .next_tail_step      (next_tail_step),
+      .next_tail_ceil_step (next_tail_ceil_step),
+      .next_sustain_step   (next_sustain_step),
+      .next_sustain_up_step(next_sustain_up_step),
+      .next_lane           (next_lane),
+      .next_ring           (next_ring),
+      .next_slot           (next_slot),
+      .next_paused         (next_paused),
+      .next_stopped        (next_stopped)
   );
 
-  assign read_slot = command_take ? slot_head + 1'b1 : slot_head;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      forward_valid <= 1'b0;
-    end else begin
-      forward_valid <= grp.rsp_valid && (slot_tail == read_slot);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    forward_word <= incoming;
-  end
-
-  always_comb begin
-    command_valid = (slot_count != '0) || grp.rsp_valid;
-    if (slot_count == '0) begin
-      command_head  = incoming;
-      command_state = incoming_state;
-      command_run   = incoming_run;
-    end else begin
-      command_head  = forward_valid ? forward_word : stored;
-      command_state = slot_state[slot_head];
-      command_run   = slot_run[slot_head];
-      if (written_valid && written_group == slot_group[slot_head]) begin
-        command_state = '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
-      end
-    end
-    command_desc = command_head.pick.desc.valid ? command_head.pick.desc.rsp : pop_head;
-    if (command_run.ring) begin
-      command_desc.handle = command_run.handle;
-      command_desc.len = command_run.len;
-      if (command_run.released) begin
-        command_desc.next_len = command_run.next_len;
-      end
-    end
-    command_ready = command_valid && (command_head.pick.desc.valid || pop_head_valid);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_head  <= '0;
-      slot_tail  <= '0;
-      slot_count <= '0;
-    end else begin
-      if (grp.rsp_valid) begin
-        slot_tail <= slot_tail + 1'b1;
-      end
-      if (command_take) begin
-        slot_head <= slot_head + 1'b1;
-      end
-      slot_count <= slot_count + FLIGHT_W'(grp.rsp_valid) - FLIGHT_W'(command_take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < CAPACITY; i++) begin
-      if (written_valid && written_group == slot_group[i]) begin
-        slot_state[i] <= '{s_point: written_s_point, eligible: written_eligible, full: 1'b0};
-      end
-    end
-    if (grp.rsp_valid) begin
-      slot_group[slot_tail] <= incoming.pick.entry.group;
-      slot_state[slot_tail] <= incoming_state;
-      slot_run[slot_tail]   <= incoming_run;
-    end
-  end
-
-  // NEXT STAGE
-  logic    next_valid;
-  entry_t  next_entry;
-  time_t   next_tie;
-  charge_t next_charge;
-  logic    next_pending;
-  queue_t  next_queue;  // as popped
-  handle_t next_handle;
-  len_t    next_len;
-  logic    next_last;
-  len_t    next_next_len;
-  logic    next_enable;
-  gen_t    next_group_gen;
-  time_t   next_eligible;
-  spoint_t next_s_point;
-  time_t   next_group_eligible;
-  logic    next_full;
-  time_t   next_wire;
-  time_t   next_peak;
-  spoint_t next_tail;
-  time_t   next_tail_ceil;
-  time_t   next_wire_step;
-  time_t   next_peak_step;
-  spoint_t next_tail_step;
-  time_t   next_tail_ceil_step;
-  spoint_t next_sustain_step;
-  spoint_t next_sustain_up_step;
-  logic    next_paused;
-  logic    next_stopped;
-  logic    send_back;
-  logic    next_written;
-  time_t   now_next;
-  logic    next_lane;
-  logic    next_ring;
-  run_slot_t next_slot;
-  logic    out_lane;
-  logic    out_ring;
-  run_slot_t out_slot;
-
-  logic take_after;
-  logic take_idle;
-
-  assign take_idle = command_ready && (!next_valid || load_idle || send_back);
-  assign take_after = command_ready && (!next_valid || load_ready || send_back);
-  assign command_take = handshake ? take_after : take_idle;
-  assign pop_take = command_take && !command_head.pick.desc.valid;
-  assign now_next = tm.now + STEP;
-  assign next_written = written_valid && (written_group == next_entry.group);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_valid <= 1'b0;
-    end else if (command_take) begin
-      next_valid <= 1'b1;
-    end else if (load || send_back) begin
-      next_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (command_take) begin
-      next_entry <= command_head.pick.entry;
-      next_tie <= command_head.pick.tie;
-      next_charge <= command_head.pick.charge;
-      next_pending <= command_head.pending;
-      next_queue <= command_desc.queue;
-      next_handle <= command_desc.handle;
-      next_len <= command_desc.len;
-      next_last <= command_desc.last;
-      next_next_len <= command_desc.next_len;
-      next_enable <= command_head.enable;
-      next_group_gen <= command_head.gen;
-      next_eligible <= command_head.pick.entry.eligible - now_next;
-      next_s_point <= command_state.s_point - {now_next, FRAC_W'(0)};
-      next_group_eligible <= command_state.eligible - now_next;
-      next_full <= command_state.full;
-      next_wire <= TIME_W'(command_head.pick.entry.wire_len) * BYTE_TICKS;
-      next_peak <= command_head.peak_ceil;
-      next_tail <= SPOINT_W'(command_head.sustain) - {command_head.tau, FRAC_W'(0)};
-      next_tail_ceil       <= TIME_W'((SPOINT_W'(command_head.sustain) + ROUND_UP
-          - {command_head.tau, FRAC_W'(0)}) >> FRAC_W);
-      next_wire_step <= TIME_W'(command_head.pick.entry.wire_len) * BYTE_TICKS - STEP;
-      next_peak_step <= command_head.peak_ceil - STEP;
-      next_tail_step <= SPOINT_W'(command_head.sustain) - {command_head.tau + STEP, FRAC_W'(0)};
-      next_tail_ceil_step  <= TIME_W'((SPOINT_W'(command_head.sustain) + ROUND_UP
-          - {command_head.tau + STEP, FRAC_W'(0)}) >> FRAC_W);
-      next_sustain_step <= SPOINT_W'(command_head.sustain) - STEP_POINT;
-      next_sustain_up_step <= SPOINT_W'(command_head.sustain) + ROUND_UP - STEP_POINT;
-      next_lane <= command_run.lane;
-      next_ring <= command_run.ring;
-      next_slot <= command_run.slot;
-    end else begin
-      next_eligible       <= next_eligible - STEP;
-      next_s_point        <= (next_written ? written_s_offset : next_s_point) - STEP_POINT;
-      next_group_eligible <= (next_written ? written_e_offset : next_group_eligible) - STEP;
-      next_full           <= next_full && !next_written;
-    end
-  end
-
-  // PAUSE AND STOP AGES
-  logic [AGE_W-1:0] pause_age[NUM_CLASSES];
-  logic [AGE_W-1:0] stop_age;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        pause_age[c] <= '0;
-      end
-      stop_age <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!tm.class_paused[c]) begin
-          pause_age[c] <= '0;
-        end else if (pause_age[c] != '1) begin
-          pause_age[c] <= pause_age[c] + 1'b1;
-        end
-      end
-      if (!tm.stop) begin
-        stop_age <= '0;
-      end else if (stop_age != '1) begin
-        stop_age <= stop_age + 1'b1;
-      end
-    end
-  end
-
-  assign next_paused = tm.class_paused[next_entry.cls] && (pause_age[next_entry.cls] >= PRESENT_CUTOFF);
-  assign next_stopped = tm.stop && (stop_age >= PRESENT_CUTOFF);
 
   // LOAD CHECK AND RETURN
   // A command whose class has been paused too long to be presented goes back
@@ -687,8 +460,8 @@ module cbtm_dispatch
       .load_after          (load_ready),
       .load_idle           (load_idle),
       .take                (command_take),
-      .take_group          (command_head.pick.entry.group),
-      .take_enable         (command_head.enable),
+      .take_group          (take_group),
+      .take_enable         (take_enable),
       .next_group          (next_entry.group),
       .next_enable         (next_enable),
       .next_eligible       (next_lane ? next_q_eligible - tm.now : next_eligible),
@@ -789,109 +562,53 @@ module cbtm_dispatch
   end
 
   // FEEDBACK AND DEPARTURE REPORT
-  // The report leaves one cycle after the handshake, and so does the
-  // feedback unless the hold below has entries. The data registers load in
-  // every cycle, so only the valid flop sees TREADY. A run-end op is not
-  // reported as a departure.
-  logic      report_valid;
-  feedback_t feedback_data;
-  logic      end_op_valid;
-  feedback_t end_op_data;
-  len_t      departed_wire;
-  class_t    departed_class;
-  charge_t   departed_charge;
-  logic      departed_pending;
+  logic   report_valid;
+  queue_t report_queue;
+  time_t  report_departure;
+  len_t   departed_wire;
+  logic   hold_full_next;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      report_valid <= 1'b0;
-      end_op_valid <= 1'b0;
-      update_valid <= 1'b0;
-    end else begin
-      report_valid <= handshake;
-      end_op_valid <= end_go;
-      update_valid <= report_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    departed_wire <= out_entry.wire_len;
-    departed_class <= out_entry.cls;
-    departed_charge <= out_charge;
-    departed_pending <= out_pending;
-    update_class <= departed_class;
-    update_charge <= departed_charge;
-    update_pending <= departed_pending;
-    feedback_data <= '{
-        queue: out_entry.queue,
-        gen: out_entry.gen,
-        departure: departure,
-        eligible: out_entry.eligible,
-        prod_sustain: out_entry.prod_sustain,
-        prod_peak: out_entry.prod_peak,
-        last: out_last,
-        next_len: out_next_len,
-        run: out_lane && !depart_final,
-        exact: out_lane,
-        run_end: 1'b0,
-        times: out_lane ? lane_times : '0,
-        late: out_lane && lane_late
-    };
-    if (end_go) begin
-      end_op_data <= end_data;
-    end
-  end
-
-  // FEEDBACK HOLD
-  // A run-end op goes out beside the departures instead of waiting for a
-  // cycle without a handshake, which a full wire may not give for many
-  // cycles. The port carries one feedback per cycle, so whatever finds it
-  // taken waits here in arrival order and drains in cycles without a
-  // departure. Only an end op beside a departure makes the hold grow.
-  localparam int HOLD_DEPTH = 4;
-  localparam int HOLD_W = $clog2(HOLD_DEPTH + 1);
-
-  feedback_t              hold_data      [HOLD_DEPTH];
-  feedback_t              hold_data_next [HOLD_DEPTH];
-  logic      [HOLD_W-1:0] hold_count;
-  logic      [HOLD_W-1:0] hold_count_next;
-  logic      [  HOLD_W:0] offered;  // held, departure and end op in this cycle
-
-  function automatic feedback_t offered_item(int place);
-    if (place < int'(hold_count)) return hold_data[place];
-    if (place == int'(hold_count) && report_valid) return feedback_data;
-    return end_op_data;
-  endfunction
-
-  always_comb begin
-    offered = (HOLD_W + 1)'(hold_count) + (HOLD_W + 1)'(report_valid) + (HOLD_W + 1)'(end_op_valid);
-    hold_count_next = (offered == '0) ? '0 : HOLD_W'(offered - 1'b1);
-    for (int i = 0; i < HOLD_DEPTH; i++) begin
-      hold_data_next[i] = offered_item(i + 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_count <= '0;
-    end else begin
-      hold_count <= hold_count_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    hold_data <= hold_data_next;
-  end
-
-  assign fb.valid = offered != '0;
-  assign fb.data = offered_item(0);
+  cbtm_dispatch_feedback u_feedback (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .handshake       (handshake),
+      .queue           (out_entry.queue),
+      .cls             (out_entry.cls),
+      .gen             (out_entry.gen),
+      .wire_len        (out_entry.wire_len),
+      .eligible        (out_entry.eligible),
+      .sustain         (out_entry.prod_sustain),
+      .peak            (out_entry.prod_peak),
+      .charge          (out_charge),
+      .pending         (out_pending),
+      .last            (out_last),
+      .next_len        (out_next_len),
+      .departure       (departure),
+      .lane            (out_lane),
+      .depart_final    (depart_final),
+      .lane_times      (lane_times),
+      .lane_late       (lane_late),
+      .end_go          (end_go),
+      .end_data        (end_data),
+      .report_valid    (report_valid),
+      .report_queue    (report_queue),
+      .report_departure(report_departure),
+      .departed_wire   (departed_wire),
+      .update_valid    (update_valid),
+      .update_class    (update_class),
+      .update_charge   (update_charge),
+      .update_pending  (update_pending),
+      .hold_full_next  (hold_full_next),
+      .fb_valid        (fb.valid),
+      .fb_data         (fb.data)
+  );
 
   assign dep_valid = report_valid;
-  assign dep_queue = 16'(feedback_data.queue);
-  assign dep_time = feedback_data.departure;
+  assign dep_queue = 16'(report_queue);
+  assign dep_time = report_departure;
 
   assign cnt.dep_valid = report_valid;
-  assign cnt.dep_queue = feedback_data.queue;
+  assign cnt.dep_queue = report_queue;
   assign cnt.dep_wire = departed_wire;
 
   // RUN SLOTS
@@ -917,7 +634,7 @@ module cbtm_dispatch
   assign depart_valid = handshake && out_lane;
   assign handback_valid = send_back && next_lane;
   assign end_ready = (credit_used < CREDIT_LIMIT)
-      && (!handshake || hold_count_next != HOLD_W'(unsigned'(HOLD_DEPTH)));
+      && (!handshake || !hold_full_next);
   assign end_go = end_valid && end_ready;
 
   // With no slots the unit is still elaborated and every output is constant.
@@ -977,7 +694,7 @@ module cbtm_dispatch
       .exact_slot          (lane_1_slot),
       .exact_times         (lane_1_times),
       .exact_eligible      (lane_1_eligible),
-      .exact_departure     (feedback_data.departure),
+      .exact_departure     (report_departure),
       .handback_valid      (handback_valid),
       .handback_slot       (next_slot),
       .handback_ring       (next_ring),

@@ -368,6 +368,17 @@ package cbtm_pkg;
     count_t                shared_limit;
   } global_cfg_t;
 
+  // Run side of a dispatch command
+  typedef struct packed {
+    logic      lane;  // a run queue's packet, whose E and state come from the slot
+    logic      ring;  // picked from the slot, not the starting packet
+    run_slot_t slot;
+    handle_t   handle;
+    len_t      len;
+    logic      released;
+    len_t      next_len;  // from the ring entry, for a release
+  } run_command_t;
+
   // Signed modular difference a - b
   function automatic logic signed [TIME_W-1:0] time_diff(time_t a, time_t b);
     return $signed(a - b);

@@ -1323,12 +1323,12 @@ module cbtm_dispatch_tb;
   int deepest_backlog = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dispatch.command_take && u_dispatch.slot_count != 0) begin
-      if (u_dispatch.forward_valid) forwarded_heads++;
+    if (rst_n && u_dispatch.command_take && u_dispatch.u_command.slot_count != 0) begin
+      if (u_dispatch.u_command.forward_valid) forwarded_heads++;
       else ram_heads++;
     end
-    if (rst_n && int'(u_dispatch.slot_count) > deepest_backlog) begin
-      deepest_backlog = int'(u_dispatch.slot_count);
+    if (rst_n && int'(u_dispatch.u_command.slot_count) > deepest_backlog) begin
+      deepest_backlog = int'(u_dispatch.u_command.slot_count);
     end
   end
 
