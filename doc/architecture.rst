@@ -2765,6 +2765,8 @@ ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, 
 ``more`` in the pop response                  a subtraction already in pop stage 1, registered
 second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register, all outside the run slot blocks. The slot, the valid bits and the arbiter's choice come from registers
 window refill after a pick                    read address registered in the cycle after the pick, RAM word loaded into the window one cycle later
+run start test                                two cycles behind the seed RAM, *S* − bound in the first, the window and τ selects against the limit less *P_s* in the second, +1,172.2 ps alone (``make synth-unit UNIT=cbtm_run_start UNIT_FILELIST=rtl/cbtm_runs.f``)
+ranked due date to dispatch                   the ranked offset added to a registered copy of ``now`` by a carry select of three 16-bit blocks
 chain operands from flops                     a window entry or a restart file entry straight into the operand stage, which had +458.2 ps alone behind its input registers
 ============================================  ===============================================================
 

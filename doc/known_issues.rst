@@ -722,10 +722,15 @@ Timing
   remainder 78). The worst path runs from the groups of the heads in flight
   through the return walk's request scan into the class row of its first
   stage.
-- The run slot unit of the reduced build (``make synth-unit
-  UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``) fails by 454.0 ps in
-  the start test of ``cbtm_run_start``, and ``best_due`` misses the output
-  delay by 356.0 ps.
+- The run slot unit of the reduced build with four slots (``make
+  synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
+  UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but
+  its descriptor read request (``read_desc``) misses the output delay by
+  321.9 ps. The 16-slot unit has not been synthesized since the start test
+  was split.
+- ``best_due`` meets the output delay (+109.9 ps on the 4-slot netlist),
+  but dispatch compares it with the root's due date through a 48-bit
+  subtraction in front of the pick, a path that no run has timed.
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
   from flops. The run ranking fails by 977.5 ps with the top-level input

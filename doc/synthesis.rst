@@ -758,7 +758,7 @@ build).
 ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f`` maps
 the whole unit of the reduced build, and ``UNIT_PARAMS=SLOTS=4`` maps it with
 four of its 16 slots built (the ring RAM keeps its 256 words). The 16-slot
-run took about 55 minutes on a shared machine.
+run took about 55 minutes on a shared machine, the 4-slot run about six.
 
 .. list-table::
    :header-rows: 1
@@ -770,30 +770,47 @@ run took about 55 minutes on a shared machine.
      - RAM bits
      - Area (µm²)
      - Between registers (ps)
+     - Inputs to registers (ps)
      - To the outputs (ps)
-   * - 16
+   * - 16, before the start test was split
      - 502,073
      - 63,742
      - 2
      - 96,256
      - 72,968.2
      - −454.0
+     - not recorded
      - −356.0
    * - 4
-     - 140,995
-     - 18,584
+     - 170,211
+     - 22,881
      - 2
      - 96,256
-     - 23,421.5
-     - −832.8
-     - −466.4
+     - 27,461.2
+     - +440.1
+     - +778.0
+     - −321.9
 
-The mapped unit holds 63,742 flops with the rings in RAM, against about
-84,400 estimated with them in flops. The RAM bits are the ring RAM
-(256 × 181) and the seed RAM (256 × 195) of the reduced build. In both runs
-the worst path between registers is in the start test (``cbtm_run_start``,
-into ``start_close_2``), and the ranked due date (``best_due``) misses the
-output delay of ``syn/cbtm.sdc``. Timed by hand with OpenSTA on the 16-slot
-netlist, libraries and SDC of the target, the window registers have
-+1,037.1 ps (the grant of the 16-way refill arbiter into a requested flag)
-and the ring RAM's read address +992.5 ps.
+The 16-slot row was measured before the start test was split over two
+cycles and before the carry select of ``best_due``, and has not been run
+again. Its worst path between registers was the start test into
+``start_close_2``, and ``best_due`` missed the output delay of
+``syn/cbtm.sdc``. The mapped unit held 63,742 flops with the rings in RAM,
+against about 84,400 estimated with them in flops. The RAM bits are the
+ring RAM (256 × 181) and the seed RAM (256 × 195) of the reduced build.
+Timed by hand with OpenSTA on that 16-slot netlist, libraries and SDC of
+the target, the window registers had +1,037.1 ps (the grant of the 16-way
+refill arbiter into a requested flag) and the ring RAM's read address
++992.5 ps.
+
+In the 4-slot row the worst path between registers is in the chain's
+operand stage (the group bound into ``op_tau_ceil_group``), and the start
+test is no longer the worst. The start test alone (``make synth-unit
+UNIT=cbtm_run_start UNIT_FILELIST=rtl/cbtm_runs.f``, 3,296 cells) has
++1,172.2 ps between registers, from ``start_entry_1`` into ``ahead_2``.
+The worst output is the descriptor read request (``read_desc``,
+``read_run``, ``read_behind``), which misses the output delay by 321.9 ps
+from a ring's ``written`` flag through the read arbiter. Timed by hand with
+OpenSTA on the same 4-slot netlist, libraries and SDC, ``best_due`` has
++109.9 ps against the output delay, and the ranking's registers have
++1,121.9 ps from the slots' key registers.

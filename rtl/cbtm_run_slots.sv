@@ -492,10 +492,44 @@ module cbtm_run_slots
   );
 
   // The ranking registers its result one cycle after the offer, so its due
-  // date is an offset from now of that cycle.
+  // date is an offset from now of that cycle. That now is kept in a flop. It
+  // equals now - STEP except in the cycle after reset, when the ranking shows
+  // no offer.
+  time_t offer_now;
   time_t rank_due_abs;
 
-  assign rank_due_abs = now - STEP + TIME_W'($unsigned(rank_due));
+  always_ff @(posedge clk) begin
+    offer_now <= now;
+  end
+
+  // The flow maps an add to a ripple carry chain, which over 48 bits takes
+  // more than the output budget of best_due. The sum is therefore formed as
+  // a carry select over three 16-bit blocks.
+  localparam int BLOCK_W = TIME_W / 3;
+
+  typedef logic [BLOCK_W:0] block_sum_t;
+
+  function automatic time_t add_select(time_t a, time_t b);
+    block_sum_t low;
+    block_sum_t middle_0;
+    block_sum_t middle_1;
+    block_sum_t high_0;
+    block_sum_t high_1;
+    logic       middle_carry;
+    low = {1'b0, a[BLOCK_W-1:0]} + {1'b0, b[BLOCK_W-1:0]};
+    middle_0 = {1'b0, a[2*BLOCK_W-1:BLOCK_W]} + {1'b0, b[2*BLOCK_W-1:BLOCK_W]};
+    middle_1 = {1'b0, a[2*BLOCK_W-1:BLOCK_W]} + {1'b0, b[2*BLOCK_W-1:BLOCK_W]} + block_sum_t'(1);
+    high_0 = {1'b0, a[TIME_W-1:2*BLOCK_W]} + {1'b0, b[TIME_W-1:2*BLOCK_W]};
+    high_1 = {1'b0, a[TIME_W-1:2*BLOCK_W]} + {1'b0, b[TIME_W-1:2*BLOCK_W]} + block_sum_t'(1);
+    middle_carry = low[BLOCK_W] ? middle_1[BLOCK_W] : middle_0[BLOCK_W];
+    return {
+      middle_carry ? high_1[BLOCK_W-1:0] : high_0[BLOCK_W-1:0],
+      low[BLOCK_W] ? middle_1[BLOCK_W-1:0] : middle_0[BLOCK_W-1:0],
+      low[BLOCK_W-1:0]
+    };
+  endfunction
+
+  assign rank_due_abs = add_select(offer_now, TIME_W'($unsigned(rank_due)));
 
   assign best_valid = rank_valid && state[rank_slot] == SLOT_ACTIVE
       && head_valid[rank_slot] && !class_paused[rank_class] && !stop_now[rank_slot];

@@ -67,7 +67,6 @@ module cbtm_run_start
   logic      start_2;
   entry_t    start_entry_2;
   run_seed_t start_seed_2;
-  logic      start_close_2;
   logic      start_pending_2;
   logic      start_pending_3;
   logic      start_3;
@@ -84,8 +83,7 @@ module cbtm_run_start
   time_t   peak_ceil_1;
   spoint_t ahead_point;
   spoint_t behind_point;
-  gap_t    tau_point;
-  gap_t    next_gap;
+  gap_t    sustain_1;
 
   always_comb begin
     bound_1 = (time_diff(start_entry_1.eligible, now) > 0) ? start_entry_1.eligible : now;
@@ -93,17 +91,39 @@ module cbtm_run_start
         + TIME_W'(start_entry_1.prod_peak[FRAC_W-1:0] != '0);
     ahead_point = seed_read.s_point - {bound_1, FRAC_W'(0)};
     behind_point = {bound_1, FRAC_W'(0)} - seed_read.s_point;
-    tau_point = gap_t'({seed_read.tau, FRAC_W'(0)});
-    if (seed_read.full) begin
-      next_gap = -tau_point;
-    end else if (ahead_point[SPOINT_W-1:FRAC_W] < AHEAD_WINDOW) begin
-      next_gap = gap_t'(ahead_point);
-    end else if (gap_t'(behind_point) <= tau_point) begin
-      next_gap = -gap_t'(behind_point);
+    sustain_1 = gap_t'(start_entry_1.prod_sustain);
+  end
+
+  // The test is split over two cycles, with the room under the limit taken
+  // before the gap is known. The gap plus P_s fits gap_t, so the gap is
+  // compared against GAP_LIMIT - P_s instead of adding P_s after the select.
+  spoint_t ahead_2;
+  spoint_t behind_2;
+  gap_t    room_2;  // GAP_LIMIT - P_s
+  gap_t    overdrawn_2;  // P_s - GAP_LIMIT
+  logic    peak_close_2;
+  gap_t    tau_point_2;
+  logic    gap_close_2;
+
+  always_ff @(posedge clk) begin
+    ahead_2      <= ahead_point;
+    behind_2     <= behind_point;
+    room_2       <= GAP_LIMIT - sustain_1;
+    overdrawn_2  <= sustain_1 - GAP_LIMIT;
+    peak_close_2 <= peak_ceil_1 < START_LIMIT;
+  end
+
+  always_comb begin
+    tau_point_2 = gap_t'({start_seed_2.tau, FRAC_W'(0)});
+    if (start_seed_2.full) begin
+      gap_close_2 = tau_point_2 >= overdrawn_2;
+    end else if (ahead_2[SPOINT_W-1:FRAC_W] < AHEAD_WINDOW) begin
+      gap_close_2 = gap_t'(ahead_2) <= room_2;
+    end else if (gap_t'(behind_2) <= tau_point_2) begin
+      gap_close_2 = gap_t'(behind_2) >= overdrawn_2;
     end else begin
-      next_gap = -tau_point;
+      gap_close_2 = tau_point_2 >= overdrawn_2;
     end
-    next_gap = next_gap + gap_t'(start_entry_1.prod_sustain);
   end
 
   always_ff @(posedge clk) begin
@@ -122,12 +142,11 @@ module cbtm_run_start
     start_entry_1 <= start_entry;
     start_entry_2 <= start_entry_1;
     start_seed_2 <= seed_read;
-    start_close_2 <= (peak_ceil_1 < START_LIMIT) && (next_gap <= GAP_LIMIT);
     start_pending_2 <= seed_pending;
     start_pending_3 <= start_pending_2;
     start_entry_3 <= start_entry_2;
     start_seed_3 <= start_seed_2;
-    start_close_3 <= start_close_2;
+    start_close_3 <= peak_close_2 && gap_close_2;
     start_more_3 <= start_rsp_more;
     start_link_3 <= start_rsp_link;
     start_next_len_3 <= start_rsp_next_len;

@@ -26,5 +26,9 @@ bind cbtm_run_slots cbtm_run_slots_checker #(
     .read_rsp_valid (read_rsp_valid),
     .pick_rsp_valid (pick_rsp_valid),
     .pick_rsp_slot  (pick_rsp_slot),
-    .keyed          (slot_keyed)
+    .keyed          (slot_keyed),
+    .now            (now),
+    .best_valid     (best_valid),
+    .best_due       (best_due),
+    .rank_offset    (TIME_W'($unsigned(rank_due)))
 );

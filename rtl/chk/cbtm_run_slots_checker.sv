@@ -29,10 +29,20 @@ module cbtm_run_slots_checker
     input logic                                         read_rsp_valid,
     input logic                                         pick_rsp_valid,
     input run_slot_t                                    pick_rsp_slot,
-    input logic      [      RUN_SLOTS-1:0][KEYED_W-1:0] keyed
+    input logic      [      RUN_SLOTS-1:0][KEYED_W-1:0] keyed,
+    input time_t                                        now,
+    input logic                                         best_valid,
+    input time_t                                        best_due,
+    input time_t                                        rank_offset
 );
 
   localparam int MOST_OUTSTANDING = 9;  // eight picked commands and the presented one
+  localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
+
+  // DUE DATE OF THE BEST OFFER
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_valid |-> best_due == now - STEP + rank_offset)
+  else $error("best_due is not the ranked offset from now - STEP");
 
   function automatic logic [OUT_W-1:0] count_of(run_slot_t s);
     return outstanding[int'(s)*OUT_W+:OUT_W];
