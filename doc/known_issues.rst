@@ -269,9 +269,8 @@ Not built yet
   this is decided.
 - The run slots lack the shared restart file per block, rewinds at a pause
   and the run charges in the group limiter's *E_p* of the plan, and no synthesis run has
-  timed the same-cycle load of a run packet. ``rtl/cbtm_dispatch.sv``
-  (962 lines) is over the 600-line split. The list is under "Slot control as
-  built" in ``doc/architecture.rst``.
+  timed the same-cycle load of a run packet. The list is under "Slot control
+  as built" in ``doc/architecture.rst``.
 - The layout of the reduced build by layout blocks (``doc/architecture.rst``,
   "Layout blocks of the reduced build"). ``make synth`` reports the cells of
   every block and the slack across every block boundary, but no layout run
@@ -794,10 +793,15 @@ Timing
   ``38b7320`` (-915.9 ps at 1,637 endpoints), and no ``make synth`` has run
   on the present RTL. Timed alone by hand with its inputs from flops, it
   meets timing on ``252bab5`` (+29.2 ps, ``doc/synthesis.rst``).
-- The run slot unit of the reduced build (``make synth-unit
-  UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``) fails by 454.0 ps in
-  the start test of ``cbtm_run_start``, and ``best_due`` misses the output
-  delay by 356.0 ps.
+- The run slot unit of the reduced build with four slots (``make
+  synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
+  UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but
+  its descriptor read request (``read_desc``) misses the output delay by
+  321.9 ps. The 16-slot unit has not been synthesized since the start test
+  was split.
+- ``best_due`` meets the output delay (+109.9 ps on the 4-slot netlist),
+  but dispatch compares it with the root's due date through a 48-bit
+  subtraction in front of the pick, a path that no run has timed.
 - ``make synth-unit`` times a unit with its inputs driven by flops
   (``syn/cbtm_unit.sdc``), which holds only while the parent drives them
   from flops. The run ranking fails by 977.5 ps with the top-level input
