@@ -132,9 +132,9 @@ Not built yet: same-queue runs in the shipped builds, so a lone queue whose
 packet interval is shorter than the 16-cycle turnaround misses its rate. The
 run slot control is wired through dispatch to the top level, with the ring
 bodies in one RAM, but the shipped builds keep the slot count at zero because
-the slots do not yet reach the rate targets and three passing tests draw
-model errors with them in use (`make test-runs-NAME` runs a top-level test
-with the slots in use). The full list of open items, including the parking
+the slots do not yet reach the rate targets and `top_park_r2` draws a model
+error with them in use (`make test-runs-NAME` runs a top-level test with
+the slots in use). The full list of open items, including the parking
 throughput cases that miss their targets, is in `doc/known_issues.rst`.
 
 ## Measured results
