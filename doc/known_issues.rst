@@ -144,12 +144,10 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 3,100 s on 8 cores on commit ``90035fe``, over the 35 minutes, set by
-       ``top_rate_slow_jumbo`` (2,807 s), and on 2 cores inside 120 minutes
-       but short of the one-hour aim on an earlier tree, not measured on the
-       present one (``doc/test_plan.rst``, "Measured CI runs"). On 8 cores
-       that test now runs at a higher priority than the tests and builds
-       (``doc/test_plan.rst``, "Priorities"), not yet measured in CI
+     - 2,304 s on 8 cores on commit ``111af2c``, passed, with a full-size
+       ``make synth`` beside it, and on 2 cores inside 120 minutes but short
+       of the one-hour aim on an earlier tree, not measured on the present
+       one (``doc/test_plan.rst``, "Measured CI runs")
      - ``.ci/run``
 
 Not built yet

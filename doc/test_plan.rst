@@ -2229,140 +2229,40 @@ was the same line for line.
 Measured CI runs
 ~~~~~~~~~~~~~~~~
 
-We ran ``.ci/run`` on a clean clone with an empty ``HOME``, limited to two
-cores of the 8-core machine (``env -i PATH=$PATH HOME=$(mktemp -d) taskset
--c 6,7 .ci/run``, commit ``0e890ea``). Cores 0 to 5 were busy with other
-builds, tests and synthesis runs at the same time (load average 15 to 25),
-and the memory was shared with them. The phase times come from time stamps
-on the lines of the log.
+We run ``.ci/run`` on a clean clone with an empty ``HOME`` (``env -i
+PATH=$PATH HOME=$(mktemp -d) .ci/run``) and take the phase times from the
+log.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 40
+   :widths: 30 14 56
 
-   * - Phase
-     - Wall (s)
-     - Notes
-   * - lint and elaboration
-     - 149
-     - side by side
-   * - proofs
-     - 293
-     - alone, every task PASS, the wheel task 292 s and the descriptor store task 58 s
-   * - simulator builds
-     - 1,543
-     - all 19 builds, the three top-level builds among them
-   * - tests, with the mutants beside them
-     - 2,926
-     - 75 passed, no unexpected failure, the 18 listed known failures failed
-   * - mutant rows after the tests
-     - 819
-     - 31 rows killed, m08 and m35 waived, every unchanged run passed
-   * - total
-     - 5,732
-     - passed, with 2,480 compiles, 46 % of them from the cache
-
-The two-core run passed in 95.5 minutes, inside the 120-minute limit of
-CI but well short of the aim of 60 minutes. The tests and the builds now
-set its length: the mutant pool took 2,223 s of CPU time, and all but 819 s
-of its wall time was spent beside the tests. The builds take longer than in the
-earlier two-core run (609 s) because they now include the default top-level
-build and every unit bench, which were built during the test phase before.
-The default, wrap and reduced top-level builds took 585, 518 and 358 s of
-wall time inside the phase, two builds sharing the two cores. The test phase
-is close to the CPU time of the tests over two cores. ``top_rate_slow_jumbo``
-started first, took 989 s and ended long before it. The tests without a row in ``dv/test_times.tsv`` counted as
-the longest and ran before the measured long ones, so ``top_park_s3``,
-``top_r6_empty``, ``top_random_default`` and ``top_park_over`` ran last. By
-the time stamps of their logs, ``top_scale_8192_c4``, ``top_scale_8192_c8``,
-``top_one_slot`` and ``top_r8_one_class`` took 373 to 415 s of wall time
-each, as long as ``top_park_s3``.
-
-The latest 8-core run on a clean clone with an empty HOME (commit
-``11a0ee0``, nothing else running) passed in 2,111 s: simulator builds
-387 s, ``make test`` 1,615 s with 79 passed and 16 listed failures, the
-proofs (now with the two group limiter tasks) and the mutants (31 killed,
-2 waived) beside. That is 11 s over the 35-minute aim.
-
-The latest 8-core run on a clean clone with an empty HOME passed on commit
-``90035fe`` in 3,100 s, with ``top_rate_slow_jumbo`` started with its build
-ahead of lint: the build was done after 288 s and the test took 2,807 s,
-so it set the length of the run. The other builds took 684 s and ``make
-test`` 2,299 s with 95 passed and 23 listed failures, beside the proofs and
-the mutants (run_mutants passed). Every long test ran 40 to 60 % longer
-than in the run on ``686d9a7`` (``top_r6_empty`` 1,058 s against 719 s),
-with nothing else running, and the cause is not traced.
-
-``top_rate_slow_jumbo`` had about 0.37 of a core on average in that run,
-because every step beside it ran at the same nice value. One ``make
-test-top_rate_slow_jumbo`` on the tree of ``90035fe`` passed with 1,028 s
-of CPU time by the Verilator summary, on the shared machine at a load
-average of 7 to 15. The 944 s of its row in ``dv/test_times.tsv`` were
-measured on an older tree. A copy of the test whose second wait is set by a
-plusarg spent 23.7 µs of CPU time per simulated cycle on the tree of that
-row, 40.9 µs on ``686d9a7`` and 40 to 50 µs on ``90035fe``, so its cost per
-cycle grew before ``686d9a7`` and does not explain the slower run. The
-runs were made at load averages of 6 to 12, and two runs of one binary on
-this shared machine differed by up to a quarter in CPU time. Callgrind, which does not depend on the load,
-counts 154,000 instructions per simulated cycle on the older tree and
-194,000 on ``90035fe`` (200,375 cycles each), so the CPU time grew faster
-than the instruction count. The machine gives no hardware counters, and that
-difference is not traced. On ``90035fe`` 34 % of the instructions are copies
-made by the sampling of assertion values, about 75 KB four times a cycle,
-two thirds of it the ``last_point`` and ``last_order`` arrays of the two
-wheel checkers, and the older tree made the same copies. The resident set
-is 15 MB. Pinned to one core beside two busy processes at
-nice 0 the copy took three times its CPU time in wall time, and pinned to
-two cores beside five busy processes at nice 10 it took its CPU time. The
-priorities of "Priorities" come from this, and their effect on a CI run is
-not measured yet.
-
-The 8-core run before it passed on commit
-``686d9a7`` in 2,614 s, over the 35-minute aim: simulator builds 508 s with
-43.6 % ccache hits, ``make test`` 2,026 s with 94 passed and 21 listed
-failures, the proofs before it and the mutants (31 killed, 2 waived) beside
-it. Nothing else ran, but the machine had been short of memory before the
-run, and the cause of the doubled test time is not traced.
-
-An earlier 8-core run passed on commit ``a031e4c`` in 1,339 s: simulator builds 264 s, ``make test`` 1,029 s with
-89 passed and 24 listed failures, the 18 proofs before it and the mutants
-(31 killed, 2 waived) beside it, with nothing else running. The run on ``9ab2cfd`` before it took 1,959 s
-with runs-on tests and another helper's builds beside it for most of its
-length.
-
-An 8-core run of this scheme was made earlier on a clean clone with an empty
-HOME (commit ``7c0f47f``, all 8 cores, one full-size synthesis process at
-nice 10 beside it). It took 1,883 s in all, 1,287 s of it in ``make test``
-with the mutants and the proofs beside, so it meets the 35-minute aim on
-this machine. It failed on one test, ``top_r7_wheel_level1``, through a
-fault of the group checker that has since been fixed, and every other test ended as
-expected (76 passed, 18 listed failures). The earlier runs below are kept
-for comparison. They overlapped, so
-each shared the memory and the caches of the machine with the other.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Machine
-     - Lint and elab
-     - Simulator builds
-     - Tests, proofs and mutants
+   * - Machine and commit
      - Total
-   * - 6 of the 8 cores, commit ``037dc79``, no compiler cache
-     - 96 s
-     - 278 s
-     - 1,953 s (tests end after 1,522 s, mutants 431 s later)
-     - 2,327 s, passed
-   * - 2 cores, commit ``7a006f5``, no compiler cache
-     - 146 s
-     - 609 s
-     - tests 3,512 s after the builds; at 5,651 s from the start the mutant pool had started 27 of its 33 rows and the proofs had not started, and the run was stopped there
-     - not measured, more than 5,651 s
+     - Notes
+   * - 8 cores, ``111af2c``
+     - 2,304 s, passed
+     - simulator builds 1,069 s after lint and elaboration, ``make test``
+       879 s after them with 95 passed and 23 listed failures, 18 proofs
+       PASS, mutants 31 killed and 2 waived. A full-size ``make synth``
+       (three jobs) ran beside it for the whole run, so the figure is
+       above that of an idle machine. Over the 35-minute aim.
+   * - 2 cores of 8, ``0e890ea``
+     - 5,732 s, passed
+     - lint and elaboration 149 s, proofs 293 s, builds 1,543 s, tests with
+       the mutants beside them 2,926 s, mutant rows after them 819 s. Cores
+       0 to 5 were busy with other work (load average 15 to 25). Inside
+       the 120-minute limit, short of the one-hour aim. The present tree
+       has not been run on two cores.
 
-In the six-core run the tests without a row in ``dv/test_times.tsv`` also
-went first, so ``top_park_s3`` and ``top_r6_empty`` started 18 and 20
-minutes into the phase and ended it. The phase was close to the CPU time of
-the tests divided by six, and the 35-minute aim was missed by 3.8 minutes.
+``top_rate_slow_jumbo`` needs about 1,030 s of CPU time (23.6 million
+cycles). Before the priorities of "Priorities", it shared the cores at the
+same nice value with the builds, the tests and the proof jobs, and took
+2,807 s of wall time in the 8-core run on ``90035fe`` (3,100 s in all).
+Callgrind counts about 194,000 instructions per simulated cycle, 34 % of
+them copies made by the sampling of assertion values (about 75 KB four
+times a cycle, two thirds of it the ``last_point`` and ``last_order``
+arrays of the two wheel checkers).
 
 Not checked
 -----------
