@@ -129,12 +129,6 @@ Missed targets
      - 99.5 % of the group rate
      - 98.03 % (one 150 Gb/s group of 64 queues)
      - ``make test-top_group_util_1x150g_classes``
-   * - Worst slack at 320 MHz, slow corner, full size with group parking
-     - 0 ps or more
-     - -915.9 ps at 1,637 endpoints, all in the group limiter, worst in
-       the return walk's first stage (commit ``38b7320``,
-       ``doc/synthesis.rst``)
-     - ``make synth``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -787,10 +781,9 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
-- The group limiter fails timing at full size in ``make synth`` on commit
-  ``38b7320`` (-915.9 ps at 1,637 endpoints), and no ``make synth`` has run
-  on the present RTL. Timed alone by hand with its inputs from flops, it
-  meets timing on ``252bab5`` (+29.2 ps, ``doc/synthesis.rst``).
+- The full-size design meets timing by +38.4 ps (``make synth`` on
+  ``e318909``), from the group limiter's return stage 5 into the timer arm
+  skid buffer, a thin margin for a run without placement or wires.
 - The run slot unit of the reduced build with four slots (``make
   synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
   UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but

@@ -238,134 +238,39 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth SYNTH_JOBS=3`` on commit ``38b7320`` of the main line took
-about 150 minutes on a loaded shared machine. It measured a worst slack of
--915.9 ps and a total of -939,552.3 ps, at 1,637 endpoints, all in the
-group limiter: 1,559 in the return block (down to -915.9 ps) and 78 in the
-group remainder (down to -418.7 ps). Admission meets timing (+87.0 ps).
-The worst path starts at ``flight_group`` of the return walk's heads in
-flight and ends at ``row_1`` of its first stage. Every other unit meets
-timing. The table and the notes below it are those of the earlier run on
-``baba07a``.
+``make synth SYNTH_JOBS=3`` on commit ``e318909`` took about 60 minutes on
+a shared machine. Every unit meets timing. The worst slack is +38.4 ps,
+from the return walk's stage 5 pass (``pass_5``) of the group limiter
+through the timer arm into the arm skid buffer (``spare_data``), and no
+endpoint fails.
 
 =============  =========  =======  ============  ==========  =======
 Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
 =============  =========  =======  ============  ==========  =======
 calc           28,466     5,808    0             521.5       0
 calc_activate  28,466     5,808    0             521.5       0
-desc_store     7,232      1,217    8,724,480     1,223.4     0
-dispatch       40,868     6,541    4,576         439.2       0
-group          425,563    49,158   6,730,064     -985.6      2,157
-qstate         235,473    30,651   7,841,078     616.9       0
+desc_store     7,051      1,218    8,724,480     1,128.5     0
+dispatch       43,133     7,517    4,576         459.7       0
+group          440,988    49,455   6,730,064     38.4        0
+qstate         235,473    30,651   7,841,078     403.5       0
 regs           9,667      1,840    3,355,648     1,068.5     0
-sched          1,036,266  99,619   11,243,008    371.5       0
-wheel          93,618     13,905   3,510,272     1,260.2     0
-wire           2,022      198      0             199.3       0
-total          1,907,644  214,746  41,409,126    -985.6      2,157
+sched          1,035,944  99,619   11,243,008    308.0       0
+wheel          93,767     13,905   3,510,272     1,256.5     0
+wire           2,022      198      0             508.4       0
+total          1,924,980  216,020  41,409,126    38.4        0
 =============  =========  =======  ============  ==========  =======
 
-The failing endpoints are 1,559 in the return block (down to -985.6 ps), 553
-in the group remainder (down to -365.3 ps) and 45 in admission (down to
--229.0 ps). The worst path is the one of ``09e06f4`` below, now
-ending at ``row_1`` and ``start_1`` of the return walk's first stage, because
-the rotating start class and the admission hold (``admit_hold``) lie behind
-the same scan. abc again drives the decoded group with weak gates (an
-inverter with 30 loads takes 835 ps).
-
-On commit ``09e06f4`` (-770.5 ps at 1,613 endpoints, about 76 minutes) the
-failing endpoints were 1,043 in the return block, 527 in the group
-remainder (down to -176.7 ps) and 43 in admission (``base_4``, -188.7 ps).
-Its worst path is the loop of the reduced build below at 512 groups. It
-starts at the return walk's ring of heads in flight, enters admission as
-the busy flags, leaves it as the send decided in stage 5, masks the request
-scan of the return walk, and ends at the request flags that the group found
-clears. The two 512-wide scans and the decode of the group found take about
-1.5 ns of it, and abc drives the decoded group with a chain of weak gates
-(a net of 31 loads takes 828 ps). We broke the failing registers down with
-OpenSTA by hand, on the group limiter's part netlists of that run stitched
-together and timed with ``syn/cbtm_unit.sdc``. That gives the same worst
-path, and the remainder's figures, but it takes the limiter's inputs from
-flops, so it misses the late pick of dispatch that admission's ``base_4``
-waits for:
-
-====================================================  =========  ==========
-Registers                                             Endpoints  Worst (ps)
-====================================================  =========  ==========
-``u_return.request``                                  512        -770.5
-``u_return.in_return``                                512        -762.9
-``u_return.drain_1``                                  1          -755.0
-``u_return.row_1``                                    8          -745.6
-``u_return.pointer``                                  8          -428.9
-``u_return.list_read_list``                           2          -176.7
-return read addresses of the charge banks and state   27         -176.7
-``u_timer.u_arm_skid.spare_data``                     30         -44.6
-``armed``                                             470        -29.6
-``u_admit.base_4``                                    43         -75.7
-====================================================  =========  ==========
-
-The read addresses are the group taken by the scan, at the charge banks'
-``second_group_1`` and at the read ports of their macros and of the return
-copy of the state. The timer flags (``armed``) and the arm skid buffer are
-set by the return walk's stage 5 decision.
-
-Group limiter alone at full size
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-On commit ``252bab5`` the group limiter's own parts meet timing at full
-size. We ran the read step of ``make synth`` (``syn/synth_read.tcl`` on
-``rtl/cbtm.f``) and ``syn/synth.tcl`` on the part ``group_return`` by hand,
-with the arguments that the Makefile gives them. The other group parts came
-from ``make synth`` on ``8a05bb8``, whose RTL they share (the RTLIL of the
-group remainder read on both commits differs only in internal names). The
-parts were stitched and timed with OpenSTA, ``syn/cbtm.sdc`` and
-``syn/cbtm_unit.sdc``. Timed the same way, the parts of ``8a05bb8`` give
--915.9 ps at 1,637 endpoints, the figure of ``make synth`` on ``38b7320``.
-The table gives the worst slack of each block and its failing endpoints.
-
-=================  ==================  ==================
-Block              ``8a05bb8``         ``252bab5``
-=================  ==================  ==================
-return             -915.9 ps at 1,559  +135.4 ps
-remainder, timers  -418.7 ps at 78     +29.2 ps
-admission          +87.0 ps            +60.2 ps
-parked lists       +352.6 ps           +481.7 ps
-commit             +574.1 ps           +574.1 ps
-=================  ==================  ==================
-
-The return walk now makes its take twice, with the group of admission's
-send of the cycle left in the ready set and with it masked, and reads the
-class row, drain flag and start class of both groups found. The send,
-which admission decides late, only selects between the two. The worst path
-is now the return walk's stage 5 group through the timer arm into the arm
-skid buffer (+29.2 ps), and the worst in the return block is the scan
-pointer from admission's request group (+135.4 ps). The return part grew
-from 119,190 to 130,095 cells with the same 7,061 flops. As in the
-breakdown above, this setup takes the limiter's inputs from flops, so a
-path that enters it from dispatch is not in these figures.
-
-We timed the group limiter's own parts at full size by hand. The read step
-of ``make synth`` (``syn/synth_read.tcl`` on ``rtl/cbtm.f``) and
-``syn/synth.tcl`` on the parts ``group``, ``group_admit`` and
-``group_return`` were run with the arguments that the Makefile gives them,
-on commit ``77fffd4``, whose admission and group remainder are those of
-``b2f742f``. The park, commit and timer wheel parts came from the
-``09e06f4`` run above, whose RTL they share. The parts were stitched and
-timed with OpenSTA and ``syn/cbtm_unit.sdc``, as for the breakdown above.
-Admission then meets timing (+64.4 ps, worst at ``base_4`` from the
-departure group), against -75.7 ps at 43 endpoints for the parts of
-``09e06f4`` in the same setup.
-
-The return scan of ``77fffd4`` ran two scans side by side, one with the
-group of admission's stage 5 masked, and gave the group found as a one-hot
-vector from a grant tree. It kept the logs of ``make test-group`` and of
-the ten seeds of ``make test-group_seeds`` identical, line for line, to
-those of ``1de8383``. abc maps the grant tree into a ripple chain, though,
-so the reduced build failed by 53.9 ps at the scan pointer and the
-full-size group limiter alone by 7,271.9 ps. The change was taken back in
-``8bc924a``. The next try should keep the index trees of
-``cbtm_first_set`` for both scans, decode the mask of the second scan a
-cycle ahead from admission's stage 4 group, and register the request
-update of the group found.
+Within the group limiter the return block has +135.4 ps (the scan pointer,
+from admission's request group), admission +60.2 ps, the parked lists
++481.7 ps and the commit block +607.4 ps. The return walk makes its take
+twice, with the group of admission's send of the cycle left in the ready set
+and with it masked, and reads the class row, drain flag and start class of
+both groups found. The send, which admission decides late, only selects
+between the two. This took the return block from 119,190 to 130,095 cells
+with the same 7,061 flops, and the full-size worst slack from -915.9 ps at
+1,637 endpoints (``make synth`` on ``8a05bb8``, the worst path from the
+heads in flight through admission's send into the class row of the first
+stage) to the figure above.
 
 Reduced build
 ~~~~~~~~~~~~~
@@ -493,6 +398,7 @@ f5fa6e0    reduced     -76.6 ps at 3 endpoints               the same projection
 cc4069e    reduced     -699.4 ps at 43 endpoints             ``base_4`` of admission, first run with the four group blocks
 2895d76    reduced     -33.3 ps at 39 endpoints              ``base_4`` of admission, offsets of the held and written *E_g* side by side
 9ef0be0    full size   -597.9 ps at 1,096 endpoints          the return walk's request scan, the group limiter as one part
+8a05bb8    full size   -915.9 ps at 1,637 endpoints          the return walk's class row behind admission's send, before the two-way take
 09e06f4    full size   -770.5 ps at 1,613 endpoints          the same scan, before the admission offsets of ``b2f742f``
 77fffd4    reduced     -53.9 ps at 2 endpoints               the scan pointer of the one-hot return scan, taken back
 b2f742f    reduced     +157.1 ps                             ``drain_1`` of the return walk, before the run slot and dispatch merges
