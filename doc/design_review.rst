@@ -744,6 +744,19 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        longest wait 5 counted cycles). On the RTL before the fix it fails,
        group 13 waiting 45 cycles as counted by that RTL's group checker,
        against 9.
+   * - L27
+     - The rotating start class of the return walk costs an over-rate group
+       of two classes part of its rate (``top_group_util_50g_classes``,
+       95.6 % of a 50 Gb/s group), and puts the class row of the first
+       stage behind admission's late send, so the full-size worst slack
+       fell from -770.5 ps to -915.9 ps.
+     - high
+     - A group is taken again once its heads leave stage 6, and the take is
+       made twice, with and without the group of admission's send, which
+       only selects between the two results.
+     - ``top_group_util_50g_classes`` (99.99 %), ``top_group_class_share``,
+       ``top_park_classes``, ``make synth`` on ``e318909`` (+38.4 ps, no
+       failing endpoint)
    * - L28
      - After a disabling commit a new entry of the group leaves the merge
        register straight for its heap while older entries of its list are
