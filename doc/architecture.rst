@@ -1614,33 +1614,54 @@ of them traced to its cause:
 The rule also parks an entry on an element of a lower class than its own,
 which the specification's list of reasons to park does not name yet.
 
-With a group peak of 50 Gb/s a group can send once per 21,504 ticks, and
-picks follow due dates across the heaps. Commands of one group are picked
-back to back, each is stamped at its group's *E_g*, and the wire idles
-between them while commands of other groups wait behind in pick order. In
-cycles 20,000 to 20,024 of seed 283 the return passes saw *E_g* 16 to 43
-cycles ahead of ``now``, which leaves room under *R* for zero to three heads
-of a group. A copy that bounces at the load
-a command whose *E_g* lies more than a cycle beyond the end of the wire
-reaches 38.65 % against 37.32 %. A bounced entry is back in its heap 28
-cycles after its last insert (queue 301 is inserted at 20,011, bounced at
-20,025, pushed at 20,031, sent by a pass at 20,037 and inserted at 20,039),
-by which time its group has usually moved on, so 4,253 commands bounced for
-7,472 departures and the heaps ran short. That copy also broke the
-limiter's state (see ``doc/known_issues.rst``).
+With a group peak of 50 Gb/s a group can send once per 21,504 ticks. Picks
+follow due dates across the heaps, and a return walk inserts the heads of one
+group in consecutive cycles, so commands of one group reach dispatch back to
+back. Presented in pick order, each is stamped at its group's *E_g* and
+leaves a gap of three frames on the wire. The gaps push the wire end ahead of
+``now``, every group's *E_g* follows it beyond *R*, and admission then sends
+one head per group at a time. A trace of ``top_group_util_4x50g_peak50``
+(seed 283, simulation cycles 25,000 to 25,400) showed the wire booked 35 to
+47 cycles ahead, every *E_g* 38 to 49 cycles ahead and one to three commands in
+dispatch, with each group sending a burst of two or three heads about every
+25 cycles. Bouncing such commands at the load (38.65 %), sending them back
+to their heaps (58.9 %) and the earlier plan of a gap fill over the four
+oldest waiting commands (37.32 %, because a command with a far *E_g* still
+loaded at once and pushed the wire end 47 cycles ahead) were tried on copies
+and not kept.
 
-We propose that the load take the oldest command of the command FIFO unless
-its floor max(*E_q*, *E_g*) lies beyond *C* = max(``wire_free``, ``now``) of
-the load cycle. It then takes the first of the next three whose floor is at
-or below *C* and whose wire time ends by the oldest command's floor. A later
-command thus only fills a gap, and no command leaves later than in pick
-order (G4). A command of one group, enabled or not, never passes an older
-one of the same group, so a queue's packets and a run stay in order. Only
-the floors are registered one cycle ahead, a command whose group departed in
-the last two cycles keeps its pick-order place, and the stamp and the bounce
-check are formed from current values for the chosen command alone (G5). The
-specification's order rules would name this exception, and the model's
-order check would judge presentations against it.
+We propose that dispatch hold such commands back between the waiting
+commands and the next stage (G6 in ``doc/design_review.rst``):
+
+- A buffer of four held commands sits in flops beside the group state copies
+  it follows. In each cycle the oldest held command and the oldest waiting
+  one are compared with the booked end *C*, the later of ``now`` plus two
+  cycles and the end of the presented frame and the next stage, both placed
+  at their floors.
+- A candidate's group floor is raised by the peak end of a command of its
+  group that is presented, in the next stage or departed one cycle back,
+  because the state copies see a departure two cycles after it.
+- A waiting command of an enabled group whose group floor lies beyond *C*,
+  or whose group already has a held command, is held instead of taken. Run
+  packets and commands with a waiting commit are never held.
+- The oldest held command leaves when its floor fits under *C*, comes within
+  three cycles of ``now``, or its class is paused. A later command passes a
+  held one only when its floor fits under *C* and it ends on the wire by the
+  held command's floor (review G4).
+
+A copy of the RTL with this buffer, without the last condition, reaches
+78.04 % in ``top_group_util_4x50g_peak50`` with no model or checker error,
+and leaves the other four ``top_group_util_*`` tests, ``top_latency``,
+``top_park_r2`` and ``top_park_over`` at their figures. In the same trace
+window the wire is then booked at most two cycles ahead, every *E_g* lies
+two or three cycles ahead and dispatch holds seven or eight commands. The
+rest is lost to the eight-command limit of dispatch, because four held
+commands and a waiting one of a held group stop the picks. Letting a take
+and a hold share a cycle and dropping the three-cycle release gave 57.06 %,
+because the wire again ran 47 cycles ahead. The buffer is not kept, since
+it misses the target, its choice logic is a long combinational chain that
+has not been through synthesis, and the specification would need the order
+exception before the model could judge it.
 
 Same-queue runs (planned)
 -------------------------

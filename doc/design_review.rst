@@ -1102,7 +1102,8 @@ Review of the plan for groups at the link rate
 The plan in ``doc/architecture.rst`` ("Groups at the link rate (planned)")
 was reviewed by reading, with the requirements, the specification and the
 plan as input. Each case was worked by hand, and nothing was simulated. The
-plan includes the fixes, and none of them is built yet.
+plan includes the fixes, and none of them is built yet. Row G6 comes from a
+trace of the failing test instead of a reading.
 
 .. list-table::
    :header-rows: 1
@@ -1169,3 +1170,20 @@ plan includes the fixes, and none of them is built yet.
        command alone.
      - not yet covered (planned: ``dispatch`` cases with back-to-back
        departures of one group among the four candidates)
+   * - G6
+     - Four 50 Gb/s groups with *I_s* = *I_p* and 64-byte frames
+       (``top_group_util_4x50g_peak50``, seed 283, traced, not found by
+       reading). A return walk inserts two or three heads of one group in
+       consecutive cycles, they are presented back to back, and each leaves
+       a three-frame gap. The wire runs 35 to 47 cycles ahead, every *E_g*
+       lies beyond *R*, admission sends one head per group at a time, and
+       the link is 39.40 % busy.
+     - blocking
+     - Proposed: dispatch holds up to four commands whose group floor lies
+       beyond the booked wire end, and a later command of another group
+       passes a held one only when it ends on the wire by that floor. A copy
+       without the last condition reached 78.04 % and is not kept (the
+       eight-command limit of dispatch remains, and the choice logic has
+       not been through synthesis).
+     - not yet covered (``top_group_util_4x50g_peak50`` fails and stays in
+       ``dv/known_failures.txt``)

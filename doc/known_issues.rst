@@ -39,7 +39,8 @@ Failing tests
        keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
        (peak 200 Gb/s) busy, against 99.5 %. The causes are traced in
        ``doc/architecture.rst`` ("Groups at the link rate (planned)"), and
-       no fix is kept.
+       no fix is kept. A copy that holds commands back in dispatch reached
+       78.04 % in the first test.
    * - ``top_group_util_1x200g``
      - One 200 Gb/s group of 64-byte frames keeps the link 82.71 % busy,
        against 99.5 %, because its return walks send 21 heads in every 28
@@ -334,11 +335,14 @@ Design
   groups, so a group with few queues is held by the queues' parking loop
   (40 cycles in ``top_group_util_4x50g_peak200``, traced).
 - Picks follow due dates whatever the time at which each entry's group can
-  send, so four 50 Gb/s groups with *I_s* = *I_p* and 64-byte frames keep
-  the wire 37 % busy: a group's entries leave back to back, each stamped at
-  its *E_g*, and the gaps push the wire ahead and shrink every group's room
-  under *R*. Bouncing such a command at the load reached 38.65 % on a copy
-  and sending it back to its heap 58.9 %. Neither was kept.
+  send, and dispatch presents in pick order, so four 50 Gb/s groups with
+  *I_s* = *I_p* and 64-byte frames keep the wire 39.40 % busy
+  (``make test-top_group_util_4x50g_peak50``). Same-group commands leave
+  gaps, the wire runs up to 47 cycles ahead, every *E_g* follows it beyond
+  *R* and admission starves. Bouncing at the load (38.65 %), sending back to
+  the heap (58.9 %), the gap fill G4/G5 (37.32 %) and holding commands in
+  dispatch (78.04 %, row G6 of ``doc/design_review.rst``) were tried on
+  copies and not kept.
 - A copy that bounced every command whose *E_g* lay beyond the wire end
   (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
   admission's claim check and then the parked-list checks. Not traced.
