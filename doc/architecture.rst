@@ -1228,8 +1228,8 @@ A group is put on the return request set by:
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a group held for admission first, made with and without the group of admission's send of the cycle, each with its non-empty row and start class, the send selecting one, read the return copies of *E_g* and both charge sums
-1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one, read its head, head select and tail, class differences
+0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a group held for admission first, made with and without the group of admission's send of the cycle, each with its non-empty row and start class, the send selecting one, or else a refresh of the walk in stage 4, read the return copies of *E_g* and both charge sums
+1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one (a refresh keeps the walk's class), read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
 4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step, start ⌈\ *w* · *I_s*\ ⌉
@@ -1242,8 +1242,8 @@ cycle, and a group is not taken again while it is busy. A pass that will send
 its head can walk on along the same list, one head per cycle. In stage 4 it
 starts a step on the successor of its head when all of these hold:
 
-- the head is not the tail that the walk's first pass saw in stage 4, so a
-  walk never sends an entry that reached the limiter after the walk read its
+- the head is not the tail that the walk's last read saw in stage 4, so a
+  walk never sends an entry that reached the limiter after it read its
   group state
 - the element in stage 4 passes its own test, its class is not paused and no
   commit of the group is pending
@@ -1254,9 +1254,33 @@ starts a step on the successor of its head when all of these hold:
 The step takes the stage 3 slot, and a pass found there goes back to the
 request set. A step does not take the projection pipeline. Its *E_p* is the
 *E_p* of the element ahead of it plus that element's charge, so a walk counts
-its own heads exactly. A step is sent only when the element ahead of it was
-sent in the previous cycle, so a list leaves in order. A draining walk skips
-the room test.
+its own heads exactly, unless it takes a refresh (below). A step is sent
+only when the element ahead of it was sent in the previous cycle, so a list
+leaves in order. A draining walk skips the room test.
+
+A walk that only counted down the room of its first read would stop while
+departures are still retiring its group's charges, and the next pass of the
+group decides seven cycles after the walk's last head. The walk therefore
+reads its group state again while it runs:
+
+- A cycle that takes no pass while a walk step is in stage 4 takes the
+  walk's group as a refresh. The refresh reads *E_g*, the full flag, the
+  charge sums and the list tail as a pass does, for the walk's class, and
+  runs the projection up to stage 3.
+- A refresh is of use only while no unpaused class above the walk's own has
+  a parked entry. One that finds such a class marks the walk, whose end
+  then asks for a pass instead of arming a timer.
+- When a usable refresh reaches stage 3 as its walk spawns a step, the step
+  takes its projection, its *E_g* offset and ``now``, and its tail. The
+  step's room is the refreshed room less the walk's sends broadcast in that
+  cycle and the one before and less the charge of the head in stage 5, so
+  the walk goes on as long as the group can send. Admission parks the
+  entries of a group in a walk, and a counted admission send in that cycle
+  holds the step as over all the same.
+- A refresh that meets no step of its walk in stage 3 is dropped there. A
+  refresh asks for nothing, reserves no room in the output FIFO and leaves
+  the round-robin pointer where it is. It is not a pass for the return-pass
+  bound.
 
 A head is charged in stage 6 under the group contract in force at its send,
 from its wire length and the interval read in stage 3 (a third copy of *I_s*
@@ -1463,7 +1487,8 @@ insert, and checks that the last entry of a group and class to reach the
 port carries all the charge still decided for it, that lists give up their
 entries in stamp order from the head, that every charged send of admission
 (merge ops) and of the return side had *E_p* − ``now`` within *R* on the
-state of its read, and that a group within *R* with parked entries starts a
+state of its read (for a walk step, the read of its pass or of the last
+refresh it took), and that a group within *R* with parked entries starts a
 pass within the return-pass bound of ``doc/interface.rst``, with the one
 exception listed in ``doc/known_issues.rst``. It also asserts that a
 commit is switched only with no counted pick of its group in flight, and

@@ -785,6 +785,21 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        change of the drain, which the wait leaves with nothing to send.
      - ``group_disable_drain`` (286 order errors, in
        ``doc/known_issues.rst``)
+   * - L29
+     - One 200 Gb/s group of 64 queues of 64-byte frames. Each return walk
+       counts down the room of its first read and stops after 21 heads,
+       although departures have retired charges meanwhile, and the group's
+       next pass decides seven cycles later, so the link is 82.71 % busy. A
+       150 Gb/s group stops after 13 heads in every 19 cycles (98.03 %).
+     - high
+     - A cycle that takes no pass while a walk step is in stage 4 reads the
+       walk's group state again. The step that meets the refresh in stage 3
+       takes its projection and tail, less the walk's own sends since, so
+       the walk goes on while the group can send. The group checker and the
+       proofs judge such a step on the refresh's read.
+     - ``top_group_util_1x200g`` (100.0 %),
+       ``top_group_util_1x150g_classes`` (99.99 %), ``make formal-group
+       formal-group_return``
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

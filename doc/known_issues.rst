@@ -32,7 +32,7 @@ Failing tests
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
+       96.93 % utilization and 288.40 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
@@ -40,16 +40,6 @@ Failing tests
        (peak 200 Gb/s) busy, against 99.5 %. The causes are traced in
        ``doc/architecture.rst`` ("Groups at the link rate (planned)"), and
        no fix is kept.
-   * - ``top_group_util_1x200g``
-     - One 200 Gb/s group of 64-byte frames keeps the link 82.71 % busy,
-       against 99.5 %, because its return walks send 21 heads in every 28
-       cycles (weaknesses below).
-   * - ``top_group_util_1x150g_classes``
-     - One 150 Gb/s group of 64 queues of 64-byte frames in classes 0 and 1
-       delivers 98.03 % of its rate, all of it to class 0, against 99.5 %.
-       Every departure conforms. Class 1 is owed nothing, because class 0
-       alone asks for more than the group's rate. Its walks send 13 heads in
-       every 19 cycles (weaknesses below).
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -112,23 +102,16 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with 512 over-rate groups (S3)
      - 99.5 %
-     - 98.57 % (293.87 Mpps)
+     - 96.93 % (288.40 Mpps)
      - ``make test-top_park_s3``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 39.40 % and 89.99 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
-       82.71 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
-       99.98 % (admission class rule, three other tests failing) and 100 %,
-       the last with the group checker's send check changed and
-       ``top_park_classes`` failing
+     - 39.40 % and 89.99 % (four 50 Gb/s groups, peak 50 and 200 Gb/s).
+       Trial copies not kept reached 38.65 % and 99.98 % (admission class
+       rule, three other tests failing)
      - ``make test-top_group_util_4x50g_peak50``,
-       ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
-   * - Delivered rate of an over-rate group of 64-byte frames whose classes
-       each ask for more than the group's rate
-     - 99.5 % of the group rate
-     - 98.03 % (one 150 Gb/s group of 64 queues)
-     - ``make test-top_group_util_1x150g_classes``
+       ``test-top_group_util_4x50g_peak200``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -342,24 +325,17 @@ Design
 - A copy that bounced every command whose *E_g* lay beyond the wire end
   (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
   admission's claim check and then the parked-list checks. Not traced.
-- One group at the link rate with 64 queues of 64-byte frames delivers
-  82.71 % (``top_group_util_1x200g``). Each return walk is decided on the
-  room of its pass read (21 heads of 5,376 ticks), and the group's next pass
-  sends 8 cycles after the walk's last head. A walk that re-reads its group
-  state after every step reached 100 % in a trial build, but it lowered
-  ``top_park_classes`` to 89.57 % of the group rate, drew model EDD errors
-  in ``top_group_commit_traffic``, and the group checker judges every step
-  on the read of its pass.
-- One 150 Gb/s group whose class 0 asks for more than the group's rate
-  delivers 98.03 % (``top_group_util_1x150g_classes``) for the same reason.
-  *E_g* stays behind ``now``, and the charges of the ten heads sent and not
-  yet retired by a departure update leave 88,320 ticks of room at every pass
-  read, so each walk sends 13 heads. The next pass is taken two cycles after
-  the walk's last decision, once that head has left stage 6, and sends five
-  cycles later. A trace of a copy of the RTL over 10,000 cycles of steady
-  traffic showed no class 1 pass, admission hold or timer. With *R* at 40
-  cycles instead of 32, on a copy of the bench not kept, the walks sent 13
-  or 14 heads and the group reached 99.99 %.
+- A walk takes a refresh of its group state only in a cycle that takes no
+  pass, so while other groups keep the return take busy it still ends on
+  the room of an older read. Found by reasoning, not measured.
+- In ``top_group_util_1x150g_classes`` class 1 gets 32.51 Gb/s of the
+  group's 149.99 Gb/s although class 0 alone asks for more than the group's
+  rate. A class 0 walk that reaches its tail with room left moves the start
+  class to class 1, and that walk runs on its room while new class 0 entries
+  park. Strict priority holds among the entries in the heaps only. The test
+  reports 1,880 late departures, which its over-committed configuration
+  allows, and no policer violation. ``top_park_classes`` and
+  ``top_group_class_share`` report 1,380 and 1,436 late class 1 departures.
 - A group timer set from the charges (*E_g* within *R* of ``now`` and
   charges of at most *R*) cannot be moved. A departure or bounce retire that
   brings the projection forward without bringing it within *R* leaves the
@@ -781,6 +757,10 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
+- The walk refresh adds a four-term sum from the stage 4 projection to the
+  room registers of stage 5 and a select on the return take. No ``make
+  synth`` has timed them, though neither lies on the path from ``pass_5``
+  to the arm skid buffer.
 - The full-size design meets timing by +38.4 ps (``make synth`` on
   ``e318909``), from the group limiter's return stage 5 into the timer arm
   skid buffer, a thin margin for a run without placement or wires.

@@ -786,8 +786,7 @@ Top-level tests
        target applied to the group. The first test has the group at
        150 Gb/s (*B* 20,000 bytes) with 64 queues 900 to 963 of
        5.6875 Gb/s, the second at *I_s* 256.0 (50 Gb/s, *B* 16,142 bytes)
-       with eight queues 900 to 907 of 13.5 Gb/s (the first is listed in
-       ``dv/known_failures.txt``)
+       with eight queues 900 to 907 of 13.5 Gb/s
    * - ``top_reset_readies``
      - reduced
      - with the block ready, queue 3 configured and the streams idle,

@@ -598,6 +598,7 @@ module cbtm_group
   logic                return_list_read_valid;
   logic   [LIST_W-1:0] return_list_read_list;
   logic                return_list_step;
+  logic                return_list_adopt;
   logic                return_list_more;
   charge_t             return_list_charge;
   len_t                return_list_wire_len;
@@ -616,6 +617,7 @@ module cbtm_group
       .return_read_valid(return_list_read_valid),
       .return_read_list (return_list_read_list),
       .return_step      (return_list_step),
+      .return_adopt     (return_list_adopt),
       .return_more      (return_list_more),
       .return_charge    (return_list_charge),
       .return_wire_len  (return_list_wire_len),
@@ -809,6 +811,7 @@ module cbtm_group
       .list_read_valid    (return_list_read_valid),
       .list_read_list     (return_list_read_list),
       .list_step          (return_list_step),
+      .list_adopt         (return_list_adopt),
       .list_more          (return_list_more),
       .list_charge        (return_list_charge),
       .list_wire_len      (return_list_wire_len),

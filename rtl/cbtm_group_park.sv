@@ -20,6 +20,7 @@ module cbtm_group_park
     input  logic                                      return_read_valid,
     input  logic         [LIST_W-1:0]                 return_read_list,
     input  logic                                      return_step,
+    input  logic                                      return_adopt,  // the step takes the stage 3 tail
     output logic                                      return_more,
     output charge_t                                   return_charge,  // of the stage 4 head
     output len_t                                      return_wire_len,  // of the stage 4 head
@@ -280,10 +281,10 @@ module cbtm_group_park
     end
   end
 
-  // A walk stops at the tail its first pass saw in stage 4, so it never sends
-  // an entry that reached the limiter after the walk read its group state.
+  // A walk stops at the tail its last read of the group state saw in stage
+  // 4, so it never sends an entry that reached the limiter after that read.
   always_ff @(posedge clk) begin
-    if (!return_step) begin
+    if (!return_step || return_adopt) begin
       walk_tail_4 <= (tail_we && tail_list == return_list_3) ? tail_queue : return_tail_3;
     end
   end

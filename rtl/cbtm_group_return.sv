@@ -66,6 +66,7 @@ module cbtm_group_return
     output logic                                      list_read_valid,
     output logic         [LIST_W-1:0]                 list_read_list,
     output logic                                      list_step,
+    output logic                                      list_adopt,  // the step takes the tail of a refresh
     input  logic                                      list_more,
     input  charge_t                                   list_charge,
     input  len_t                                      list_wire_len,
@@ -116,7 +117,10 @@ module cbtm_group_return
   logic [NUM_CLASSES-1:0] resumed;
   logic [NUM_CLASSES-1:0] newly_paused;
   logic                  take;
+  logic                  pass_take;
+  logic                  refresh_take;
   group_t                take_group;
+  group_t                pass_group;
   logic [NUM_GROUPS-1:0] take_hit;  // take_group one-hot
   logic                  again_valid;
   group_t                again_group;
@@ -197,7 +201,7 @@ module cbtm_group_return
           request[g] <= 1'b1;
         end
       end
-      if (take) begin
+      if (pass_take) begin
         for (int g = 0; g < NUM_GROUPS; g++) begin
           if (take_hit[g]) begin
             request[g] <= 1'b0;
@@ -390,7 +394,7 @@ module cbtm_group_return
     if (!rst_n) begin
       admit_hold <= '0;
     end else begin
-      admit_hold <= (admit_hold | (request & admit_set)) & ~(take ? take_hit : '0);
+      admit_hold <= (admit_hold | (request & admit_set)) & ~(pass_take ? take_hit : '0);
     end
   end
 
@@ -422,6 +426,7 @@ module cbtm_group_return
   logic   [$clog2(OUT_DEPTH+1)-1:0] in_flight;
   logic   [               STAGES:1] stage_valid;
   pass_t                            stage_pass  [  STAGES+1];
+  logic   [                    3:1] stage_refresh;  // reads the group state again for a walk
   class_t                           start_class [NUM_GROUPS];
 
   assign ready_base = request & ~in_pass & ~charging_set & ~ring_set & ~pending & ~locked;
@@ -497,7 +502,10 @@ module cbtm_group_return
 
   always_comb begin
     in_flight = $bits(in_flight)'(send_6);
-    for (int s = 1; s <= STAGES; s++) begin
+    for (int s = 1; s <= 3; s++) begin
+      in_flight = in_flight + $bits(in_flight)'(stage_valid[s] && !stage_refresh[s]);
+    end
+    for (int s = 4; s <= STAGES; s++) begin
       in_flight = in_flight + $bits(in_flight)'(stage_valid[s]);
     end
   end
@@ -505,10 +513,23 @@ module cbtm_group_return
   // Late select by the admission send
   assign held_found = admit_send_valid ? choice_held[1] : choice_held[0];
   assign any_found = admit_send_valid ? choice_found[1] : choice_found[0];
-  assign take_group = admit_send_valid ? choice_group[1] : choice_group[0];
+  assign pass_group = admit_send_valid ? choice_group[1] : choice_group[0];
   assign take_hit = admit_send_valid ? choice_hit[1] : choice_hit[0];
 
-  assign take = init_done && any_found && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
+  assign pass_take = init_done && any_found
+      && ((32'(out_count) + 32'(in_flight)) < unsigned'(OUT_DEPTH - 1));
+
+  // WALK REFRESH
+  // A cycle that takes no pass while a walk step is in stage 4 reads the
+  // walk's group state again. The refresh reaches stage 3 as the walk
+  // spawns a later step, which then takes its projection and tail, so
+  // departures retired during the walk extend it. A refresh that meets no
+  // step of its walk in stage 3 is dropped there.
+  assign refresh_take = init_done && !pass_take && stage_valid[4] && stage_pass[4].step
+      && stage_pass[4].found && !stage_pass[4].drain;
+
+  assign take = pass_take || refresh_take;
+  assign take_group = refresh_take ? stage_pass[4].group : pass_group;
 
   assign read_valid = take;
   assign read_group = take_group;
@@ -516,8 +537,8 @@ module cbtm_group_return
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer <= '0;
-    end else if (take && !held_found) begin
-      pointer <= take_group + 1'b1;
+    end else if (pass_take && !held_found) begin
+      pointer <= pass_group + 1'b1;
     end
   end
 
@@ -536,6 +557,7 @@ module cbtm_group_return
   logic                   higher_1;
   class_t                 start_1;
   logic                   spawn;
+  logic                   absorb;  // the step spawned now takes the refresh in stage 3
 
   // The start class of a group moves to the class after the one served when
   // a walk ends with room left, so a class that keeps parking behind its own
@@ -560,17 +582,26 @@ module cbtm_group_return
       stage_valid <= '0;
     end else begin
       stage_valid[1] <= take;
+      stage_refresh  <= {stage_refresh[2:1], refresh_take};
       stage_valid[2] <= stage_valid[1];
       stage_valid[3] <= stage_valid[2];
-      stage_valid[4] <= stage_valid[3] || spawn;
+      stage_valid[4] <= (stage_valid[3] && !stage_refresh[3]) || spawn;
       stage_valid[5] <= stage_valid[4];
     end
   end
 
+  // A refresh starts from the walk's own class, so that the classes above
+  // it show up as higher.
   always_ff @(posedge clk) begin
-    row_1   <= admit_send_valid ? choice_row[1] : choice_row[0];
-    drain_1 <= admit_send_valid ? choice_drain[1] : choice_drain[0];
-    start_1 <= admit_send_valid ? choice_start[1] : choice_start[0];
+    if (refresh_take) begin
+      row_1   <= nonempty[stage_pass[4].group];
+      drain_1 <= 1'b0;
+      start_1 <= stage_pass[4].cls;
+    end else begin
+      row_1   <= admit_send_valid ? choice_row[1] : choice_row[0];
+      drain_1 <= admit_send_valid ? choice_drain[1] : choice_drain[0];
+      start_1 <= admit_send_valid ? choice_start[1] : choice_start[0];
+    end
   end
 
   assign candidates = row_1 & (drain_1 ? '1 : ~class_paused);
@@ -598,6 +629,13 @@ module cbtm_group_return
     end
     if (found_from) begin
       class_1 = class_from;
+    end
+
+    // A refresh is of use only while its class is the highest waiting one,
+    // so that a walk never holds back a higher class of its group.
+    if (stage_refresh[1]) begin
+      class_1 = stage_pass[1].cls;
+      found_1 = candidates[stage_pass[1].cls] && (candidates & ~from_start) == '0;
     end
   end
 
@@ -632,7 +670,7 @@ module cbtm_group_return
     base_3     <= base_2;
     read_now_3 <= read_now_2;
     far_3      <= base_2 > TIME_W'(release_lead);
-    if (!spawn) begin
+    if (!spawn || absorb) begin
       base_4     <= base_3;
       read_now_4 <= read_now_3;
       far_4      <= far_3;
@@ -649,18 +687,25 @@ module cbtm_group_return
   // its group back to the request set.
   pass_t pass_4;
   logic  spawn_room;
+  logic  live_3;  // stage 3 holds a pass, not a refresh
+  logic  own_refresh_3;  // stage 3 holds a refresh of the walk in stage 4
 
   assign pass_4 = stage_pass[4];
-  assign spawn_room = (32'(out_count) + 32'(in_flight) + 32'(!stage_valid[3])) < unsigned'(OUT_DEPTH);
+  assign live_3 = stage_valid[3] && !stage_refresh[3];
+  assign spawn_room = (32'(out_count) + 32'(in_flight) + 32'(!live_3)) < unsigned'(OUT_DEPTH);
   assign list_step = spawn;
-  assign kill_valid = spawn && stage_valid[3];
+  assign list_adopt = absorb;
+  assign kill_valid = spawn && live_3;
   assign kill_found = stage_pass[3].found;
   assign kill_group = stage_pass[3].group;
+  assign own_refresh_3 = stage_valid[3] && stage_refresh[3] && stage_pass[3].group == pass_4.group
+      && stage_pass[3].cls == pass_4.cls;
+  assign absorb = spawn && own_refresh_3 && stage_pass[3].found;
 
   always_ff @(posedge clk) begin
     stage_pass[1] <= '{
         group: take_group,
-        cls: '0,
+        cls: refresh_take ? stage_pass[4].cls : '0,
         drain: 1'b0,
         found: 1'b0,
         step: 1'b0,
@@ -682,7 +727,7 @@ module cbtm_group_return
           drain: pass_4.drain,
           found: 1'b1,
           step: 1'b1,
-          higher: pass_4.higher
+          higher: pass_4.higher || (own_refresh_3 && stage_pass[3].higher)
       };
     end else begin
       stage_pass[4] <= stage_pass[3];
@@ -778,15 +823,48 @@ module cbtm_group_return
     end
   end
 
+  // A step that took a refresh starts from the refreshed projection, less
+  // the walk's sends that it does not hold yet: those broadcast in the last
+  // two cycles and the head in stage 5. Admission parks the entries of a
+  // group in a walk, so a counted admission send there is held as over.
+  logic   adopt_4;
+  total_t fresh_return_4;
+  total_t adopt_taken_4;
+  room_t  adopt_room_4;
+  logic   admit_hit_4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adopt_4 <= 1'b0;
+    end else begin
+      adopt_4 <= absorb;
+    end
+  end
+
+  assign fresh_return_4 = (return_send_valid && return_send_group == pass_4.group
+      && return_send_class <= pass_4.cls && !class_paused[return_send_class])
+      ? TOTAL_W'(return_send_charge) : '0;
+  assign admit_hit_4 = admit_send_valid && admit_send_group == pass_4.group
+      && admit_send_class <= pass_4.cls && !class_paused[admit_send_class];
+  assign adopt_taken_4 = late_charge_4 + fresh_return_4 + TOTAL_W'(charge_5);
+  assign adopt_room_4 = room_4 - room_t'(adopt_taken_4);
+
   always_ff @(posedge clk) begin
     pass_total_5 <= total_4;
     pass_room_5  <= room_4;
     pass_over_5  <= room_4 < 0 || late_charge_4 != '0 || fresh_charge_4 != '0;
-    step_total_5 <= total_5 + TOTAL_W'(charge_5);
-    step_room_5  <= room_5 - room_t'(charge_5);
-    step_over_5  <= after_over_5;
     pass_slack_5 <= room_4 + room_t'(base_4);
-    step_slack_5 <= slack_5 - room_t'(charge_5);
+    if (adopt_4) begin
+      step_total_5 <= total_4 + adopt_taken_4;
+      step_room_5  <= adopt_room_4;
+      step_over_5  <= adopt_room_4 < 0 || admit_hit_4;
+      step_slack_5 <= adopt_room_4 + room_t'(base_4);
+    end else begin
+      step_total_5 <= total_5 + TOTAL_W'(charge_5);
+      step_room_5  <= room_5 - room_t'(charge_5);
+      step_over_5  <= after_over_5;
+      step_slack_5 <= slack_5 - room_t'(charge_5);
+    end
   end
 
   // STAGE 5: DECISION

@@ -2682,7 +2682,7 @@ module cbtm_group_tb;
     repeat (30) begin
       @(negedge clk);
 `ifndef GROUP_MODEL
-      if (u_group.u_return.take && u_group.u_return.take_group != g) stream_takes++;
+      if (u_group.u_return.pass_take && u_group.u_return.take_group != g) stream_takes++;
 `endif
     end
 
@@ -2695,7 +2695,7 @@ module cbtm_group_tb;
     while (take_cycle < 0 && cycle - start < 200) begin
       @(negedge clk);
 `ifndef GROUP_MODEL
-      if (ready_cycle >= 0 && u_group.u_return.take) begin
+      if (ready_cycle >= 0 && u_group.u_return.pass_take) begin
         if (u_group.u_return.take_group == g) take_cycle = cycle;
         else other_takes++;
       end

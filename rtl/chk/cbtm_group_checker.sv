@@ -56,8 +56,11 @@ module cbtm_group_checker
     input class_t                                    retire_class,
     input charge_t                                   retire_charge,
     input group_t                                    read_group,  // admission reader
-    input logic                                      return_take,
+    input logic                                      return_take,  // a pass, not a refresh
     input group_t                                    return_take_group,
+    input logic                                      return_refresh,
+    input logic                                      return_adopt,  // a step takes a refresh in stage 4
+    input group_t                                    return_adopt_group,
     input logic                                      return_decide,
     input group_t                                    return_decide_group,
     input class_t                                    return_decide_class,
@@ -486,7 +489,8 @@ module cbtm_group_checker
   // the cycle before its read, now of the cycle after the read and every
   // send decided before it. Admission reads five cycles before its decision
   // (early ops are checked by the admission checker), a return pass at its
-  // take, and a walk step keeps the read of its pass.
+  // take, and a walk step keeps the read of its pass or of the refresh that
+  // it took in stage 4, four cycles after that refresh's take.
   time_t ref_eligible[NUM_GROUPS];
   logic  ref_full    [NUM_GROUPS];
 
@@ -527,6 +531,8 @@ module cbtm_group_checker
   owed_t    return_base   [NUM_GROUPS];
   logic     take_1;
   group_t   take_group_1;
+  reading_t refresh_reading[1:4];
+  owed_t    refresh_base   [2:4];
 
   always_ff @(posedge clk) begin
     admit_reading[1] <= reading_of(read_group);
@@ -546,7 +552,23 @@ module cbtm_group_checker
     end
     take_1       <= return_take && rst_n;
     take_group_1 <= return_take_group;
+    refresh_reading[1] <= reading_of(return_take_group);
+    refresh_base[2] <= base_of(refresh_reading[1].eligible, refresh_reading[1].full, now);
+    for (int s = 2; s <= 4; s++) begin
+      refresh_reading[s] <= refresh_reading[s-1];
+    end
+    for (int s = 3; s <= 4; s++) begin
+      refresh_base[s] <= refresh_base[s-1];
+    end
+    if (return_adopt) begin
+      return_reading[return_adopt_group] <= refresh_reading[4];
+      return_base[return_adopt_group]    <= refresh_base[4];
+    end
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_adopt |-> $past(return_refresh, 4) && refresh_reading[4].group == return_adopt_group)
+  else $error("walk step of group %0d took a refresh that was not taken for it", return_adopt_group);
 
   // The projection takes the pause mask and the lead stage by stage, so a
   // decision is checked when neither has changed for six cycles.

@@ -811,6 +811,7 @@ module cbtm_group_formal
 
   snapshot_t admit_snap[1:5];
   snapshot_t return_snap[NUM_GROUPS];
+  snapshot_t refresh_snap[1:4];  // refresh readings, by cycles since the take
   logic [2:0] paused_age;
   logic [NUM_CLASSES-1:0] paused_last;
   logic paused_steady;
@@ -820,8 +821,15 @@ module cbtm_group_formal
     for (int s = 2; s <= 5; s++) begin
       admit_snap[s] <= admit_snap[s-1];
     end
-    if (u_dut.u_return.take) begin
+    refresh_snap[1] <= snapshot_of(u_dut.u_return.take_group, now + STEP);
+    for (int s = 2; s <= 4; s++) begin
+      refresh_snap[s] <= refresh_snap[s-1];
+    end
+    if (u_dut.u_return.pass_take) begin
       return_snap[u_dut.u_return.take_group] <= snapshot_of(u_dut.u_return.take_group, now + STEP);
+    end
+    if (u_dut.u_return.adopt_4) begin
+      return_snap[u_dut.u_return.pass_4.group] <= refresh_snap[4];
     end
   end
 
@@ -912,14 +920,14 @@ module cbtm_group_formal
       end
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (!openable[g] || (u_dut.u_return.take && u_dut.u_return.take_group == group_t'(g))) begin
+        if (!openable[g] || (u_dut.u_return.pass_take && u_dut.u_return.take_group == group_t'(g))) begin
           pass_wait[g]   <= '0;
           pass_others[g] <= '0;
         end else begin
           if (!port_idle && !timer_due[g] && !u_dut.locked[g] && pass_wait[g] != '1) begin
             pass_wait[g] <= pass_wait[g] + 1'b1;
           end
-          if (u_dut.u_return.take && pass_others[g] != '1) begin
+          if (u_dut.u_return.pass_take && pass_others[g] != '1) begin
             pass_others[g] <= pass_others[g] + 1'b1;
           end
         end

@@ -157,6 +157,7 @@ module cbtm_group_return_formal
   logic                                   list_read_valid;
   list_t                                  list_read_list;
   logic                                   list_step;
+  logic                                   list_adopt;
   logic                                   list_more;
   charge_t                                list_charge;
   len_t                                   list_wire_len;
@@ -262,6 +263,7 @@ module cbtm_group_return_formal
       .list_read_valid    (list_read_valid),
       .list_read_list     (list_read_list),
       .list_step          (list_step),
+      .list_adopt         (list_adopt),
       .list_more          (list_more),
       .list_charge        (list_charge),
       .list_wire_len      (list_wire_len),
@@ -294,6 +296,7 @@ module cbtm_group_return_formal
       .return_read_valid(list_read_valid),
       .return_read_list (list_read_list),
       .return_step      (list_step),
+      .return_adopt     (list_adopt),
       .return_more      (list_more),
       .return_charge    (list_charge),
       .return_wire_len  (list_wire_len),
@@ -883,7 +886,7 @@ module cbtm_group_return_formal
   // A pass takes E_g, the full flag and the retired charges as they stood at
   // the end of the cycle before its take, with now of the cycle after it,
   // and every send decided before its decision. A walk step keeps the
-  // reading of its pass.
+  // reading of its pass, or of the refresh it took in stage 4.
   typedef struct packed {
     group_t group;
     owed_t  base;
@@ -905,9 +908,24 @@ module cbtm_group_return_formal
   logic [NUM_CLASSES-1:0] paused_last;
   logic paused_steady;
 
+  snapshot_t refresh_snap[1:4];  // refresh readings, by cycles since the take
+
   always_ff @(posedge clk) begin
-    if (u_return.take) begin
+    refresh_snap[1] <= snapshot_of(u_return.take_group, now + STEP);
+    for (int s = 2; s <= 4; s++) begin
+      refresh_snap[s] <= refresh_snap[s-1];
+    end
+    if (u_return.pass_take) begin
       return_snap[u_return.take_group] <= snapshot_of(u_return.take_group, now + STEP);
+    end
+    if (u_return.adopt_4) begin
+      return_snap[u_return.pass_4.group] <= refresh_snap[4];
+    end
+  end
+
+  always_comb begin
+    if (CHECK[1] && rst_n && u_return.adopt_4) begin
+      ap_adopt_group : assert (refresh_snap[4].group == u_return.pass_4.group);
     end
   end
 
@@ -987,14 +1005,14 @@ module cbtm_group_return_formal
       end
     end else begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        if (!openable[g] || (u_return.take && u_return.take_group == group_t'(g))) begin
+        if (!openable[g] || (u_return.pass_take && u_return.take_group == group_t'(g))) begin
           pass_wait[g]   <= '0;
           pass_others[g] <= '0;
         end else begin
           if (!port_idle && !timer_due[g] && !locked[g] && pass_wait[g] != '1) begin
             pass_wait[g] <= pass_wait[g] + 1'b1;
           end
-          if (u_return.take && pass_others[g] != '1) begin
+          if (u_return.pass_take && pass_others[g] != '1) begin
             pass_others[g] <= pass_others[g] + 1'b1;
           end
         end

@@ -161,11 +161,12 @@ are the requirements' figures.
 | Utilization with a parked 1 Mb/s group beside full load (S1) | 99.5 % | 100 % | `make test-top_park_s1` |
 | Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
 | Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
-| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.57 %, 293.87 Mpps (missed) | `make test-top_park_s3` |
-| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.79 % and 297.00 Mpps, mixed 100 % | `make test-top_park_r2` |
-| Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 99.82 % of the group rate, class 1 at 50.68 Gb/s | `make test-top_park_classes` |
+| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 96.93 %, 288.40 Mpps (missed) | `make test-top_park_s3` |
+| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.98 % and 297.57 Mpps, mixed 100 % | `make test-top_park_r2` |
+| Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 1.0000 of the group rate, class 0 at 1.1047 of its queues' rate | `make test-top_park_classes` |
 | Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.40 % and 89.99 % (missed) | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
-| One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 82.71 % (missed) | `make test-top_group_util_1x200g` |
+| One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 100.0 %, 297.60 Mpps | `make test-top_group_util_1x200g` |
+| One 150 Gb/s group of 64 queues of 5.6875 Gb/s in classes 0 and 1, 64-byte frames | 99.5 % of the group rate | 99.99 % (class 0 117.48 Gb/s, class 1 32.51 Gb/s) | `make test-top_group_util_1x150g_classes` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles, every sample of a lone queue and the median of eight sharing a class | `make test-top_turnaround` |
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
 | 8,192 active queues, four and eight classes in use | 99.5 % | 100.0 % | `make test-top_scale_8192_c4`, `make test-top_scale_8192_c8` |
@@ -181,7 +182,7 @@ are the requirements' figures.
 | `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 2,304 s (38.4 minutes), passed, on commit 111af2c with a full-size synthesis beside it (missed) (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes on an earlier tree, short of the one-hour aim, not measured on the present one (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
-| One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 82.71 %, above) | `make test-dispatch` |
+| One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 100.0 %, above) | `make test-dispatch` |
 
 Every departure of every test is checked by the C policer against its queue
 and group contracts. Timing results are in `doc/synthesis.rst`.
