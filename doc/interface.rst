@@ -527,8 +527,9 @@ nonconforming.
   when the return pipeline takes its group. A cycle is not counted when the
   scheduler port refuses its offer, or takes another entry while a returned
   head waits, when the group's timer has come due (its wheel slot ends within
-  ``now`` + *R*) and is still in the timer wheel, or when a bounce of the
-  group is on its way to its parked list. The bound is proved at the formal
+  ``now`` + *R*) and is still in the timer wheel, when a walk of the group
+  sends one of its heads, or when a bounce of the group is on its way to its
+  parked list. The bound is proved at the formal
   size (``make formal-group_return``, tasks ``pass`` and ``pass_events``).
 - Group timers run on a wheel of their own, so group-limited traffic costs one
   queue-wheel drain per packet.

@@ -718,9 +718,6 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- For the architecture owner: should a cycle in which a walk of the group
-  sends a head count toward the return-pass bound? The group checker does not
-  count it, since a walk of over five heads with more parked within *R* exceeds 9.
 - A group that was passed over while admission held a send of it goes
   ahead of the round-robin order once it is ready. Groups that keep being
   held in this way can delay the others, which the *n* term of the

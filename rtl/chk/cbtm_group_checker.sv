@@ -616,10 +616,10 @@ module cbtm_group_checker
   // list.
   //
   // A cycle in which a walk of the group sends one of its heads is not
-  // counted either, which the stated bound does not allow for. A walk sends
-  // one head per cycle, so a walk of more than about five heads, with more
-  // parked entries of the group within R behind it, runs past the bound
-  // while the group is served at the full rate of the return side.
+  // counted either. A walk sends one head per cycle, so a walk of more than
+  // about five heads, with more parked entries of the group within R behind
+  // it, runs past the bound while the group is served at the full rate of
+  // the return side.
   localparam int WAIT_W = 16;
   localparam time_t SLOT_MASK = time_t'((64'd1 << WHEEL_SLOT_SHIFT) - 1);
 
