@@ -152,16 +152,16 @@ Not built yet
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
-  on ``8a05bb8`` and, where a figure is given, again on six keys with the
-  window of eight (the present tree). None of them shows a model error
-  other than the one given, a policer violation or a checker stop, and the
-  only bench errors are the packet counts of the 14 Gb/s queues of
-  ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
-  ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
-  ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
-  ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` on the
-  present tree. The other top-level tests were not run with the slots in
-  use.
+  on ``8a05bb8`` and on ``0f81286`` (the present column). None of them
+  shows a model error other than the one given, a policer violation or a
+  checker stop, and the only bench errors are the packet counts of the
+  14 Gb/s queues of ``top_run_slots``. The nine reduced-build tests
+  ``top_smoke``, ``top_random_reduced``, ``top_pause``, ``top_reset``,
+  ``top_timely``, ``top_rejects``, ``top_commit_waiting``,
+  ``top_paused_pick`` and ``top_latency_group`` pass on ``8a05bb8``, and
+  ``top_smoke`` on the six keys with the window of eight. The other
+  top-level tests were not run with the slots in use, except
+  ``top_r8_one_class`` below.
 
   .. list-table::
      :header-rows: 1
@@ -170,39 +170,43 @@ Not built yet
      * - Test
        - Figure (target)
        - ``8a05bb8``
-       - present
+       - ``0f81286``
      * - ``top_run_line_rate``
        - rate error (0.01 %)
        - −62.37 % (111.99 Mpps)
-       - −41.34 % (174.57 Mpps)
+       - −41.34 % (174.57 Mpps), on the six keys
      * - ``top_r1_rate``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −52.96 %
-       - −48.80 %
+       - −48.80 %, on the six keys
      * - ``top_rate_fast_short``
        - 200 and 100 Gb/s, 64 bytes (0.01 %)
        - −71.15 %, −39.91 %
-       - −67.12 %, −34.24 %
+       - −67.12 %, −34.24 %, on the six keys
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −58.05 %, no model error
-       - not run
+       - −56.84 %, no model error
      * - ``top_park_classes``
        - group rate share (0.99)
        - 0.7168, no model error
-       - 0.7168, no model error
+       - 0.7168 (class 0 102.16 Gb/s, class 1 5.36 Gb/s), no model error
      * - ``top_park_r2``
        - 64-byte link utilization (99.5 %)
        - 53.76 % (160.00 Mpps), one priority error
+       - 53.76 % (160.00 Mpps), one priority error
+     * - ``top_r8_one_class``
+       - 64-byte picks (297.6 Mpps)
        - not run
+       - 160.04 Mpps (53.78 %)
      * - ``top_reset_near_pick``
        - model errors
        - pass
-       - pass
+       - pass, on the six keys
      * - ``top_s4_group_rate``
        - model errors
        - pass
-       - pass
+       - pass, on the six keys
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
@@ -210,51 +214,80 @@ Not built yet
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
-       - not run
+       - −3.17 % to −6.12 %
      * - ``top_run_burst``
        - peak and sustained rate (0.01 %)
        - −62.73 %, −25.51 %
-       - not run
+       - −41.85 %, +19.27 % (second backlog +17.36 %)
      * - ``top_run_due_date``
        - 40 Gb/s pair (0.01 %)
        - −23.72 %, −23.65 %
-       - not run
+       - −30.68 %, −30.47 %
      * - ``top_run_park``
        - 100 Gb/s alone, group share (0.01 %, 0.99)
        - −24.75 %, 0.8610
-       - not run
-     * - ``top_run_pause``, ``top_run_stop``, ``top_run_reset``
+       - +0.050 %, 0.9268, after the rounds 0.000 % and +0.025 %
+     * - ``top_run_pause``, ``top_run_reset``
        - 100 Gb/s in every window (0.01 %)
-       - −24.75 % (stop −24.68 % after)
-       - not run
+       - −24.75 %
+       - +0.050 % in every window
+     * - ``top_run_stop``
+       - 100 Gb/s in every window (0.01 %)
+       - −24.75 % (−24.68 % after)
+       - +0.050 %, after the stops +0.050 % and −0.072 %
      * - ``top_run_commit``
        - 100 Gb/s, then three contracts (0.01 %)
        - −24.75 %, then met
-       - not run
+       - +0.050 %, then met
      * - ``top_run_commit_held``
        - seven cases (0.01 %)
        - −24.75 % in cases 0, 2, 4 and 5, −0.04 % in case 3
-       - not run
+       - +0.050 % in case 0, +0.025 % in 2, 4 and 5, +0.020 % in 3, met in 1 and 6
      * - ``top_run_idle``
        - 100 Gb/s before and after starvation (0.01 %)
        - −24.75 % before, 0.00 % after
-       - not run
+       - +0.050 % before, 0.000 % after
      * - ``top_run_group``
        - group share, 100 Gb/s raised (0.99, 0.01 %)
        - 1.0000, −24.75 %
-       - not run
+       - 1.0000, +0.025 %
 
   On ``8a05bb8`` a lone run stalls for 11 cycles after every 7 packets at
   200 Gb/s and at 100 Gb/s with a line-rate peak, and for 4 to 8 cycles in
   a period of 32 cycles with the peak at 100 Gb/s. A 100 Gb/s run that
-  starts after its queue has gone idle once meets its rate. Class 1 of
-  ``top_park_classes`` (seed 199) gets one packet per queue every 1,152
-  cycles while its group bucket is full and the link is about 46 % idle.
-  The fourteen 14 Gb/s queues of ``top_run_slots`` do worse than with the
-  slots at zero (−4.00 %). In ``top_park_r2`` (seed 181) the link carries
-  exactly one 64-byte frame every two cycles, and its mixed phase passes
-  over one class 3 entry of group 4 (the priority error). None of these
-  three causes is traced.
+  starts after its queue has gone idle once meets its rate. The three
+  causes below were narrowed at the ports on ``0f81286``, and all three are
+  the RTL's by the specification:
+
+  - Picks fall to one every second cycle while many queues of one class
+    are backlogged, late and have room in their buckets, although E lies
+    far behind ``now`` and the stamps equal ``now``. Each pick can start a
+    run whose packet then loses by due date to the late roots, and no run
+    packet is presented. ``top_park_classes`` (seed 199) is in this state
+    from cycle 7,300, so class 0 takes every pick and class 1 starves.
+    ``top_park_r2`` (seed 181) is in it from cycle 26,649 of its 64-byte
+    phase, and ``top_r8_one_class`` shows it without groups.
+  - In ``top_run_slots`` (seed 347) the fourteen 14 Gb/s queues come round
+    every 43 cycles with 18 presentations, mostly two cycles apart, and
+    the link idles for 10 cycles once per period while every queue waits
+    with E 22 to 35 cycles behind ``now``. No run packet is presented.
+  - In ``top_park_r2`` the next packet of queue 251 (class 3, group 4),
+    linked at its predecessor's handshake in cycle 51,226, is presented in
+    cycle 51,480, after 186 commands of classes 4 to 7, while group 4 could
+    send it within *R* (its projection at most 106,216 ticks ahead of
+    ``now`` from cycle 51,277).
+
+- The 100 Gb/s windows of the run tests read +0.050 % (exactly 1/1,999)
+  or +0.025 % although the policer finds every departure conforming. Their
+  queues have a burst of one frame, so a conforming queue whose first
+  departure in a window lags by up to τ can deliver up to
+  τ / (1,999 · *P_s*) above its rate over 2,000 packets. The bench is at
+  fault: it assumes that every gap of the window is one bucket interval,
+  and it judges 2,000 packets where the specification gives 10,000. The
+  windows are not changed yet, because 10,000-packet windows need longer
+  limits and feeds in every run test. The burst test's sustained windows
+  (+19.27 %) read high for the same reason after a peak phase that left
+  burst credit unspent.
 - The specification may not promise the rate of ``top_run_limits`` under a
   depth limit of 4, because a run can pick up to Λ ahead and its popped
   descriptors count toward the limit. The test keeps its 0.01 % check until
@@ -471,7 +504,9 @@ Design
 - Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
   (``top_run_slots``, seed 347), against −4.00 % with the slots at zero, and
   no presentation of them comes within 16 cycles of the one before. The
-  cause is not traced.
+  picks run at one per two cycles with a 10-cycle idle wire in every 43
+  cycles ("Not built yet" above). Seen at the ports only, not traced in the
+  RTL.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use

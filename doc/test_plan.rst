@@ -325,7 +325,17 @@ only a run can do.
 
 Every top-level test also has a target ``test-runs-NAME`` that builds and
 runs it with the run slots in use (``CBTM_RUNS_ON``) under ``build/runs``.
-These targets are not part of ``make test``.
+These targets are not part of ``make test``. The run tests above, with
+``top_rate_s2``, ``top_park_r2``, ``top_park_classes`` and
+``top_r8_one_class``, were run this way on ``0f81286``, and their figures
+are in ``doc/known_issues.rst`` ("Not built yet").
+
+A rate window of the run tests starts and ends on departures, so a queue
+whose first departure in the window lags by up to its τ and then catches up
+through its bucket reads above its rate by up to τ / (*n* · *P_s*) over *n*
+intervals. With a burst of one frame and 2,000 packets that is +0.050 %,
+which the windows fail although every departure conforms. The
+specification gives the figure over 10,000 packets.
 
 The bench prints the presentations and handshakes of one queue with
 ``+TRACE_QUEUE=N``, or of every queue with ``+TRACE_ALL``, from cycle
