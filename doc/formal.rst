@@ -151,7 +151,8 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     retired charges as they stood at the end of the cycle before the read,
     ``now`` of the cycle after it and every send decided before the
     decision. Admission reads five cycles before it decides, and a return
-    pass at its take, whose reading a walk step keeps. As in the admission
+    pass at its take, whose reading a walk step keeps until it takes a
+    refresh, four cycles after the refresh's take. As in the admission
     checker, a decision within six cycles of a change of the pause mask is
     not checked.
   - Return pass. The bound of ``doc/interface.rst`` ("Group parking"):
@@ -219,7 +220,8 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   - Projection. At every send decision of a pass or a walk step, *E_p* −
     ``now`` is at most *R*, with *E_p* as in the limiter harness: *E_g*,
     the full flag and the retired charges as they stood at the end of the
-    cycle before the take, ``now`` of the cycle after it, and every send
+    cycle before the take (of the pass, or of the last refresh the walk
+    took), ``now`` of the cycle after it, and every send
     decided before the decision, in the unpaused classes at and above the
     head's class. A decision within six cycles of a change of the pause mask
     is not checked.
