@@ -1677,7 +1677,8 @@ commands and the next stage (G6 in ``doc/design_review.rst``):
 A copy of the RTL with this buffer, without the last condition, reaches
 78.04 % in ``top_group_util_4x50g_peak50`` with no model or checker error,
 and leaves the other four ``top_group_util_*`` tests, ``top_latency``,
-``top_park_r2`` and ``top_park_over`` at their figures. In the same trace
+``top_park_r2`` and ``top_park_over`` at their figures, but lowers
+``top_park_s3`` from 96.93 % to 96.64 %. In the same trace
 window the wire is then booked at most two cycles ahead, every *E_g* lies
 two or three cycles ahead and dispatch holds seven or eight commands. The
 rest is lost to the eight-command limit of dispatch, because four held
