@@ -34,6 +34,11 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
+   * - ``top_park_s3_burst64``, ``top_park_s3_burst64_small``
+     - Over-rate groups offered one 64-byte frame per cycle, with depth
+       limit 4, reach 94.59 % and 281.59 Mpps (512 groups) and 93.17 % and
+       277.31 Mpps (64 groups). Every departure conforms and the model
+       reports no error.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
        keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
@@ -114,6 +119,12 @@ Missed targets
      - 99.5 %
      - 98.57 % (293.87 Mpps)
      - ``make test-top_park_s3``
+   * - Link utilization with over-rate groups offered one 64-byte frame
+       per cycle (depth limit 4)
+     - 99.5 %, 297.6 Mpps
+     - 94.59 %, 281.59 Mpps (512 groups), 93.17 %, 277.31 Mpps (64 groups)
+     - ``make test-top_park_s3_burst64``,
+       ``test-top_park_s3_burst64_small``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %

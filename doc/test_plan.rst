@@ -877,6 +877,17 @@ Top-level tests
        every class, 64-byte frames, 297.6 Mpps and 99.5 % utilization over
        24,000 of 32,000 cycles. The run, with the 8,704 commits before it,
        takes about 2.5 minutes of wall time
+   * - ``top_park_s3_burst64``, ``top_park_s3_burst64_small``
+     - default
+     - groups 0 to 511 at 400 Mb/s, then groups 0 to 63 at 3.2 Gb/s, each
+       enabled with *I_p* 64.0 and *B* 2,000 bytes. Queues 16·\ *g* to
+       16·\ *g* + 15 are in group *g* at 30 Mb/s, then 240 Mb/s, with
+       *I_p* 64.0, *B* 1,000 bytes, class (queue mod 4) and depth limit 4.
+       One 64-byte frame is offered per cycle, round robin, to the next
+       queue that holds fewer than four descriptors. Over 60,000 cycles
+       after 20,000 (512 groups), or 15,000 after 8,000 (64 groups), the
+       link must reach 99.5 % and 297.6 Mpps. The simulator runs take
+       340 s and 44 s of CPU time
    * - ``top_park_r2``
      - default
      - four groups at 50 Gb/s, 64 backlogged queues of 4 Gb/s each, 99.5 %

@@ -1448,6 +1448,7 @@ module cbtm_tb #(
 `include "cbtm_tb_run_plan.svh"
 `include "cbtm_tb_review.svh"
 `include "cbtm_tb_verify.svh"
+`include "cbtm_tb_group.svh"
 `include "cbtm_tb_tests.svh"
 
   // MAIN

@@ -1588,6 +1588,7 @@ task automatic run_test(string name);
       if (!found) run_rate_test(name, found);
       if (!found) run_review_test(name, found);
       if (!found) run_verify_test(name, found);
+      if (!found) run_group_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase

@@ -3,7 +3,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_TB_SOURCES := dv/top/cbtm_tb.sv dv/top/cbtm_tb_tests.svh dv/top/cbtm_tb_park.svh dv/top/cbtm_tb_rate.svh \
 	dv/top/cbtm_tb_latency.svh dv/top/cbtm_tb_review.svh dv/top/cbtm_tb_run.svh dv/top/cbtm_tb_run_plan.svh \
-	dv/top/cbtm_tb_verify.svh
+	dv/top/cbtm_tb_verify.svh dv/top/cbtm_tb_group.svh
 TOP_MODEL_SOURCES := dv/model/cbtm_model.c dv/model/cbtm_model.h dv/policer/cbtm_policer.h
 TOP_CFLAGS := -std=c11 -O2 -Wall -Wextra -Idv/policer
 
@@ -42,6 +42,7 @@ include dv/top/latency.mk
 include dv/top/review.mk
 include dv/top/run.mk
 include dv/top/verify.mk
+include dv/top/group.mk
 
 TESTS += top_model_selftest $(TOP_TESTS_reduced) $(TOP_TESTS_wrap) $(TOP_TESTS_default)
 
