@@ -92,6 +92,11 @@ Failing tests
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
        burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
        checks pass.
+   * - ``top_group_random_lead``, ``top_group_random_lead_wrap``
+     - The group checker stops both runs on the return-pass bound: group 53
+       waits 12 counted cycles (cycle 4,060), and group 16 in the wrap form
+       10 (cycle 13,276). With the assertion not stopping the run, the model
+       and the policer report no error in either.
    * - ``group_disable_drain``
      - New entries of a disabled group pass entries parked in their lists
        before the disabling commit (286 order errors, seed 1). The bench

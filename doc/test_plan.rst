@@ -125,6 +125,32 @@ of the later of the two. The wheel's release is not bounded
 gives no arrival bound. The rule is waived while a command of the group can
 have bounced, and for an order window after a commit of the group.
 
+Release lead and lookahead writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write of ``RELEASE_LEAD`` or ``LOOKAHEAD`` takes effect within four cycles
+after its response, and the wheel keeps releasing up to the largest
+``now`` + *R* reached (``doc/interface.rst``, "Release lead and
+lookahead"). The model takes each write at its response and keeps both
+values for the four cycles after it. It handles a write as follows:
+
+- Every *R* in force since reset is kept with its response cycle. The
+  earliest cycle in which an entry can leave the wheel, which starts its
+  group charge and bounds its place in a FIFO or list order check, is the
+  earliest under any of them.
+- A lowered *R* delays every entry still in a ready set by the difference,
+  and an entry formed within 20 cycles of the write no longer counts as
+  having skipped the wheel. A raised *R* counts the group charges that can
+  now reach the limiter.
+- Every group is judged again under the new *R*.
+- A raised Λ delays every entry still in a ready set by the difference.
+  After a lowering, the earlier Λ holds for the order window and the bounce
+  window until that much time has passed, because the wire can still be
+  booked up to it.
+
+The parking check below takes the larger Λ until five cycles after a
+write's response.
+
 Group commits
 ~~~~~~~~~~~~~
 
@@ -842,6 +868,22 @@ Top-level tests
        lowering's response, every presented *E* lies at or below the largest
        ``now`` + *R* since reset, and the end of the wire passes it by no
        more than Λ plus one 1,500-byte wire time (L23)
+   * - ``top_group_random_lead``, ``top_group_random_lead_wrap``
+     - reduced, wrap
+     - 8 to 48 queues (depth limit 4 to 8) in 1 to 6 groups, at least one of
+       them enabled, with frames of 64 to 9,216 bytes (half of them 64 bytes)
+       offered round robin to queues below their limit for 40,000 cycles.
+       Every 50 to 650 cycles one of these is written: a queue commit of
+       new rates and burst, a group commit of new rates and burst, a pair of
+       ``RELEASE_LEAD`` (120,000 to 4,000,000) and ``LOOKAHEAD`` (at least
+       the larger of *R* and 240,000) writes that keeps Λ ≥ *R*, or a phase of
+       ``m_axis_disp_tready`` high in 20 to 80 % of cycles. Pauses of
+       classes and global stops come at random beside them. No commit
+       changes a queue's group or class or a group's enable. The group
+       checker's return-pass assertion, the model and the policer judge
+       the run, with the parking check on. At least 200 departures and 10
+       ``RELEASE_LEAD`` writes must be seen. The wrap form starts the time
+       base 8,000 cycles before its wrap
    * - ``top_turnaround``
      - default
      - normal-path turnaround, 16 cycles or fewer. The median over eight

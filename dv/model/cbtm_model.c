@@ -255,6 +255,7 @@ typedef struct {
   int queue;
   int seq;
   int direct; /* E - R passed by the enqueue and the last handshake */
+  uint64_t made; /* cycle of the event that scheduled the check */
 } heap_item_t;
 
 typedef struct {
@@ -299,6 +300,25 @@ static uint64_t g_stop_cycle;
 static int g_stop_ever;
 static heap_t g_ready_heap[16], g_due_heap[16];
 static heap_t g_charge_heap;
+
+/* RELEASE LEAD AND LOOKAHEAD
+   A global write takes effect within four cycles after its response, so the
+   value before it can still be in force until then. Every release lead in
+   force since reset is kept, with the response cycle of its write, because
+   an entry can have left the wheel under any of them (and after a lowering
+   the wheel keeps releasing up to the largest now + R reached). */
+#define GLOBAL_WRITE_CYCLES 4
+
+typedef struct {
+  uint64_t cycle;
+  uint64_t value;
+} lead_era_t;
+
+static lead_era_t *g_leads;
+static int g_n_leads, g_cap_leads;
+static uint64_t g_lookahead_held, g_lookahead_held_until;
+
+static void lead_era_add(uint64_t cycle, uint64_t value);
 static uint64_t g_group_order_checks, g_status_checks;
 static int64_t g_last_activity_adj; /* last presentation or departure, stall-adjusted */
 static uint64_t g_idle_errors;
@@ -386,8 +406,45 @@ static int64_t cycle_at(i128 t) {
 
 static int64_t adjusted(uint64_t cycle) { return (int64_t)cycle - (int64_t)g_stall_cycles; }
 
-static int64_t order_window(void) {
-  return ORDER_BASE_CYCLES + 16 + (int64_t)((g_lookahead + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
+/* After a lowering the wire can still be booked up to the earlier
+   lookahead, until that much time has passed. */
+static uint64_t lookahead_in_force(void) {
+  if (g_cycle <= g_lookahead_held_until && g_lookahead_held > g_lookahead) return g_lookahead_held;
+  return g_lookahead;
+}
+
+static int64_t lookahead_cycles(void) {
+  return (int64_t)((lookahead_in_force() + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
+}
+
+static int64_t order_window(void) { return ORDER_BASE_CYCLES + 16 + lookahead_cycles(); }
+
+/* First cycle in which now + R reaches target under any release lead that
+   has been in force */
+static int64_t lead_earliest(i128 target) {
+  int64_t best = INT64_MAX;
+  int i;
+  for (i = 0; i < g_n_leads; i++) {
+    int64_t t = cycle_at(target - (i128)g_leads[i].value);
+    if (t < (int64_t)g_leads[i].cycle) t = (int64_t)g_leads[i].cycle;
+    if (i + 1 < g_n_leads && t > (int64_t)g_leads[i + 1].cycle + GLOBAL_WRITE_CYCLES) continue;
+    if (t < best) best = t;
+  }
+  return best;
+}
+
+/* Cycle by which now + R reaches target under the lead in force, where a
+   raise written in the last cycles may not have taken effect yet */
+static int64_t lead_latest(i128 target) {
+  int64_t t = cycle_at(target - (i128)g_release_lead);
+  if (g_n_leads >= 2) {
+    const lead_era_t *before = &g_leads[g_n_leads - 2];
+    int64_t until = (int64_t)g_leads[g_n_leads - 1].cycle + GLOBAL_WRITE_CYCLES;
+    int64_t old = cycle_at(target - (i128)before->value);
+    if (old > until) old = until;
+    if (old > t) t = old;
+  }
+  return t;
 }
 
 uint64_t cbtm_model_tau(uint64_t sustain, uint32_t burst) { return (uint64_t)(((u128)burst * sustain) >> 16); }
@@ -712,7 +769,7 @@ static void charge_update(int qn) {
   q->charge_group = q->entry.group;
   q->charge_class = q->entry.cls;
   q->charge = ceil_ticks((i128)q->entry.wire * interval);
-  ready = cycle_at(q->entry.eligible - (i128)g_release_lead - 2 * FINE_SLOT);
+  ready = lead_earliest(q->entry.eligible - 2 * FINE_SLOT);
   if (ready <= (int64_t)g_cycle) {
     charge_count(qn);
     return;
@@ -747,10 +804,11 @@ static void schedule_order_check(int qn) {
   if (p->maybe) return;
   base = (int64_t)p->cycle;
   if (q->had_hs && (int64_t)q->last_hs_cycle > base) base = (int64_t)q->last_hs_cycle;
-  ready = cycle_at(q->entry.eligible - (i128)g_release_lead);
+  ready = lead_latest(q->entry.eligible);
   item.direct = ready <= base;
+  item.made = g_cycle;
   if (base > ready) ready = base;
-  ready += ORDER_BASE_CYCLES + (int64_t)((g_lookahead + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE);
+  ready += ORDER_BASE_CYCLES + lookahead_cycles();
   item.key = ready - (int64_t)g_stall_cycles;
   item.ready = item.key;
   item.queue = qn;
@@ -809,6 +867,10 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
   g_overhead = 0;
   g_release_lead = 160000;
   g_lookahead = 240000;
+  g_lookahead_held = 240000;
+  g_lookahead_held_until = 0;
+  g_n_leads = 0;
+  lead_era_add(0, g_release_lead);
   g_shared_limit = (uint64_t)num_descriptors;
   g_pause_map = 0;
   for (i = 0; i < 8; i++) g_pause_map |= (uint32_t)(i * num_classes / 8) << (3 * i);
@@ -855,12 +917,70 @@ void cbtm_model_init(int num_queues, int num_groups, int num_classes, int num_de
 }
 
 /* REGISTERS */
+static void lead_era_add(uint64_t cycle, uint64_t value) {
+  if (g_n_leads == g_cap_leads) {
+    g_cap_leads = g_cap_leads ? 2 * g_cap_leads : 16;
+    g_leads = realloc(g_leads, sizeof(lead_era_t) * (size_t)g_cap_leads);
+  }
+  g_leads[g_n_leads].cycle = cycle;
+  g_leads[g_n_leads].value = value;
+  g_n_leads++;
+}
+
+/* Every entry still to be judged waits longer by cycles. A uniform shift
+   keeps the heap order. */
+static void ready_heaps_delay(int64_t cycles, int clear_direct) {
+  int k, i;
+  for (k = 0; k < 16; k++)
+    for (i = 0; i < g_ready_heap[k].size; i++) {
+      heap_item_t *it = &g_ready_heap[k].items[i];
+      it->key += cycles;
+      it->ready += cycles;
+      if (clear_direct && it->made + FORMATION_CYCLES + GLOBAL_WRITE_CYCLES >= g_cycle) it->direct = 0;
+    }
+}
+
+/* A lowered R delays the release of every entry beyond the largest now + R
+   reached, and an entry formed around the write may go to the wheel after
+   all. A raised R lets charges reach the limiter earlier. Either way every
+   group is judged again under the new R. */
+static void release_lead_write(uint64_t value, uint64_t cycle) {
+  uint64_t old = g_release_lead;
+  int i;
+  g_release_lead = value;
+  lead_era_add(cycle, value);
+  if (value < old) {
+    ready_heaps_delay((int64_t)((old - value + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE) + GLOBAL_WRITE_CYCLES, 1);
+  } else if (value > old) {
+    int64_t earlier = (int64_t)((value - old) / TICKS_PER_CYCLE);
+    for (i = 0; i < g_charge_heap.size; i++) g_charge_heap.items[i].key -= earlier;
+    charge_advance(cycle);
+  }
+  for (i = 0; i < g_num_groups; i++) group_eval(i);
+}
+
+/* A raised lookahead lets picks book the wire further ahead of an entry
+   still to be judged. After a lowering the earlier value holds until the
+   wire booked under it has passed, and commands bounce for longer. */
+static void lookahead_write(uint64_t value, uint64_t cycle) {
+  uint64_t old = lookahead_in_force();
+  int i;
+  if (value > old) ready_heaps_delay((int64_t)((value - old + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE), 0);
+  if (value < old) {
+    g_lookahead_held = old;
+    g_lookahead_held_until = cycle + GLOBAL_WRITE_CYCLES + 1 + (old + TICKS_PER_CYCLE - 1) / TICKS_PER_CYCLE;
+  }
+  g_lookahead = value;
+  if (value < old)
+    for (i = 0; i < g_num_groups; i++) group_bounce_window(i);
+}
+
 void cbtm_model_set_global(int which, uint64_t value, uint64_t cycle) {
   g_cycle = cycle;
   switch (which) {
     case CBTM_MODEL_OVERHEAD: g_overhead = value & 0xFF; break;
-    case CBTM_MODEL_RELEASE_LEAD: g_release_lead = value & 0xFFFFFFFFu; break;
-    case CBTM_MODEL_LOOKAHEAD: g_lookahead = value & 0xFFFFFFFFu; break;
+    case CBTM_MODEL_RELEASE_LEAD: release_lead_write(value & 0xFFFFFFFFu, cycle); break;
+    case CBTM_MODEL_LOOKAHEAD: lookahead_write(value & 0xFFFFFFFFu, cycle); break;
     case CBTM_MODEL_SHARED_LIMIT: g_shared_limit = value & 0x1FFFF; break;
     case CBTM_MODEL_PAUSE_MAP: g_pause_map = (uint32_t)value & 0xFFFFFF; break;
     default: model_error("unknown global register %d", which);
@@ -1480,7 +1600,7 @@ static int same_list_judgeable(const heap_item_t *it, int group, int64_t earlies
 
 /* Earliest cycle in which the presented entry can have joined its heap */
 static int64_t earliest_insert(const queue_t *q, const packet_t *p) {
-  int64_t earliest = cycle_at(q->entry.eligible - (i128)g_release_lead - 2 * FINE_SLOT);
+  int64_t earliest = lead_earliest(q->entry.eligible - 2 * FINE_SLOT);
   if ((int64_t)p->cycle > earliest) earliest = (int64_t)p->cycle;
   if (q->had_hs && (int64_t)q->last_hs_cycle > earliest) earliest = (int64_t)q->last_hs_cycle;
   return earliest;

@@ -741,6 +741,40 @@ static void test_fifo_ties(void) {
   expect_u64("FIFO tie kept", fifo_case(1), 0);
 }
 
+/* RELEASE LEAD LOWERED
+   Queue 95 (6400.0, peak 6400.0, B = 0) departs in cycle 29 at 145,000, so
+   its second packet gets E = D = 145,000 + 84 * 6,400 = 682,600 and must be
+   in its heap by cycle 105 + 86 = 191 under R = 160,000. Queue 96 of the
+   same class arrives in cycle 150 with E = D = 845,000 and is presented in
+   cycle 200, which is an EDD error. A write in cycle 30 that lowers R to
+   20,000 lets the wheel hold queue 95 until cycle 133, so it need not be
+   in its heap before cycle 219 plus the four cycles the write may take,
+   and the same presentation is legal. */
+static uint64_t lead_lowered_case(int lowered) {
+  uint64_t before, cycle;
+  cbtm_model_init(256, 64, 4, 4096, 0);
+  cbtm_model_queue_commit(95, RATE(6400), RATE(6400), 0, 0x1, 16, 1);
+  cbtm_model_queue_commit(96, RATE(64), RATE(64), 0, 0x1, 16, 1);
+  cbtm_model_enqueue(95, 64, 0x9500, 10);
+  cbtm_model_enqueue(95, 64, 0x9501, 11);
+  present(95, 0x9500, 64, 0, 145000, 145000, 145000, 1, 0, 0, 29);
+  cbtm_model_departure(95, 145000, 29);
+  if (lowered) cbtm_model_set_global(CBTM_MODEL_RELEASE_LEAD, 20000, 30);
+  for (cycle = 30; cycle < 150; cycle++) cbtm_model_cycle(cycle, 0, 0, 0);
+  cbtm_model_enqueue(96, 64, 0x9600, 150);
+  for (cycle = 150; cycle < 200; cycle++) cbtm_model_cycle(cycle, 0, 0, 0);
+  before = cbtm_model_errors();
+  cbtm_model_quiet(1);
+  present(96, 0x9600, 64, 0, 1000000, 845000, 845000, 1, 0, 0, 200);
+  cbtm_model_quiet(0);
+  return cbtm_model_errors() - before;
+}
+
+static void test_lead_lowered(void) {
+  expect_u64("EDD order under the reset release lead", lead_lowered_case(0), 1);
+  expect_u64("EDD order after the release lead was lowered", lead_lowered_case(1), 0);
+}
+
 /* WAIT BOUND
    Queue 95 (class 0, no group limit) gets a packet in cycle 10 with
    E = 145,000 and nothing is presented up to cycle 1,000. It is in the
@@ -1111,6 +1145,7 @@ int main(void) {
   test_bound();
   test_group_order();
   test_fifo_ties();
+  test_lead_lowered();
   test_list_order();
   test_group_status();
   test_wait_bound();

@@ -367,6 +367,8 @@ module cbtm_tb #(
   longint unsigned overhead_tb = 0;
   logic [23:0] pause_map_tb;
   longint unsigned lookahead_tb = 240000;
+  longint unsigned lookahead_before_tb = 240000;  // until a write is surely in effect
+  longint unsigned lookahead_write_cycle = 0;
 
   // AXI4-Lite master state
   write_t wr_pending[$];
@@ -564,6 +566,14 @@ module cbtm_tb #(
     return 0;
   endfunction
 
+  // A global write takes effect within four cycles after its response, and
+  // dispatch judges a command by the lookahead of the cycle before it is
+  // presented, so the larger value holds until then.
+  function automatic longint unsigned lookahead_allowed();
+    if (cycle <= lookahead_write_cycle + 5 && lookahead_before_tb > lookahead_tb) return lookahead_before_tb;
+    return lookahead_tb;
+  endfunction
+
   function automatic int wire_of(int len);
     return len + 20 + int'(overhead_tb);
   endfunction
@@ -636,7 +646,11 @@ module cbtm_tb #(
         cbtm_model_set_global(w.which, {32'd0, w.data}, cycle);
         if (w.which == MODEL_OVERHEAD) overhead_tb = {56'd0, w.data[7:0]};
         if (w.which == MODEL_PAUSE_MAP) pause_map_tb = w.data[23:0];
-        if (w.which == MODEL_LOOKAHEAD) lookahead_tb = {32'd0, w.data};
+        if (w.which == MODEL_LOOKAHEAD) begin
+          lookahead_before_tb = lookahead_tb;
+          lookahead_tb = {32'd0, w.data};
+          lookahead_write_cycle = cycle;
+        end
       end
       ACT_QUEUE_COMMIT: begin
         cov_commit.sample(outstanding[w.target] > 0 ? 1 : 0);
@@ -1218,6 +1232,8 @@ module cbtm_tb #(
     out_of_range_outstanding = 0;
     overhead_tb = 0;
     lookahead_tb = 240000;
+    lookahead_before_tb = 240000;
+    lookahead_write_cycle = 0;
     for (int p = 0; p < 8; p++) pause_map_tb[3*p+:3] = 3'(p * NC / 8);
   endfunction
 

@@ -42,7 +42,7 @@ function automatic void park_presented();
   if (wire_end_valid && time_diff(wire_end, stamp_floor) > 0) stamp_floor = wire_end;
   if (time_diff(m_axis_disp_tuser[47:0], stamp_floor) > 0) stamp_floor = m_axis_disp_tuser[47:0];
   if (lead > park_lead_max) park_lead_max = lead;
-  if (lead <= longint'(lookahead_tb)) return;
+  if (lead <= longint'(lookahead_allowed())) return;
   if (time_diff(stamp, stamp_floor) <= 0) begin
     park_wire_beyond++;
     return;
@@ -51,7 +51,7 @@ function automatic void park_presented();
   park_lead_errors++;
   if (park_lead_errors > 5) tb_errors++;
   else tb_error($sformatf("queue %0d of group %0d presented with a stamp %0d ticks ahead, raised by its group %0d ticks above max(wire_free, now, E_q), beyond the lookahead %0d",
-                     int'(m_axis_disp_tdata[63:48]), g, lead, time_diff(stamp, stamp_floor), lookahead_tb));
+                     int'(m_axis_disp_tdata[63:48]), g, lead, time_diff(stamp, stamp_floor), lookahead_allowed()));
 endfunction
 
 // Called from the handshake monitor
