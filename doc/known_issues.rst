@@ -607,6 +607,14 @@ Verification
   rule in the model. ``top_run_commit_held`` drives it behind a held
   command and behind a pause, but on the present RTL no run is in progress
   there, so it has not met run packets.
+- A queue commit whose write response comes within 16 cycles after a
+  departure that applied an earlier pending commit is taken by the model as
+  pending behind the next packet. The block may still be processing that
+  departure, and may then let the new commit replace the pending one, so
+  that the next entry is formed under it with the generation grown by one
+  only. The model then reports *E* and *D* errors for the queue's later
+  packets (``top_group_random_lead`` at seed 22, queue 126 from cycle
+  31,289). The fixed seeds do not meet it.
 - ``top_run_commit_held`` and ``top_run_park`` have only run on RTL in
   which no run starts. Each held commit has therefore met one
   old-generation packet, never the nine that the bound allows, and no run
