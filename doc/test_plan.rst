@@ -883,7 +883,8 @@ Top-level tests
        checker's return-pass assertion, the model and the policer judge
        the run, with the parking check on. At least 200 departures and 10
        ``RELEASE_LEAD`` writes must be seen. The wrap form starts the time
-       base 8,000 cycles before its wrap
+       base 8,000 cycles before its wrap. A run to its end takes about 4 s
+       (reduced) and 2 s (wrap) of simulator CPU time
    * - ``top_turnaround``
      - default
      - normal-path turnaround, 16 cycles or fewer. The median over eight
