@@ -34,6 +34,11 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        96.93 % utilization and 288.40 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
+   * - ``top_park_s3_burst64``, ``top_park_s3_burst64_small``
+     - Over-rate groups offered one 64-byte frame per cycle, with depth
+       limit 4, reach 94.59 % and 281.59 Mpps (512 groups) and 93.17 % and
+       277.31 Mpps (64 groups). Every departure conforms and the model
+       reports no error.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
        keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
@@ -78,6 +83,11 @@ Failing tests
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
        burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
        checks pass.
+   * - ``top_group_random_lead``, ``top_group_random_lead_wrap``
+     - The group checker stops both runs on the return-pass bound: group 53
+       waits 12 counted cycles (cycle 4,060), and group 16 in the wrap form
+       10 (cycle 13,276). With the assertion not stopping the run, the model
+       and the policer report no error in either.
    * - ``group_disable_drain``
      - New entries of a disabled group pass entries parked in their lists
        before the disabling commit (286 order errors, seed 1). The bench
@@ -105,6 +115,12 @@ Missed targets
      - 99.5 %
      - 96.93 % (288.40 Mpps)
      - ``make test-top_park_s3``
+   * - Link utilization with over-rate groups offered one 64-byte frame
+       per cycle (depth limit 4)
+     - 99.5 %, 297.6 Mpps
+     - 94.59 %, 281.59 Mpps (512 groups), 93.17 %, 277.31 Mpps (64 groups)
+     - ``make test-top_park_s3_burst64``,
+       ``test-top_park_s3_burst64_small``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
@@ -606,6 +622,14 @@ Verification
   rule in the model. ``top_run_commit_held`` drives it behind a held
   command and behind a pause, but on the present RTL no run is in progress
   there, so it has not met run packets.
+- A queue commit whose write response comes within 16 cycles after a
+  departure that applied an earlier pending commit is taken by the model as
+  pending behind the next packet. The block may still be processing that
+  departure, and may then let the new commit replace the pending one, so
+  that the next entry is formed under it with the generation grown by one
+  only. The model then reports *E* and *D* errors for the queue's later
+  packets (``top_group_random_lead`` at seed 22, queue 126 from cycle
+  31,289). The fixed seeds do not meet it.
 - ``top_run_commit_held`` and ``top_run_park`` have only run on RTL in
   which no run starts. Each held commit has therefore met one
   old-generation packet, never the nine that the bound allows, and no run
