@@ -398,9 +398,10 @@ module cbtm_group_return
 
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
-  // within one round. A group held for admission was passed over while its
-  // admission sends drained, so it goes ahead of the round as soon as it is
-  // ready, and its take leaves the pointer where it is.
+  // within one round. A held group goes ahead of the round as soon as it is
+  // ready when the pointer passed it while its admission sends drained, or
+  // when its last admission send was charged at most R. Its take leaves the
+  // pointer where it is.
   // The admission send of a cycle is decided late in that cycle, so the
   // choice is made twice, once with the send's group left in the ready set
   // and once with it masked, and the send only selects between the two
@@ -409,6 +410,10 @@ module cbtm_group_return
 
   logic   [         NUM_GROUPS-1:0] ready_base;
   group_t                           pointer;
+  logic   [         NUM_GROUPS-1:0] above;  // at or above the pointer
+  logic   [         NUM_GROUPS-1:0] passed_over;  // held groups the pointer passed
+  logic   [         NUM_GROUPS-1:0] light;  // last admission send charged at most R
+  logic   [         NUM_GROUPS-1:0] ahead;
   logic                             held_found;
   logic                             any_found;
   logic                             choice_held [   CHOICES];
@@ -439,11 +444,11 @@ module cbtm_group_return
     group_t                  chosen;
 
     assign ready_set = (c == 0) ? ready_base : (ready_base & ~send_set);
-    assign held_set  = ready_set & admit_hold;
+    assign held_set  = ready_set & ahead;
 
     always_comb begin
       for (int g = 0; g < NUM_GROUPS; g++) begin
-        upper_set[g] = ready_set[g] && (group_t'(g) >= pointer);
+        upper_set[g] = ready_set[g] && above[g];
       end
     end
 
@@ -520,6 +525,65 @@ module cbtm_group_return
       pointer <= take_group + 1'b1;
     end
   end
+
+  // HELD GROUPS TAKEN AHEAD
+  // A held group that the pointer did not pass and whose last admission
+  // send was charged more than R waits for its turn. Taken at once, its
+  // pass would come right after that send and mostly find no room, and
+  // under load such passes crowd out passes that send. The groups a pointer
+  // move passed and the charge of a send are applied one cycle late, from
+  // flops, to keep them off the take path. A held group cannot be taken
+  // before its send has left the admission FIFO, which is later still.
+  group_t                  pointer_before;
+  logic                    pointer_moved;
+  logic   [NUM_GROUPS-1:0] above_before;
+  logic   [NUM_GROUPS-1:0] swept;
+  logic   [NUM_GROUPS-1:0] passing;
+  logic                    sent_before;
+  group_t                  sent_group_before;
+  logic                    sent_light;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      above[g] = group_t'(g) >= pointer;
+    end
+  end
+
+  assign swept   = (pointer > pointer_before) ? (above_before & ~above) : (above_before | ~above);
+  assign passing = pointer_moved ? (admit_hold & swept) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pointer_before <= '0;
+      pointer_moved  <= 1'b0;
+      above_before   <= '1;
+      passed_over    <= '0;
+    end else begin
+      pointer_before <= pointer;
+      pointer_moved  <= take && !held_found;
+      above_before   <= above;
+      passed_over    <= (passed_over | passing) & ~(take ? take_hit : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_before <= 1'b0;
+      light       <= '0;
+    end else begin
+      sent_before <= admit_send_valid;
+      if (sent_before) begin
+        light[sent_group_before] <= sent_light;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_group_before <= admit_send_group;
+    sent_light        <= admit_send_charge <= CHARGE_W'(release_lead);
+  end
+
+  assign ahead = passed_over | (admit_hold & light);
 
   // STAGE 1: CLASS CHOICE
   // A pass serves the first candidate class at or below its group's start
