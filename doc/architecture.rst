@@ -1025,6 +1025,8 @@ charges retired                8 × 512 × 51, 3 copies      RAM    as above, fo
 timer armed, tight             512 bits each               flops  a timer is in the skid buffer or the timer wheel, the timer was set from the charges
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
 admission hold                 512 bits                    flops  groups that asked while admission held a charged send of them
+held groups passed, light      512 bits each               flops  held groups the pointer passed, groups whose last admission send was charged at most *R*
+pointer before                 512 bits and 9 bits         flops  groups at or above the pointer before its last move, that pointer
 start classes                  512 × 3                     flops  class at which the next return pass of a group starts
 returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
@@ -1228,7 +1230,7 @@ A group is put on the return request set by:
 =====  ==============================================================================
 Stage  Return
 =====  ==============================================================================
-0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a group held for admission first, made with and without the group of admission's send of the cycle, each with its non-empty row and start class, the send selecting one, or else a refresh of the walk in stage 4, read the return copies of *E_g* and both charge sums
+0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a held group that may go ahead first, made with and without the group of admission's send of the cycle, each with its non-empty row and start class, the send selecting one, or else a refresh of the walk in stage 4, read the return copies of *E_g* and both charge sums
 1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one (a refresh keeps the walk's class), read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
@@ -1356,8 +1358,13 @@ and the ring then keeps the group out of the return pipeline while its
 other classes stay parked within *R*. With the group busy, no new send of
 it enters the admission FIFO, and the pass is taken once its sends have left.
 The round-robin pointer may have passed the group in that time, so a held
-group that is ready is taken ahead of the others, and that take leaves the
-pointer where it is.
+group that the pointer passed is taken ahead of the others once it is
+ready, and that take leaves the pointer where it is. A held group whose
+last admission send was charged at most *R* is taken ahead too, because its
+pass can still find room. Any other held group waits for its turn. Its pass
+would come right after its own admission send and mostly find no room, and
+with many over-rate groups such passes take the return pipeline's slots
+from passes that send (``top_park_s3_burst64``).
 
 An append that meets the removal of the last entry of the same list in
 stage 5 becomes the new head, and the list stays non-empty. The head of a

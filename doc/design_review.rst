@@ -718,8 +718,8 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        group above the pointer (``group_short_resets_seeds``, seed 9, group
        17, 192 cycles with the timer of L24 in place).
      - medium
-     - A held group that is ready is taken ahead of the round, and its take
-       does not move the pointer.
+     - A held group that the pointer passed is taken ahead of the round
+       once it is ready, and its take does not move the pointer (row L30).
      - ``group_short_resets_seeds``, and the directed case "return take of
        a group held by admission" of ``group`` (``+phase=held_take``, seeds 1
        to 11). On the RTL the held group is taken in the cycle after its
@@ -800,6 +800,23 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``top_group_util_1x200g`` (100.0 %),
        ``top_group_util_1x150g_classes`` (99.99 %), ``make formal-group
        formal-group_return``
+   * - L30
+     - The take of L25 took every held group ahead of the round as soon as
+       its admission send left, so its pass came right after that send.
+       With 64 over-rate groups of 64-byte frames offered one per cycle,
+       79 % of these passes found no room (1,389 of 1,752 in 20,000 cycles,
+       against under 1 % of the other passes), and they took return
+       pipeline slots from passes that send. The link fell to 93.17 %
+       (``top_park_s3_burst64_small``) and 94.59 % with 512 groups
+       (``top_park_s3_burst64``).
+     - high
+     - A held group goes ahead only when the pointer passed it while it was
+       held, or when its last admission send was charged at most *R*. Other
+       held groups keep their place in the round.
+     - ``top_park_s3_burst64_small`` (98.17 %), ``top_park_s3_burst64``
+       (99.93 %), ``top_park_s3`` (98.70 % against 96.93 %), ``top_group_util_4x50g_peak200`` (89.99 % as before,
+       87.54 % with the charge rule left out), and the ``held_take`` case
+       of ``group``
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

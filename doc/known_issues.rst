@@ -32,13 +32,13 @@ Failing tests
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       96.93 % utilization and 288.40 Mpps (targets 99.5 % and 297.6 Mpps).
+       98.70 % utilization and 294.26 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
    * - ``top_park_s3_burst64``, ``top_park_s3_burst64_small``
      - Over-rate groups offered one 64-byte frame per cycle, with depth
-       limit 4, reach 94.59 % and 281.59 Mpps (512 groups) and 93.17 % and
-       277.31 Mpps (64 groups). Every departure conforms and the model
-       reports no error.
+       limit 4, reach 99.93 % and 297.34 Mpps (512 groups, so only the
+       packet rate is missed) and 98.17 % and 292.25 Mpps (64 groups).
+       Every departure conforms and the model reports no error.
    * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
      - Enabled groups of 64-byte frames whose rates sum to the link rate
        keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
@@ -107,12 +107,12 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with 512 over-rate groups (S3)
      - 99.5 %
-     - 96.93 % (288.40 Mpps)
+     - 98.70 % (294.26 Mpps)
      - ``make test-top_park_s3``
    * - Link utilization with over-rate groups offered one 64-byte frame
        per cycle (depth limit 4)
      - 99.5 %, 297.6 Mpps
-     - 94.59 %, 281.59 Mpps (512 groups), 93.17 %, 277.31 Mpps (64 groups)
+     - 99.93 %, 297.34 Mpps (512 groups), 98.17 %, 292.25 Mpps (64 groups)
      - ``make test-top_park_s3_burst64``,
        ``test-top_park_s3_burst64_small``
    * - Link utilization with enabled groups of 64-byte frames whose rates
@@ -740,10 +740,16 @@ Verification
   the port as free inputs, with one rate, and are bounded at 14 to 19 cycles
   (``doc/formal.rst``), so the drain of a list by a disabling commit is not
   known to be reached.
-- A group that was passed over while admission held a send of it goes
-  ahead of the round-robin order once it is ready. Groups that keep being
-  held in this way can delay the others, which the *n* term of the
-  return-pass bound allows but which is not fair. Found by reasoning.
+- A held group that the pointer passed, or whose last admission send was
+  charged at most *R*, goes ahead of the round-robin order once it is
+  ready. Groups that keep being held in this way can delay the others,
+  which the *n* term of the return-pass bound allows but which is not fair.
+  Found by reasoning.
+- The charge rule of the held take only estimates whether a pass can find
+  room. A held group charged above *R* that still has room waits for its
+  turn, and a light one that has none costs a pass. No unit case covers
+  the rule, only the top-level figures of row L30 in
+  ``doc/design_review.rst``.
 - The round-robin skip of a group held by admission is caught only by the
   take order check of the ``held_take`` case. On a copy with the fix taken
   out the group checker's return-pass bound did not fire, because every
