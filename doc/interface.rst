@@ -517,9 +517,11 @@ nonconforming.
   its new *E_g* and its charge retired, or with neither.
 - An entry that its group could send within *R* may still park when a
   parked head of the same group, in its class or a class above it, is sent
-  in the cycle of its decision, or when a commit of its group is applied
-  while the entry is being admitted. A return pass then sends it a few
-  cycles later.
+  in the cycle of its decision, when a return pass decides on a head of the
+  same group in its class or a class below it in that cycle, when heads
+  returned from its own list have not yet reached the scheduler, or when a
+  commit of its group is applied while the entry is being admitted. A
+  return pass then sends it a few cycles later.
 - While an enabled group without a pending commit has a parked entry in an
   unpaused class with *E_p* ≤ ``now`` + *R*, a return pass of the group
   starts within 9 + 2 · *n* counted cycles, where *n* is the number of passes

@@ -653,9 +653,13 @@ module cbtm_group
   );
 
   // ADMISSION
-  // Admission sees a group's lists as full while the return side holds heads
-  // of the group, so a new entry parks behind them instead of overtaking.
+  // Admission sees a group's lists as full while the group waits for a
+  // pass held back by admission's own sends.
   logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] admit_nonempty;
+  group_t       admit_decide_group;
+  class_t       admit_decide_class;
+  logic         admit_behind;
+  logic         admit_counted;
   logic         admit_request_valid;
   group_t       admit_request_group;
   logic         fast_valid;
@@ -729,6 +733,10 @@ module cbtm_group
       .return_send_group(return_send_group),
       .return_send_class(return_send_class),
       .return_send_charge(return_send_charge),
+      .decide_group   (admit_decide_group),
+      .decide_class   (admit_decide_class),
+      .return_behind  (admit_behind),
+      .return_counted (admit_counted),
       .list_read_valid(admit_list_read_valid),
       .list_read_list (admit_list_read_list),
       .list_op_valid  (admit_list_op_valid),
@@ -788,6 +796,10 @@ module cbtm_group
       .nonempty           (nonempty),
       .in_return          (in_return),
       .busy               (return_busy),
+      .decide_group       (admit_decide_group),
+      .decide_class       (admit_decide_class),
+      .admit_behind       (admit_behind),
+      .admit_counted      (admit_counted),
       .read_valid         (return_rd_en),
       .read_group         (return_rd_group),
       .read_eligible      (return_state_rd.eligible),

@@ -67,6 +67,12 @@ module cbtm_group_admit
     input  class_t                                    return_send_class,
     input  charge_t                                   return_send_charge,
 
+    // The return side against the entry in stage 5
+    output group_t                                    decide_group,
+    output class_t                                    decide_class,
+    input  logic                                      return_behind,  // heads of its list on their way out
+    input  logic                                      return_counted,  // a return element counts its class
+
     // Parked lists
     output logic                                      list_read_valid,
     output logic         [LIST_W-1:0]                 list_read_list,
@@ -580,11 +586,13 @@ module cbtm_group_admit
 
   // DECISION
   // A disabled group sends with no charge. An enabled group parks while a
-  // commit is pending, while the list holds older entries, or while the
-  // projection is beyond the release lead. An entry whose group was switched
-  // after its reads parks as well, because its charge and projection are of
-  // the old contract. A parked entry leaves a return request behind unless
-  // its group has a timer or a pending commit, so it is never forgotten.
+  // commit is pending, while the list holds older entries or returned heads
+  // of the list are on their way out, or while the projection is beyond the
+  // release lead. An entry whose group was switched after its reads parks as
+  // well, because its charge and projection are of the old contract. A
+  // parked entry leaves a return request behind unless its group has a
+  // pending commit, or a timer and a projection beyond the lead, so it is
+  // never forgotten.
   op_t          op_5;
   sched_entry_t item_5;
   group_t       group_5;
@@ -631,11 +639,15 @@ module cbtm_group_admit
   end
 
   // A return send of the group in this cycle that counts for the entry is
-  // not in its projection, so the entry parks and asks for a return pass.
-  assign yield_5 = return_send_valid && return_send_group == group_5
-      && return_send_class <= class_5 && !class_paused[return_send_class];
-  assign park_5 = fresh_5
-      && (pending_5 || switched[STAGES] || (enabled_5 && (filled_5 || over_d || yield_5)));
+  // not in its projection, and a return element deciding in this cycle
+  // whose class counts the entry's class cannot count a send of it, so in
+  // either case the entry parks and asks for a return pass.
+  assign decide_group = group_5;
+  assign decide_class = class_5;
+  assign yield_5 = (return_send_valid && return_send_group == group_5
+      && return_send_class <= class_5 && !class_paused[return_send_class]) || return_counted;
+  assign park_5 = fresh_5 && (pending_5 || switched[STAGES]
+      || (enabled_5 && (filled_5 || return_behind || over_d || yield_5)));
   assign send_5 = live_5 && !push_5 && !park_5;
 
   // The charge of a send is added here, so the next decision of the group
@@ -651,8 +663,11 @@ module cbtm_group_admit
   assign list_op_item  = item_5;
 
   // Returns arm every timer, so a parked entry of a group without one asks
-  // for a pass instead.
-  assign request_valid = !pending_5 && (park_5 || push_5) && (!armed_5 || (park_5 && !over_d));
+  // for a pass instead. An entry parked by a switch asks all the same,
+  // because the commit's own pass may have ended before the entry reached
+  // its list, and a timer armed under the old contract can lie far ahead.
+  assign request_valid = !pending_5 && (park_5 || push_5)
+      && (!armed_5 || (park_5 && (!over_d || switched[STAGES])));
   assign request_group = group_5;
 
   // CLAIMED ENTRIES

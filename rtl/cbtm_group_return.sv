@@ -35,6 +35,12 @@ module cbtm_group_return
     output logic         [NUM_GROUPS-1:0]             in_return,
     output logic         [NUM_GROUPS-1:0]             busy,  // admission parks the group's entries
 
+    // Admission's entry in its decision stage
+    input  group_t                                    decide_group,
+    input  class_t                                    decide_class,
+    output logic                                      admit_behind,  // heads of its list are on their way out
+    output logic                                      admit_counted,  // a stage 5 element counts its class
+
     // Reads of group state and charges, answered one cycle later
     output logic                                      read_valid,
     output group_t                                    read_group,
@@ -94,7 +100,7 @@ module cbtm_group_return
 
   localparam int OUT_DEPTH = 8;
   localparam int STAGES = 5;
-  localparam int RECENT = 8;  // cycles from an insert until every admission decision has read its charge
+  localparam int RECENT = 8;  // cycles from a departure until every admission decision has read it
   localparam logic [TOTAL_W-1:0] ARM_CAP = TOTAL_W'(AHEAD_WINDOW - 1);
 
   typedef logic [TOTAL_W-1:0] total_t;
@@ -250,10 +256,10 @@ module cbtm_group_return
   // A head enters the charge sums in stage 6, and a read made in the next
   // cycle sees it, so a group is not taken again while one of its heads is
   // in stage 6. Heads in the output FIFO keep their order ahead of the next
-  // pass's heads and need no wait. Admission parks the group's entries
-  // until its heads have left the FIFO and for RECENT cycles more, because
-  // it decides five cycles after its read, so no new entry overtakes a
-  // returned head or misses its charge.
+  // pass's heads and need no wait. Admission parks a new entry while heads
+  // of its own list are in stage 6 or the output FIFO, so it never overtakes
+  // them. Their charges reach its decision through the sums and the
+  // projection's forwarding.
   logic                        send_5;
   logic                        send_6;
   group_t                      group_6;
@@ -261,13 +267,11 @@ module cbtm_group_return
   pass_t                       pass_5;
   logic                        pop;
   group_t                      flight_group[OUT_DEPTH];
+  class_t                      flight_class[OUT_DEPTH];
   logic   [OUT_DEPTH-1:0]      flight_valid;
   logic   [$clog2(OUT_DEPTH)-1:0] flight_write;
   logic   [$clog2(OUT_DEPTH)-1:0] flight_read;
-  group_t                      recent_group[RECENT];
-  logic   [RECENT-1:0]         recent_valid;
-  logic   [NUM_GROUPS-1:0]     flight_set;
-  logic   [NUM_GROUPS-1:0]     recent_set;
+  logic   [OUT_DEPTH-1:0]      flight_hit;
 
   assign pop = out_valid && out_ready;
 
@@ -276,7 +280,6 @@ module cbtm_group_return
       flight_valid <= '0;
       flight_write <= '0;
       flight_read  <= '0;
-      recent_valid <= '0;
     end else begin
       if (send_5) begin
         flight_valid[flight_write] <= 1'b1;
@@ -286,17 +289,13 @@ module cbtm_group_return
         flight_valid[flight_read] <= 1'b0;
         flight_read <= flight_read + 1'b1;
       end
-      recent_valid <= {recent_valid[RECENT-2:0], pop};
     end
   end
 
   always_ff @(posedge clk) begin
     if (send_5) begin
       flight_group[flight_write] <= pass_5.group;
-    end
-    recent_group[0] <= flight_group[flight_read];
-    for (int r = 1; r < RECENT; r++) begin
-      recent_group[r] <= recent_group[r-1];
+      flight_class[flight_write] <= pass_5.cls;
     end
   end
 
@@ -309,21 +308,15 @@ module cbtm_group_return
     charging_set[group_6] = send_6;
   end
 
+  // Admission's entry against the heads in flight
   always_comb begin
-    flight_set = '0;
-    recent_set = '0;
     for (int f = 0; f < OUT_DEPTH; f++) begin
-      if (flight_valid[f]) begin
-        flight_set[flight_group[f]] = 1'b1;
-      end
-    end
-    for (int r = 0; r < RECENT; r++) begin
-      if (recent_valid[r]) begin
-        recent_set[recent_group[r]] = 1'b1;
-      end
+      flight_hit[f] = flight_valid[f] && flight_group[f] == decide_group
+          && flight_class[f] == decide_class;
     end
   end
 
+  assign admit_behind = flight_hit != '0;
   // ADMISSION SENDS IN FLIGHT
   // A group is not taken while admission holds a charged send of it in its
   // output FIFO, so that no later entry of the same list, parked and
@@ -394,7 +387,7 @@ module cbtm_group_return
     end
   end
 
-  assign busy = in_pass | flight_set | recent_set | admit_hold;
+  assign busy = admit_hold;
 
   // FIND FIRST SET
   // Groups at or above the pointer go first, so every request is served
@@ -698,6 +691,8 @@ module cbtm_group_return
   room_t   room_4;
   total_t  late_charge_4;
   total_t  fresh_charge_4;
+  room_t   room_late_4;  // room less the sends of stage 3
+  room_t   room_sent_4;  // room less the sends of stages 3 and 4
   total_t  pass_total_5;
   room_t   pass_room_5;
   logic    pass_over_5;
@@ -751,18 +746,20 @@ module cbtm_group_return
     lead_4 <= release_lead;
   end
 
-  assign total_4 = total_t'(room_t'(lead_4) - room_4);
+  assign room_late_4 = room_4 - room_t'(late_charge_4);
+  assign room_sent_4 = room_late_4 - room_t'(fresh_charge_4);
+  assign total_4 = total_t'(room_t'(lead_4) - room_sent_4);
 
   assign charge_5 = pass_5.drain ? '0 : list_item.charge;
   assign after_over_5 = room_t'(charge_5) > room_5;
 
-  // A pass at stage 5 takes the projection, a step the chain of the head
-  // ahead of it. No send of a group is decided while it is in a pass, because
-  // admission parks the group and the return side takes it again only after
-  // the last head of its earlier pass has left stage 6, whose charge the read
-  // of the next cycle sees. Heads still in the output FIFO are already
-  // charged, so the late charges of a pass are zero. A pass that sees one
-  // all the same is held as over, which is safe.
+  // A pass at stage 5 takes the projection with the admission sends decided
+  // up to its stage 4, a step the chain of the head ahead of it. Admission
+  // parks every entry whose class a stage 5 element counts, so no counted
+  // send is decided beside an element's decision, and a step is in stage 4
+  // only while the element ahead of it is in stage 5. The return side takes
+  // a group again only after the last head of its earlier pass has left
+  // stage 6, whose charge the read of the next cycle sees.
   assign total_5 = pass_5.step ? step_total_5 : pass_total_5;
   assign room_5  = pass_5.step ? step_room_5 : pass_room_5;
   assign over_5  = pass_5.step ? step_over_5 : pass_over_5;
@@ -773,19 +770,19 @@ module cbtm_group_return
       room_next = room_5 - room_t'(charge_5);
       over_next = after_over_5;
     end else begin
-      room_next = room_4;
-      over_next = room_4 < 0;
+      room_next = room_late_4;
+      over_next = room_late_4 < 0;
     end
   end
 
   always_ff @(posedge clk) begin
     pass_total_5 <= total_4;
-    pass_room_5  <= room_4;
-    pass_over_5  <= room_4 < 0 || late_charge_4 != '0 || fresh_charge_4 != '0;
+    pass_room_5  <= room_sent_4;
+    pass_over_5  <= room_sent_4 < 0;
     step_total_5 <= total_5 + TOTAL_W'(charge_5);
     step_room_5  <= room_5 - room_t'(charge_5);
     step_over_5  <= after_over_5;
-    pass_slack_5 <= room_4 + room_t'(base_4);
+    pass_slack_5 <= room_sent_4 + room_t'(base_4);
     step_slack_5 <= slack_5 - room_t'(charge_5);
   end
 
@@ -819,11 +816,17 @@ module cbtm_group_return
   // The step is started only when the stage 4 head leaves room for it, so a
   // step that fails its own test never takes the slot of a pass. The charge
   // comes straight from the payload RAM and meets a room computed from
-  // flops, one compare after the read.
+  // flops, one compare after the read. A pass starts no step in a cycle
+  // with a counted admission send, whose charge arrives too late for the
+  // compare.
   assign room_left_4 = !(room_t'(list_charge) > room_next);
   assign spawn = stage_valid[4] && pass_4.found && list_more && !pending[pass_4.group]
-      && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4))
+      && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4
+      && (pass_4.step || fresh_charge_4 == '0)))
       && (!pass_4.step || send_5) && spawn_room;
+
+  assign admit_counted = stage_valid[STAGES] && pass_5.found && pass_5.group == decide_group
+      && decide_class <= pass_5.cls && !class_paused[decide_class];
 
   assign done_valid = last_5;
   assign done_group = pass_5.group;

@@ -143,6 +143,10 @@ module cbtm_group_return_formal
   logic [NUM_GROUPS-1:0]                  armed;
   logic [NUM_GROUPS-1:0]                  in_return;
   logic [NUM_GROUPS-1:0]                  busy;
+  logic                                   admit_behind;
+  logic                                   admit_counted;
+  group_t                                 op_group;  // admission's entry in its decision cycle
+  class_t                                 op_class;
   logic                                   read_valid;
   group_t                                 read_group;
   time_t                                  read_eligible;
@@ -241,6 +245,10 @@ module cbtm_group_return_formal
       .nonempty           (nonempty),
       .in_return          (in_return),
       .busy               (busy),
+      .decide_group       (op_group),
+      .decide_class       (op_class),
+      .admit_behind       (admit_behind),
+      .admit_counted      (admit_counted),
       .read_valid         (read_valid),
       .read_group         (read_group),
       .read_eligible      (read_eligible),
@@ -458,9 +466,10 @@ module cbtm_group_return_formal
   // ADMISSION
   // An admission reads its list in one cycle and decides two cycles later,
   // as stages 3 and 5 do. A new entry of an enabled group is sent only after
-  // the init sweep, while the group is not busy on the return side, has no
-  // pending commit and was not switched since the read, and the list is
-  // empty. It may park for any reason, from the first cycle after reset on.
+  // the init sweep, while the group is not held for a pass, has no pending
+  // commit and was not switched since the read, the list is empty with no
+  // returned head of it on its way out, and no return element in stage 5
+  // counts its class. It may park for any reason, from the first cycle after reset on.
   // An entry of a disabled group goes to its heap with no charge unless a
   // commit is pending or was switched since the read. A park asks for a
   // pass unless the group has a timer armed, where it may or may not ask,
@@ -477,8 +486,6 @@ module cbtm_group_return_formal
   logic   [2:1]   op_switched;
   logic           decide_send;
   logic           decide_free;
-  group_t         op_group;
-  class_t         op_class;
   queue_t         op_start_queue;
   group_t         op_start_group;
 
@@ -526,7 +533,7 @@ module cbtm_group_return_formal
   assign op_push = op_bounce[2];
   assign decide_send = op_stage[2] && !op_push && init_done && enabled[op_group]
       && !pending[op_group] && !op_switched[2] && !q_park[op_queue] && !busy[op_group]
-      && !nonempty[op_group][op_class];
+      && !nonempty[op_group][op_class] && !admit_behind && !admit_counted;
   assign decide_free = op_stage[2] && !op_push && init_done && !enabled[op_group]
       && !pending[op_group] && !op_switched[2];
   assign op_valid = op_stage[2] && !decide_send && !decide_free;
