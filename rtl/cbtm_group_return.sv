@@ -871,8 +871,11 @@ module cbtm_group_return
   end
 
   // CLASS ROTATION
+  // A drain walk sends its next pass back to class 0, so a disabled group's
+  // lists drain in class order. Its lists take no new entries but bounces,
+  // so no class is held back for long.
   assign rotate_valid = (send_5 && last_5) || (live_5 && !send_5 && !stop_5 && !held_5);
-  assign rotate_class = (send_5 && (pass_5.drain || !after_over_5)) ? pass_5.cls + 1'b1 : '0;
+  assign rotate_class = (send_5 && !pass_5.drain && !after_over_5) ? pass_5.cls + 1'b1 : '0;
 
   // The pass goes first, and a departure that finds the port taken asks
   // for a pass instead.
