@@ -1026,7 +1026,7 @@ timer armed, tight             512 bits each               flops  a timer is in 
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
 admission hold                 512 bits                    flops  groups that asked while admission held a charged send of them
 start classes                  512 × 3                     flops  class at which the next return pass of a group starts
-returned heads in flight       16 × 9                      flops  groups of the heads in the return FIFO and of the last eight inserts
+returned heads in flight       8 × 12                      flops  group and class of the heads in the return FIFO
 pending, enable                512 bits each               flops  a commit is recorded and not applied, the active enable
 in-flight picks                512 × 4                     flops  picks looked up with no commit pending and not yet departed or returned
 pending commits                512 × 174                   RAM    enable, *I_s*, *I_p*, τ and *L* of the recorded commit
@@ -1095,16 +1095,17 @@ forwards the sends decided from the read cycle to the cycle before the
 decision. Both pipelines broadcast their charged sends (group, class and
 charge), and each projection stage adds the counted sends of the previous
 cycle for its own entry. The last stage also takes the sends of its own
-cycle. A send in the decision cycle itself cannot be forwarded, so when
-admission and return decide a send of the same group in one cycle and the
-return's class counts for the admission entry, the admission entry parks and
-asks for a return pass. Two passes of one group are never in the return
-pipeline together, so returns need no such rule. No send of a group is
-decided while a pass of it is in stages 1 to 4, because admission parks the
-group's entries and a group is taken only when none of its heads is in the
-pipeline up to stage 6. The return side therefore leaves the late charges out of its stage 5
-registers, which keeps the admission decision off its carry chains, and a
-pass that sees a late charge all the same is held as over.
+cycle. A send in the decision cycle itself cannot be forwarded. Admission
+therefore parks an entry and asks for a return pass when a returned head of
+its group whose class counts for the entry is charged in the decision cycle
+(stage 6), or when a return element of its group in stage 5 counts the
+entry's class. A return pass takes the counted admission sends of its
+stages 3 and 4 into its stage 5 room. It starts no walk step in a cycle with
+a counted admission send in stage 4, because that charge comes too late for
+the step's compare. A step is in stage 4 only while the element ahead of it
+is in stage 5, so no admission send that a walk element counts is decided
+beside it. Two passes of one group are never in the return pipeline
+together, so returns need no such rule among themselves.
 
 The reads of *E_g*, full, *I_s* and the three charge sums in cycle *r* all
 show the state at the end of cycle *r* − 1. A departure update writes *E_g*
@@ -1131,11 +1132,15 @@ M      merge register, read admission copies of *E_g*, *I_s* and the three charg
 
 A new entry of a disabled group goes to its heap with charge 0. An entry of an
 enabled group is appended to its list while a commit is pending, while the
-list is not empty, while *E_p* lies beyond ``now`` + *R*, while the
-return pipeline sends a counted head of its group in the same cycle, or when
-a commit of its group was switched after its reads. Otherwise it goes to its
+list is not empty, while heads returned from the list are in return stage 6
+or the return FIFO, while *E_p* lies beyond ``now`` + *R*, while the return
+pipeline charges a counted head of its group in the same cycle or has an
+element of the group in stage 5 that counts the entry's class, or when a
+commit of its group was switched after its reads. Otherwise it goes to its
 heap with its charge. A parked entry leaves a request behind unless its group
-has a timer armed or a commit pending. The pending commit requests a return
+has a commit pending, or a timer armed and *E_p* beyond ``now`` + *R*. An
+entry parked by a switch always asks, because the commit's own pass may have
+ended before the entry reached its list. The pending commit requests a return
 when it is applied. Admission arms no timer itself, because a timer set from
 its projection could lie after the time at which a later departure lets the
 group send. The return pass that the request starts arms the timer by the
@@ -1270,7 +1275,9 @@ every head admitted under the contract in force.
 The last element of a walk decides what follows:
 
 - sent with *E_p* plus its charge still within *R*, or draining: a return
-  request, and the start class moves to the class after the walk's own
+  request, and the start class moves to the class after the walk's own. A
+  drain walk that stops with entries left in its list keeps its class, so a
+  disabled group drains its lists in class order.
 - sent without room, or not sent because *E_p* lies beyond *R*: a return
   request when a class above the walk's own had a non-empty unpaused list
   at stage 1, otherwise a timer, when none is armed, by the rule below. The
@@ -1278,8 +1285,8 @@ The last element of a walk decides what follows:
 - not sent because of a pending commit or a paused class: a return request
 
 A pass serves one class, and the start class of its group keeps one busy
-class from taking every pass. Every entry of a busy group parks, so a class
-with steady traffic finds its list non-empty at nearly every pass, and if
+class from taking every pass. A class with steady traffic finds its list
+non-empty at nearly every pass, and if
 passes always took the highest class the classes below it would never be
 read, even with the group able to send them within *R*. With the start
 class the next pass goes to the next non-empty class after a walk that
@@ -1317,19 +1324,17 @@ same list cannot reach the scheduler first through a return. A head's
 charge is added in stage 6, and a read in the next cycle sees it, so a new
 pass never misses the charges of the group's earlier heads. Heads that wait
 in the return FIFO do not hold back the next pass, whose heads enter the
-same FIFO behind them. For admission a group is busy until its heads have
-left the return FIFO and for eight cycles more, because admission decides
-five cycles after its read.
-Admission sees every list of a busy group as non-empty, so a new entry of the
-group is appended behind the heads on their way to the scheduler instead of
-overtaking them or missing their charges, and it leaves a return request or
-a timer as any parked entry does.
+same FIFO behind them. Admission parks a new entry while heads of its own
+list are in stage 6 or the return FIFO, so it never overtakes them. Their
+charges reach its decision through the sums and the forwarding, and the
+other lists of the group do not hold it.
 
 A group that has a return request while admission holds a charged send of
-it is also busy for admission from the next cycle until its pass is taken.
+it is held for admission, which sees all its lists as non-empty from the
+next cycle until its pass is taken.
 Otherwise admission can send entries of one class of the group back to back,
 and the ring then keeps the group out of the return pipeline while its
-other classes stay parked within *R*. With the group busy, no new send of
+other classes stay parked within *R*. With the group held, no new send of
 it enters the admission FIFO, and the pass is taken once its sends have left.
 The round-robin pointer may have passed the group in that time, so a held
 group that is ready is taken ahead of the others, and that take leaves the
@@ -1338,7 +1343,8 @@ pointer where it is.
 An append that meets the removal of the last entry of the same list in
 stage 5 becomes the new head, and the list stays non-empty. The head of a
 pass needs no forwarding, because a list that was non-empty at stage 0
-changes its head only by its own walk while the group is busy.
+changes its head only by its own walk while the group is in the return
+pipeline.
 
 Bounce
 ~~~~~~
@@ -1494,9 +1500,9 @@ Departures from the reviewed plan
   the head in stage 4 leaves room for the next one, so no failing element is
   needed after a send.
 - A group whose heads are in the return pipeline up to stage 6 is not
-  taken again, so that no pass misses a charge, and admission parks its new
-  entries until eight cycles after the last of them is inserted, so that no
-  decision misses a charge and no entry overtakes an older one of its list.
+  taken again, so that no pass misses a charge, and admission parks a new
+  entry while heads of its own list are on their way to the scheduler, so
+  that no entry overtakes an older one of its list.
 - A timer is never set from a projection that a later departure can bring
   forward by more than *R*. It is set at *E_g* while *E_g* lies beyond *R*,
   at the projection only while the charges are at most *R*, and not at all
@@ -1511,8 +1517,8 @@ Departures from the reviewed plan
   own. The sums are 51 bits with three copies per bank, because the adder
   needs a read port of its own.
 - The projection forwards the sends decided after its charge read, and an
-  admission entry that meets a counted return send of its group in the
-  decision cycle parks.
+  admission entry parks when a counted return send of its group falls in
+  its decision cycle or a return element in stage 5 counts its class.
 - A bounce takes the admission pipeline, which does the push, and locks its
   group out of the return pipeline from the merge to the push.
 - A returned head is charged again at its send, so a commit between its
@@ -1526,93 +1532,25 @@ Groups at the link rate (planned)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Enabled groups of 64-byte frames whose rates sum to the link rate miss the
-99.5 % target in ``top_group_util_4x50g_peak50`` and
-``top_group_util_4x50g_peak200``. The two tests fail for different reasons,
-and neither is the projection's neglect of the burst tolerance. The changes
-below are proposed for review and are not built. The figures come from the
-two tests on the present RTL, with the test's class count or *R* changed,
-and on copies of the RTL changed by hand.
+99.5 % target in ``top_group_util_4x50g_peak50``, and the return walk limits
+a single group (``top_group_util_1x200g``). The changes below are proposed
+for review and are not built, except the admission rule.
 
 With a group peak of 200 Gb/s each group has eight queues, and each queue
-comes round once per 40 cycles, so a group sends 0.2 packets per cycle
-against the 0.2325 of 50 Gb/s (86.02 %). Queue 300 with seed 293:
+comes round once per 40 cycles. While admission parked every entry of a
+group with heads anywhere in the return pipeline, nearly every entry went
+round the return path, and a group sent 0.2 packets per cycle against the
+0.2325 of 50 Gb/s. Admission now parks an entry only behind its own list,
+on the returned heads of that list and on a return element that counts its
+class (see "Admission" and "Projected group eligibility"), and
+``make test-top_group_util_4x50g_peak200`` measures 100.00 %.
 
-=========  =====================================================================
-Cycle      Queue 300 of group 100, class 0
-=========  =====================================================================
-20,017     inserted into its heap
-20,032     next entry in the admission pipeline, after pick, departure and feedback
-20,038     parked, because a class 1 pass of group 100 is in flight
-20,042     pass of group 100 taken, its stage 3 slot goes to a walk step of another group
-20,046     the same
-20,050     pass taken, sends the head at 20,055
-20,057     inserted into its heap
-=========  =====================================================================
-
-Admission sees every list of a busy group as non-empty, so 16,157 of the
-16,564 inserts of the run came from returns. With *R* and Λ doubled the
-test gives 86.02 % again, with one class per group 93.45 % and with eight
-classes 53.77 %. The parking loop sets the rate, and ``top_park_r2`` passes
-because its 64 queues per group cover the same loop.
-
-Without the busy rule a copy reaches 100.0 % in
-``top_group_util_4x50g_peak200`` with no model error, but the group checker
-then reports 600 return sends beyond *R*, because a walk does not count
-admission sends decided during it. Keeping the rule only for the classes
-that a pass can reach (an entry of class *a* goes to its heap while every
-pass and head of its group in flight has a class numbered below *a*) gives
-86.02 % when the entry still parks on a counted return send of its decision
-cycle, and 89.60 % with no checker or model error when those return sends
-(decided in stage 5 of the decision cycle and the cycle before) are counted
-in its room instead. The rest is lost because the entries of a group arrive
-four in a row while the walk of the other class sends, and the class 0
-entries of that bunch still park behind a class 1 walk. We propose:
-
-- Admission sends an entry whose list is empty and has no head in flight,
-  whatever the passes of other classes, and counts the return sends of its
-  decision cycle and the cycle before in its room. Heads of its own list in
-  flight still keep the list in order. A same-cycle return send whose
-  stored generation differs from the group's (a head recharged at stage 6
-  after a commit) parks the entry, as today (review G3).
-- A walk registers its room after each element at stage 4. An admission
-  entry of class *a* parks when a walk of its group whose class counts *a*
-  has an element in stage 4 or 5 whose room, less the admission sends
-  already taken, is below the entry's charge, so a step never misses an
-  admission send of its own cycle (G1).
-- A pass that loses its stage 3 slot to a step waits in a register beside
-  stage 3 until the walk ends, for a few cycles at most. It goes back to the
-  request set when its group gets a commit pending, the pause mask changes
-  or its wait runs out, and it adds the counted admission sends of its
-  group in every cycle it waits (G2).
-
-A copy with the first two changes (admission parks instead when the return
-side decides a send of the group in the same cycle whose class counts the
-entry) reaches 94.15 % in ``top_group_util_4x50g_peak200`` with no checker
-or model error, and 9,446 of 18,169 inserts still come from returns. The
-third change was not tried, so the plan is not yet shown to reach 99.5 %.
-
-A later copy built the first change in a simpler form and no walk room.
-Admission parks an entry while a return element of its group whose class
-counts the entry's class is in stage 5, which also closes G1, because a
-walk step is in stage 4 only while the element ahead of it is in stage 5.
-A pass counts the admission sends decided up to its stage 4 and starts no
-step in a cycle with one. That copy reaches 99.98 % in
-``top_group_util_4x50g_peak200`` and 82.71 % in ``top_group_util_1x200g``,
-and ``top_park_classes``, ``top_group_class_share`` and ``top_park_r2``
-pass. It is not kept, because three tests that pass today fail on it, none
-of them traced to its cause:
-
-- ``group_seeds``, seed 7: an entry bounced into a list of a group that a
-  commit has just disabled leaves 143 cycles later, against the bench's bound
-  of 64 cycles. Its group was taken by a return pass every 20 to 23 cycles
-  in that time, and none of those passes sent it.
-- ``top_group_commit_traffic``: a model EDD error after the disabling commit,
-  for a class 1 entry whose due date lay about 10,800 cycles before the
-  presentation it was judged against.
-- ``top_park_s3``: 98.10 % against 98.57 %.
-
-The rule also parks an entry on an element of a lower class than its own,
-which the specification's list of reasons to park does not name yet.
+A pass that loses its stage 3 slot to a walk step still goes back to the
+request set. We propose that it wait in a register beside stage 3 until the
+walk ends, for a few cycles at most. It would go back to the request set
+when its group gets a commit pending, the pause mask changes or its wait
+runs out, and add the counted admission sends of its group in every cycle
+it waits (G2).
 
 With a group peak of 50 Gb/s a group can send once per 21,504 ticks, and
 picks follow due dates across the heaps. Commands of one group are picked

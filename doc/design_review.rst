@@ -783,7 +783,7 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        then delivers 97.65 % across the disabling step against 99.16 % on
        main, probably from the pass gap of about 7 cycles at each class
        change of the drain, which the wait leaves with nothing to send.
-     - ``group_disable_drain`` (286 order errors, in
+     - ``group_disable_drain`` (217 order errors, in
        ``doc/known_issues.rst``)
 
 Group limiter faults found by the directed cases
@@ -1102,7 +1102,7 @@ Review of the plan for groups at the link rate
 The plan in ``doc/architecture.rst`` ("Groups at the link rate (planned)")
 was reviewed by reading, with the requirements, the specification and the
 plan as input. Each case was worked by hand, and nothing was simulated. The
-plan includes the fixes, and none of them is built yet.
+plan includes the fixes. Only G1 is fixed, in another form than planned.
 
 .. list-table::
    :header-rows: 1
@@ -1120,12 +1120,14 @@ plan includes the fixes, and none of them is built yet.
        send registered, the third head goes out with *E_p* − ``now`` =
        172,032 against *R* = 160,000.
      - major
-     - The walk registers its room after each element at stage 4, and an
-       admission entry parks when a walk of its group that counts its class
-       has an element in stage 4 or 5 whose remaining room is below the
-       entry's charge.
-     - not yet covered (planned: the group checker's send check in
-       ``top_group_util_4x50g_peak200`` and ``top_park_r2``)
+     - Built without walk room. An admission entry parks while a return
+       element of its group in stage 5 counts its class, and a step is in
+       stage 4 only while the element ahead of it is in stage 5. A pass
+       counts the admission sends of its stages 3 and 4 and starts no step
+       in a cycle with one.
+     - the group checker's send check in ``top_group_util_4x50g_peak200``
+       and ``top_park_r2``, and the ``proj`` task of
+       ``make formal-group_return``
    * - G2
      - A pass held beside stage 3 behind a 1,000-head drain walk of another
        group waits about 1,000 cycles. Its group's commit then either misses

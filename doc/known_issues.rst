@@ -34,12 +34,11 @@ Failing tests
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
        98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
-   * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
-     - Enabled groups of 64-byte frames whose rates sum to the link rate
-       keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
-       (peak 200 Gb/s) busy, against 99.5 %. The causes are traced in
-       ``doc/architecture.rst`` ("Groups at the link rate (planned)"), and
-       no fix is kept.
+   * - ``top_group_util_4x50g_peak50``
+     - Four enabled 50 Gb/s groups of 64-byte frames with a group peak of
+       50 Gb/s keep the link 39.83 % busy, against 99.5 %. The cause is
+       traced in ``doc/architecture.rst`` ("Groups at the link rate
+       (planned)"), and no fix is kept.
    * - ``top_group_util_1x200g``
      - One 200 Gb/s group of 64-byte frames keeps the link 82.71 % busy,
        against 99.5 %, because its return walks send 21 heads in every 28
@@ -89,7 +88,7 @@ Failing tests
        checks pass.
    * - ``group_disable_drain``
      - New entries of a disabled group pass entries parked in their lists
-       before the disabling commit (286 order errors, seed 1). The bench
+       before the disabling commit (217 order errors, seed 1). The bench
        checks this rule in this case alone. The fix is not built (row L28 of
        ``doc/design_review.rst``).
 
@@ -117,13 +116,11 @@ Missed targets
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 39.40 % and 89.99 % (four 50 Gb/s groups, peak 50 and 200 Gb/s),
-       82.71 % (one 200 Gb/s group). Trial copies not kept reached 38.65 %,
-       99.98 % (admission class rule, three other tests failing) and 100 %,
-       the last with the group checker's send check changed and
-       ``top_park_classes`` failing
+     - 39.83 % (four 50 Gb/s groups, peak 50 Gb/s), 82.71 % (one 200 Gb/s
+       group). Four 50 Gb/s groups with a peak of 200 Gb/s reach 100.00 %
+       (``make test-top_group_util_4x50g_peak200``)
      - ``make test-top_group_util_4x50g_peak50``,
-       ``test-top_group_util_4x50g_peak200``, ``test-top_group_util_1x200g``
+       ``test-top_group_util_1x200g``
    * - Delivered rate of an over-rate group of 64-byte frames whose classes
        each ask for more than the group's rate
      - 99.5 % of the group rate
@@ -326,13 +323,9 @@ Design
   macro shape, so the layout flow would need five 32 × 46 macros for each.
 - The group projection ignores the burst tolerance, so a group never has
   more than *R* of charges (at *I_s*) in heaps and in flight, and a group
-  with burst room cannot catch up. It does not limit
-  ``top_group_util_4x50g_peak200``, which gives 86.02 % with *R* and Λ
-  doubled.
-- Admission parks every entry of a group with a return pass or returned
-  heads in flight, and passes lose their stage 3 slot to the walks of other
-  groups, so a group with few queues is held by the queues' parking loop
-  (40 cycles in ``top_group_util_4x50g_peak200``, traced).
+  with burst room cannot catch up.
+- A return pass that loses its stage 3 slot to a walk step of another
+  group goes back to the request set and is taken again later.
 - Picks follow due dates whatever the time at which each entry's group can
   send, so four 50 Gb/s groups with *I_s* = *I_p* and 64-byte frames keep
   the wire 37 % busy: a group's entries leave back to back, each stamped at
@@ -526,11 +519,11 @@ Verification
   sent a head of group 22 class 3 with E_p − now beyond R") about seven
   cycles after class 2 was resumed in a group bench phase. Not run on the
   present RTL, not traced.
-- With the admission class rule of the trial copy, an entry bounced into a
-  list of a just-disabled group waited 143 cycles (``group_seeds``, seed 7)
-  and a class 1 entry waited far past its due date in an enabled group.
-  Only the bench's 64-cycle check and the model's EDD check saw them, and
-  no checker did.
+- In ``top_group_commit_traffic`` class 0 takes the whole rate of group 9,
+  so its class 1 entries stay parked for about 11,000 cycles before the
+  disabling commit. The model's EDD check then passes only because the
+  drain serves class 1 first and ends within the check's window, while new
+  class 1 entries pass the parked ones (row L28 of ``doc/design_review.rst``).
 
 - ``top_group_class_share`` opens its window at once, so the departures of
   its first cycles that were handshaken before it opened, up to Λ ahead,

@@ -164,7 +164,7 @@ are the requirements' figures.
 | 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.57 %, 293.87 Mpps (missed) | `make test-top_park_s3` |
 | Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.79 % and 297.00 Mpps, mixed 100 % | `make test-top_park_r2` |
 | Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 99.82 % of the group rate, class 1 at 50.68 Gb/s | `make test-top_park_classes` |
-| Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.40 % and 89.99 % (missed) | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
+| Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.83 % (missed) and 100.00 % | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
 | One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 82.71 % (missed) | `make test-top_group_util_1x200g` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles, every sample of a lone queue and the median of eight sharing a class | `make test-top_turnaround` |
 | 8,192 entries coming due in one fine slot | 99.5 % | 100.0 %, none lost, in order | `make test-top_one_slot` |
