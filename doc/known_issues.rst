@@ -32,7 +32,7 @@ Failing tests
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       98.57 % utilization and 293.87 Mpps (targets 99.5 % and 297.6 Mpps).
+       98.10 % utilization and 292.48 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
    * - ``top_group_util_4x50g_peak50``
      - Four enabled 50 Gb/s groups of 64-byte frames with a group peak of
@@ -111,7 +111,7 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with 512 over-rate groups (S3)
      - 99.5 %
-     - 98.57 % (293.87 Mpps)
+     - 98.10 % (292.48 Mpps)
      - ``make test-top_park_s3``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate

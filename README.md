@@ -161,7 +161,7 @@ are the requirements' figures.
 | Utilization with a parked 1 Mb/s group beside full load (S1) | 99.5 % | 100 % | `make test-top_park_s1` |
 | Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
 | Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
-| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.57 %, 293.87 Mpps (missed) | `make test-top_park_s3` |
+| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.10 %, 292.48 Mpps (missed) | `make test-top_park_s3` |
 | Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.79 % and 297.00 Mpps, mixed 100 % | `make test-top_park_r2` |
 | Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 99.82 % of the group rate, class 1 at 50.68 Gb/s | `make test-top_park_classes` |
 | Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.83 % (missed) and 100.00 % | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
