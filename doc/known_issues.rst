@@ -39,13 +39,12 @@ Failing tests
        limit 4, reach 99.93 % and 297.34 Mpps (512 groups, so only the
        packet rate is missed) and 98.17 % and 292.25 Mpps (64 groups).
        Every departure conforms and the model reports no error.
-   * - ``top_group_util_4x50g_peak50``, ``top_group_util_4x50g_peak200``
-     - Enabled groups of 64-byte frames whose rates sum to the link rate
-       keep the link 39.40 % (four 50 Gb/s groups, peak 50 Gb/s) and 89.99 %
-       (peak 200 Gb/s) busy, against 99.5 %. The causes are traced in
-       ``doc/architecture.rst`` ("Groups at the link rate (planned)"), and
-       no fix is kept. A copy that holds commands back in dispatch reached
-       78.04 % in the first test.
+   * - ``top_group_util_4x50g_peak50``
+     - Four enabled 50 Gb/s groups of 64-byte frames with a group peak of
+       50 Gb/s keep the link 39.83 % busy, against 99.5 %. The cause is
+       traced in ``doc/architecture.rst`` ("Groups at the link rate
+       (planned)"), and no fix is kept. A copy that holds commands back in
+       dispatch reached 78.04 %.
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -90,7 +89,7 @@ Failing tests
        and the policer report no error in either.
    * - ``group_disable_drain``
      - New entries of a disabled group pass entries parked in their lists
-       before the disabling commit (286 order errors, seed 1). The bench
+       before the disabling commit (217 order errors, seed 1). The bench
        checks this rule in this case alone. The fix is not built (row L28 of
        ``doc/design_review.rst``).
 
@@ -124,11 +123,10 @@ Missed targets
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 39.40 % and 89.99 % (four 50 Gb/s groups, peak 50 and 200 Gb/s).
-       Trial copies not kept reached 38.65 % and 99.98 % (admission class
-       rule, three other tests failing)
-     - ``make test-top_group_util_4x50g_peak50``,
-       ``test-top_group_util_4x50g_peak200``
+     - 39.83 % (four 50 Gb/s groups, peak 50 Gb/s). Four 50 Gb/s groups
+       with a peak of 200 Gb/s reach 100.00 %
+       (``make test-top_group_util_4x50g_peak200``)
+     - ``make test-top_group_util_4x50g_peak50``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -359,13 +357,9 @@ Design
   macro shape, so the layout flow would need five 32 × 46 macros for each.
 - The group projection ignores the burst tolerance, so a group never has
   more than *R* of charges (at *I_s*) in heaps and in flight, and a group
-  with burst room cannot catch up. It does not limit
-  ``top_group_util_4x50g_peak200``, which gives 86.02 % with *R* and Λ
-  doubled.
-- Admission parks every entry of a group with a return pass or returned
-  heads in flight, and passes lose their stage 3 slot to the walks of other
-  groups, so a group with few queues is held by the queues' parking loop
-  (40 cycles in ``top_group_util_4x50g_peak200``, traced).
+  with burst room cannot catch up.
+- A return pass that loses its stage 3 slot to a walk step of another
+  group goes back to the request set and is taken again later.
 - Picks follow due dates whatever the time at which each entry's group can
   send, and dispatch presents in pick order, so four 50 Gb/s groups with
   *I_s* = *I_p* and 64-byte frames keep the wire 39.40 % busy
@@ -557,11 +551,11 @@ Verification
   sent a head of group 22 class 3 with E_p − now beyond R") about seven
   cycles after class 2 was resumed in a group bench phase. Not run on the
   present RTL, not traced.
-- With the admission class rule of the trial copy, an entry bounced into a
-  list of a just-disabled group waited 143 cycles (``group_seeds``, seed 7)
-  and a class 1 entry waited far past its due date in an enabled group.
-  Only the bench's 64-cycle check and the model's EDD check saw them, and
-  no checker did.
+- In ``top_group_commit_traffic`` class 0 takes the whole rate of group 9,
+  so its class 1 entries stay parked for about 11,000 cycles before the
+  disabling commit. The model's EDD check then passes only because the
+  drain serves class 1 first and ends within the check's window, while new
+  class 1 entries pass the parked ones (row L28 of ``doc/design_review.rst``).
 
 - ``top_group_class_share`` opens its window at once, so the departures of
   its first cycles that were handshaken before it opened, up to Λ ahead,
