@@ -2203,9 +2203,10 @@ does not depend on the chain state one cycle ahead.
   stamp unit.
 - The registers are *S̃*, *Ẽ*, *Ẽ* − τ, the gap *Ẽ* − *S̃* with its
   fraction, and the departure bound of the last step.
-- The group bound is floored at ``now`` in the operand stage, and a disabled
-  group gives ``now``. The departure bound is then the later of *Ẽ* and that
-  floored bound, one compare.
+- The departure bound is the later of *Ẽ* and the group bound, one compare.
+  It is not floored at ``now``, so the chain is the recurrence with every
+  packet departing at its own *E* (the replay behind *D*\ :sup:`lo` in
+  ``doc/interface.rst``), and a disabled group gives no term.
 - The keep test is *S̃* ≥ *Ẽ* − τ or *S̃* ≥ bound − τ, each one compare of a
   register with a register or an operand. The peak test after a keep is
   gap ≥ *P_s* − ⌈\ *P_p*\ ⌉ or bound + ⌈\ *P_p*\ ⌉ − *P_s* ≥ *S̃*, and after a
@@ -2218,16 +2219,26 @@ does not depend on the chain state one cycle ahead.
   within *R*, the group bound within *R*, and *Ẽ* − *â* < 80,000 (the start
   and end test of a run).
 
-A bucket whose TDT is at or before ``now`` is loaded as TDT = ``now``, and
-an eligible time behind ``now`` as ``now``. Both give the same next step as
-the full flag and the real value, because the departure bound is never
-before ``now``, so the chain needs no full flag.
+A load takes *S* and *E* as they are. A full bucket, or one whose TDT is at
+or before *E*, is loaded as TDT = *E*, which gives the same next step as the
+full flag because the departure bound is never before *Ẽ*, so the chain
+needs no full flag.
+
+A shift adds a whole number of ticks δ to *S̃*, *Ẽ*, *Ẽ* − τ and the
+bound, and leaves the gap. It is presented with the operands of the step two
+cycles later. The operand stage adds δ to the operands that are summed with
+a chain register and takes it off those compared with one, so a step in that
+cycle gives the step of the moved state. Without a step the held registers
+move by δ − one cycle. The recurrence without a floor commutes with such a
+move, so every later value of the chain moves by δ as well.
 
 The unit's inputs are registered before any logic, so a load takes two
 cycles to reach the chain registers, and the operands of a step (*P_s*,
 *P_p* and the group bound) are presented two cycles before it. A step in
 cycle *t* gives the next packet's state at *t* + 1 and its *D̃* and gates at
-*t* + 2. The load register adds one cycle to a restart. The restart as built and
+*t* + 2. The load register adds one cycle to a restart. A restart load keeps
+τ, so the due date of the step made in the cycle before the load stays
+valid, while a start load marks it invalid. The restart as built and
 its count against the lower bound of the specification are given under
 "Slot control as built".
 
@@ -2554,8 +2565,10 @@ slot's keys, a shift register of six entries held as offsets from ``now``,
 and the head key leaves at the pick. A step issued in cycle *t* gives a key
 that can be picked at *t* + 6, and the pick frees its place for an issue in
 the same cycle, so six keys carry a pick in every cycle. The look-up of the
-sixth key reads window entry 5, which is why the window holds eight. A step made ahead of the pick takes its floor at
-``now`` earlier than the plan's, which keeps every value a lower bound.
+sixth key reads window entry 5, which is why the window holds eight. No
+step is floored at ``now``. Every value is then the recurrence with each
+earlier packet departing at its own *E*, a lower bound that equals *D* while
+the queue's packets depart at their own *E*.
 
 An offer is formed from flops: the head key, its registered lead test, the
 group test (*E_g* within *R*, registered), the head entry and the class
@@ -2591,25 +2604,32 @@ one cycle. The slots differ from the plan above in these places:
   the shipped builds keep the slots at zero. A run packet that reaches the
   next stage after its predecessor departed takes *E* and *S* from that
   departure one cycle back, or from the slot's exact registers.
-- The chain restarts only when a departure shows that its bounds were low.
-  A departure of the slot's queue at a time other than its exact *E* marks
-  a restart. The restart loads the chain with the exact state of the next
-  packet to depart, from the lane in the cycle of an exact write or from the
-  exact registers otherwise, and steps again from there at one entry per
-  cycle. Picked packets that have not departed are stepped from a file of
-  the products of the last eight picks in each slot, and their keys are
-  dropped. The keys behind the head are replaced in place and new ones are
-  appended as before. The held keys stay pickable during the restart, and
-  so do the keys of the two steps made before it. Only the step issued in
-  the cycle before the restart is dropped, because it would meet the load.
-  A restart waits while more than eight picked packets of the slot are
-  undeparted, and while the head has no key when none is.
-  The step of a packet that was picked before it is not floored at
-  ``now``, because a presented packet can depart before the ``now`` of the
-  step. Without the floor the step follows the recurrence with departures
-  at their own *E*, which keeps every value a lower bound. While every
-  packet departs at its own *E*, the chain equals the exact state and never
-  restarts.
+- A departure of the slot's queue at a time *a* later than its exact *E*
+  shows that the chain is low from the next packet on. The chain is not
+  reloaded when the slot has no enabled group, no restart is marked or in
+  progress, and the chain's step of that packet restarted the bucket (it
+  kept no point above *Ẽ* − τ). Its state for the next packet is then the
+  exact state less δ = *a* − *E* in both *S* and *E*, because both were
+  formed from the departure bound alone. The slot shifts the chain by δ and,
+  one cycle after the shift reaches the chain registers, adds δ to every
+  held key and to the key written in that cycle, so every key equals a
+  restart's result. The forward steps go on in every cycle, and no key is
+  dropped. The slot keeps a flag and a ring pointer per ring index for the
+  last step of each entry, written one cycle after the step, to tell whether
+  the packet's step restarted the bucket.
+- Otherwise the chain restarts. The restart loads the chain with the exact
+  state of the next packet to depart, from the lane in the cycle of an
+  exact write or from the exact registers otherwise, and steps again from
+  there at one entry per cycle. Picked packets that have not departed are
+  stepped from a file of the products of the last eight picks in each slot,
+  and their keys are dropped. The keys behind the head are replaced in place
+  and new ones are appended as before. The held keys stay pickable during
+  the restart, and so do the keys of the two steps made before it. Only the
+  step issued in the cycle before the restart is dropped, because it would
+  meet the load. A restart waits while more than eight picked packets of
+  the slot are undeparted, and while the head has no key when none is.
+  During a restart, and while one is marked, a departure at a time other
+  than its exact *E* marks the next one.
 - A slot stops after 14 picks with a restart marked. A key is formed at
   most five entries past the head, with at most nine picked packets
   undeparted and at most two picks between the departure and the mark, so

@@ -10,6 +10,7 @@ module cbtm_run_chain
 
     // Restart, times as offsets from now
     input logic        load,
+    input logic        load_keep,     // a restart, which keeps tau
     input run_point_t  load_point,
     input logic        load_full,
     input run_offset_t load_eligible,
@@ -20,7 +21,8 @@ module cbtm_run_chain
     input product_t    next_peak,
     input logic        next_group_valid,
     input run_offset_t next_group,
-    input logic        next_floor,  // the packet departs after now
+    input logic        shift,             // move the chain by shift_amount at that step
+    input run_offset_t shift_amount,
 
     // Chain state, offsets from now
     output logic        valid,
@@ -29,6 +31,10 @@ module cbtm_run_chain
     output run_offset_t eligible,
     output run_offset_t eligible_tau,
     output run_offset_t departure_bound,
+    output logic        made,             // a step was made in the last cycle
+    output logic        kept,             // and it kept a bucket point above bound - tau
+    output logic        shifting,         // the registers move by shifting_amount in this cycle
+    output run_offset_t shifting_amount,
 
     // Second stage
     output logic        due_valid,
@@ -90,6 +96,7 @@ module cbtm_run_chain
 
   // LOAD REGISTER
   logic        load_q;
+  logic        load_keep_q;
   run_point_t  load_point_q;
   logic        load_full_q;
   run_offset_t load_eligible_q;
@@ -103,66 +110,56 @@ module cbtm_run_chain
   end
 
   always_ff @(posedge clk) begin
+    load_keep_q     <= load_keep;
     load_point_q    <= load_point;
     load_full_q     <= load_full;
     load_eligible_q <= load_eligible;
   end
 
   // LOADED STATE
-  // A bucket whose TDT is at or before now restarts at the next step whatever
-  // its point, so it is held as TDT = now and needs no full flag. An eligible
-  // time behind now is floored at now, which changes no later value because
-  // the departure bound is never before now. The loaded values are written
-  // two cycles after the load, so two cycles are taken off.
+  // A bucket whose TDT is at or before E restarts at the next step whatever
+  // its point, because the departure bound is never before E, so it is held
+  // as TDT = E and needs no full flag. The loaded values are written two
+  // cycles after the load, so two cycles are taken off.
   logic        loaded_full;
-  logic        loaded_ahead;
   run_point_t  loaded_point;
   run_offset_t loaded_eligible;
   run_offset_t loaded_eligible_tau;
   run_point_t  loaded_gap;
-  run_point_t  loaded_tdt;
 
-  assign loaded_tdt   = load_point_q + to_point(tau_q);
-  assign loaded_full  = load_full_q || loaded_tdt <= 0;
-  assign loaded_ahead = load_eligible_q > 0;
-
-  always_comb begin
-    loaded_point = loaded_full ? to_point(-tau_q - 2 * STEP) : load_point_q - to_point(2 * STEP);
-    loaded_eligible = loaded_ahead ? load_eligible_q - 2 * STEP : -2 * STEP;
-    loaded_eligible_tau = loaded_ahead ? load_eligible_q - tau_q - 2 * STEP : -tau_q - 2 * STEP;
-    case ({
-      loaded_ahead, loaded_full
-    })
-      2'b11:   loaded_gap = to_point(load_eligible_q + tau_q);
-      2'b10:   loaded_gap = to_point(load_eligible_q) - load_point_q;
-      2'b01:   loaded_gap = to_point(tau_q);
-      default: loaded_gap = -load_point_q;
-    endcase
-  end
+  assign loaded_full = load_full_q || load_point_q + to_point(tau_q) <= to_point(load_eligible_q);
+  assign loaded_eligible = load_eligible_q - 2 * STEP;
+  assign loaded_eligible_tau = load_eligible_q - tau_q - 2 * STEP;
+  assign loaded_point = loaded_full ? to_point(
+      loaded_eligible_tau
+  ) : load_point_q - to_point(
+      2 * STEP
+  );
+  assign loaded_gap = loaded_full ? to_point(tau_q) : to_point(load_eligible_q) - load_point_q;
 
   // OPERAND REGISTER
   product_t    sustain_a;
   product_t    peak_a;
   logic        group_valid_a;
   run_offset_t group_a;
-  logic        floor_a;
+  run_offset_t shift_a;  // zero without a shift
 
   always_ff @(posedge clk) begin
     sustain_a     <= next_sustain;
     peak_a        <= next_peak;
     group_valid_a <= next_group_valid;
     group_a       <= next_group;
-    floor_a       <= next_floor;
+    shift_a       <= shift ? shift_amount : run_offset_t'(0);
   end
 
   // PRECOMPUTED OPERANDS
   // Everything the step needs that does not depend on the chain state is
   // formed here, one cycle ahead, so that each candidate of the step is one
-  // add of a chain register and an operand. The group bound is floored at
-  // now: group_base less two cycles is the bound at the step, and 2 * STEP
-  // stands for a bound at or before now and for a disabled group. A packet
-  // that was picked before its step can depart before now, so its bound is
-  // not floored, and NO_BOUND stands for a disabled group.
+  // add of a chain register and an operand. group_base less two cycles is
+  // the bound at the step, and NO_BOUND stands for a disabled group. No bound
+  // is floored at now. A shift is added to the operands that are summed with
+  // a chain register and taken off those compared with one, so the step
+  // made with them is the step of the moved state.
   run_point_t  sustain_p;
   run_point_t  peak_p;
   run_point_t  peak_ceil_p;  // ceil(P_p) with zero fraction
@@ -172,16 +169,13 @@ module cbtm_run_chain
   assign sustain_p = from_product(sustain_a);
   assign peak_p = from_product(peak_a);
   assign peak_ceil_p = peak_p + up_frac($unsigned(peak_p[FRAC_W-1:0]));
-  always_comb begin
-    if (!floor_a) begin
-      group_base = group_valid_a ? group_a : NO_BOUND;
-    end else begin
-      group_base = (group_valid_a && group_a > 2 * STEP) ? group_a : 2 * STEP;
-    end
-  end
+  assign group_base = group_valid_a ? group_a : NO_BOUND;
   assign group_point = to_point(group_base);
 
-  run_offset_t op_group;  // group bound at the step
+  run_offset_t op_group;  // group bound at the step, less the shift
+  run_offset_t op_group_gate;  // the same without the shift
+  run_offset_t op_hold;  // shift - one cycle, for held registers and the bound
+  run_offset_t op_shift;
   run_point_t  op_keep_group;  // (bound - tau) for the keep test
   run_point_t  op_peak_gap;  // P_s - ceil(P_p)
   run_point_t  op_peak_group;  // bound + ceil(P_p) - P_s
@@ -204,15 +198,18 @@ module cbtm_run_chain
   logic        op_gap_over_horizon;
 
   always_ff @(posedge clk) begin
-    op_group <= group_base - 2 * STEP;
-    op_keep_group <= to_point(group_base - tau_q - 2 * STEP);
+    op_group <= group_base - 2 * STEP - shift_a;
+    op_group_gate <= group_base - 2 * STEP;
+    op_hold <= shift_a - STEP;
+    op_shift <= shift_a;
+    op_keep_group <= to_point(group_base - tau_q - 2 * STEP - shift_a);
     op_peak_gap <= sustain_p - peak_ceil_p;
-    op_peak_group <= group_point - to_point(2 * STEP) + peak_ceil_p - sustain_p;
+    op_peak_group <= group_point - to_point(2 * STEP + shift_a) + peak_ceil_p - sustain_p;
     op_restart_peak <= peak_ceil_p + to_point(tau_q) - sustain_p >= 0;
-    op_sustain_step <= sustain_p - to_point(STEP);
-    op_sustain_up_step <= sustain_p + FRAC_UP - to_point(STEP);
-    op_sustain_up_tau_step <= sustain_p + FRAC_UP - to_point(tau_q + STEP);
-    op_peak_step <= whole(peak_p + FRAC_UP - to_point(STEP));
+    op_sustain_step <= sustain_p + to_point(shift_a - STEP);
+    op_sustain_up_step <= sustain_p + FRAC_UP + to_point(shift_a - STEP);
+    op_sustain_up_tau_step <= sustain_p + FRAC_UP + to_point(shift_a - tau_q - STEP);
+    op_peak_step <= whole(peak_p + FRAC_UP + to_point(shift_a - STEP));
     op_point_group <= to_point(group_base - tau_q - 3 * STEP) + sustain_p;
     op_eligible_peak_group <= whole(to_point(group_base - 3 * STEP) + peak_p + FRAC_UP);
     op_eligible_ceil_group <= whole(to_point(group_base - tau_q - 3 * STEP) + sustain_p + FRAC_UP);
@@ -243,7 +240,7 @@ module cbtm_run_chain
   logic        gap_over_horizon_q;
 
   // STEP DECISIONS
-  // The departure bound is the later of E~ and the floored group bound. The
+  // The departure bound is the later of E~ and the group bound. The
   // bucket keeps S~ when S~ + tau is not before that bound, and E~ of the
   // next packet is the peak term when it is not before the new S~.
   logic        from_eligible;
@@ -258,6 +255,12 @@ module cbtm_run_chain
   assign keep_eligible = point_q >= to_point(eligible_tau_q);
   assign keep_group = point_q >= op_keep_group;
   assign keep = from_eligible ? keep_eligible : keep_group;
+
+  // A strict keep leaves the point above bound - tau, so a later departure
+  // of this packet would not move the point
+  logic keep_strict;
+
+  assign keep_strict = from_eligible ? point_q > to_point(eligible_tau_q) : point_q > op_keep_group;
   assign peak_eligible = gap_q >= op_peak_gap;
   assign peak_group = op_peak_group >= point_q;
   assign peak = keep ? (from_eligible ? peak_eligible : peak_group) : op_restart_peak;
@@ -313,7 +316,7 @@ module cbtm_run_chain
       eligible_tau_next = keep ? tau_ceil_keep : tau_ceil_restart;
       gap_next = keep ? gap_ceil_keep : op_frac_restart;
     end
-    bound_next = from_eligible ? eligible_q - STEP : op_bound_group;
+    bound_next = from_eligible ? eligible_q + op_hold : op_bound_group;
   end
 
   always_ff @(posedge clk) begin
@@ -346,10 +349,10 @@ module cbtm_run_chain
       tau_less_gap_q     <= op_tau_less_gap;
       gap_over_horizon_q <= op_gap_over_horizon;
     end else begin
-      point_q        <= point_q - to_point(STEP);
-      eligible_q     <= eligible_q - STEP;
-      eligible_tau_q <= eligible_tau_q - STEP;
-      bound_q        <= bound_q - STEP;
+      point_q        <= point_q + to_point(op_hold);
+      eligible_q     <= eligible_q + op_hold;
+      eligible_tau_q <= eligible_tau_q + op_hold;
+      bound_q        <= bound_q + op_hold;
     end
   end
 
@@ -387,18 +390,36 @@ module cbtm_run_chain
     end
   end
 
+  // STEP RECORD
+  logic made_q;
+  logic kept_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      made_q <= 1'b0;
+    end else begin
+      made_q <= step && !load_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      kept_q <= keep_strict;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       due_valid <= 1'b0;
     end else begin
-      due_valid <= valid_q && stepped_q && !load_q;
+      due_valid <= valid_q && stepped_q && !(load_q && !load_keep_q);
     end
   end
 
   always_ff @(posedge clk) begin
     due            <= due_next;
     eligible_ready <= eligible_q <= lead_step_q;
-    group_ready    <= op_group <= lead_step_q;
+    group_ready    <= op_group_gate <= lead_step_q;
     close          <= eligible_q - bound_q < STEP_LIMIT;
   end
 
@@ -408,5 +429,9 @@ module cbtm_run_chain
   assign eligible        = eligible_q;
   assign eligible_tau    = eligible_tau_q;
   assign departure_bound = bound_q;
+  assign made            = made_q;
+  assign kept            = kept_q;
+  assign shifting        = op_shift != '0 && !load_q;
+  assign shifting_amount = op_shift;
 
 endmodule

@@ -17,6 +17,8 @@ module cbtm_run_keys
     input run_offset_t                write_eligible,
     input logic                       write_close,
     input logic                       pop,
+    input logic                       shift,  // move every key, the written one too
+    input run_offset_t                shift_amount,
 
     output logic                              head_valid,
     output run_offset_t                       head_due,
@@ -39,15 +41,19 @@ module cbtm_run_keys
   logic        [      1:0] ready_q;
 
   // NEXT CONTENTS
-  // Every held offset loses one cycle and the head leaves at a pop. A write
-  // at the place behind the last entry left appends, and a write at an
-  // earlier place replaces that entry's key, which a chain restart does.
+  // Every held offset loses one cycle, or moves by a chain shift less one
+  // cycle, and the head leaves at a pop. A write at the place behind the last
+  // entry left appends, and a write at an earlier place replaces that entry's
+  // key, which a chain restart does.
   run_offset_t             due_next                                                  [DEPTH];
   run_offset_t             eligible_next                                             [DEPTH];
   logic        [DEPTH-1:0] close_next;
   count_t                  count_next;
   count_t                  count_left;
   logic                    append;
+  run_offset_t             move;
+
+  assign move = shift ? shift_amount - STEP : -STEP;
 
   assign count_left = count_q - count_t'(pop);
   assign append = write && write_place == count_left;
@@ -55,17 +61,17 @@ module cbtm_run_keys
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       if (pop && i + 1 < DEPTH) begin
-        due_next[i]      = due[i+1] - STEP;
-        eligible_next[i] = eligible[i+1] - STEP;
+        due_next[i]      = due[i+1] + move;
+        eligible_next[i] = eligible[i+1] + move;
         close_next[i]    = close[i+1];
       end else begin
-        due_next[i]      = due[i] - STEP;
-        eligible_next[i] = eligible[i] - STEP;
+        due_next[i]      = due[i] + move;
+        eligible_next[i] = eligible[i] + move;
         close_next[i]    = close[i];
       end
       if (write && write_place == count_t'(i)) begin
-        due_next[i]      = write_due - STEP;
-        eligible_next[i] = write_eligible - STEP;
+        due_next[i]      = write_due + move;
+        eligible_next[i] = write_eligible + move;
         close_next[i]    = write_close;
       end
     end

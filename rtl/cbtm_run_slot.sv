@@ -29,6 +29,12 @@ module cbtm_run_slot
     input time_t         restart_eligible,
     output logic         restarting,  // entries keyed before the restart are not stepped again yet
     output logic         restart_ok,
+    // Departure of a ring entry later than its exact E
+    input  logic          late,
+    input  ring_pointer_t late_entry,
+    input  run_offset_t   late_amount,  // departure less exact E
+    input  logic          restart_marked,
+    output logic          late_taken,  // absorbed by a shift of the chain and keys
     input logic      active,
     input logic      free,
     input tau_t      tau,
@@ -124,7 +130,6 @@ module cbtm_run_slot
   logic          issue;
   logic    [1:0] issue_pipe;  // step in two cycles, in one cycle
   logic    [1:0] key_pipe;  // key in two cycles, in one cycle
-  logic    [1:0] restart_pipe;  // restarts one and two cycles back
   ring_pointer_t key_entry[ISSUE_STAGES];  // entry keyed by each step in flight
   ring_pointer_t restart_edge;  // next entry to key when the restart came
   ring_pointer_t look_pointer;
@@ -133,6 +138,12 @@ module cbtm_run_slot
   logic          key_write;
   run_offset_t   key_eligible;
   logic          chain_due_valid;
+  logic          chain_made;
+  logic          chain_kept;
+  logic          chain_shifting;
+  run_offset_t   chain_shifting_amount;
+  logic          keys_shift;
+  run_offset_t   keys_shift_amount;
   run_offset_t   chain_due;
   run_offset_t   chain_eligible;
   logic          chain_close;
@@ -254,11 +265,9 @@ module cbtm_run_slot
       restart_edge  <= '0;
       issue_pipe    <= '0;
       key_pipe      <= '0;
-      restart_pipe  <= '0;
     end else begin
       issue_pipe   <= {issue_pipe[0], issue};
       key_pipe     <= {key_pipe[0], issue_pipe[1]};
-      restart_pipe <= {restart_pipe[0], restart && !start};
       if (start) begin
         issue_pointer <= ring_pointer_t'(1);
         restart_edge  <= ring_pointer_t'(1);
@@ -317,12 +326,66 @@ module cbtm_run_slot
     end
   end
 
+  // LATE DEPARTURES
+  // Without a floor at now the chain is the recurrence with every packet
+  // departing at its own E, and it commutes with moving S and E by the same
+  // whole number of ticks. When a ring entry departs delta after its exact E
+  // and the chain's step of that entry restarted the bucket, the chain state
+  // for the next entry is the exact one less delta in both S and E, so the
+  // chain and every key are moved by delta in place of a restart. A group
+  // bound, a point kept by the bucket or a restart under way leaves the
+  // restart to do it.
+  logic [RING_DEPTH-1:0] step_valid;
+  logic [RING_DEPTH-1:0] step_kept;
+  ring_pointer_t         step_entry[RING_DEPTH];
+  ring_pointer_t         made_entry;
+  ring_index_t           late_index;
+
+  assign made_entry = key_entry[2] - 1'b1;
+  assign late_index = late_entry[RING_INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_valid <= '0;
+    end else if (start) begin
+      step_valid <= '0;
+    end else if (chain_made) begin
+      step_valid[made_entry[RING_INDEX_W-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_made) begin
+      step_kept[made_entry[RING_INDEX_W-1:0]]  <= chain_kept;
+      step_entry[made_entry[RING_INDEX_W-1:0]] <= made_entry;
+    end
+  end
+
+  assign late_taken = late && active && !grouped && !restart_marked && !restarting
+      && step_valid[late_index] && step_entry[late_index] == late_entry && !step_kept[late_index]
+      && late_amount > 0;
+
+  // The keys take the shift one cycle after the chain registers, together
+  // with the key of the last step made before it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      keys_shift <= 1'b0;
+    end else begin
+      keys_shift <= chain_shifting && !start && !free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    keys_shift_amount <= chain_shifting_amount;
+  end
+
   cbtm_run_chain u_chain (
       .clk             (clk),
       .rst_n           (rst_n),
       .tau             (start ? start_seed.tau : tau),
       .lead            (lead),
       .load            (start || restart),
+      .load_keep       (!start),
       .load_point      (start ? start_point : restart_point),
       .load_full       (start ? start_seed.full : restart_full),
       .load_eligible   (to_offset((start ? start_entry.eligible : restart_eligible) - now)),
@@ -331,13 +394,18 @@ module cbtm_run_slot
       .next_peak       (op_peak),
       .next_group_valid(start ? start_group_enable : grouped),
       .next_group      (op_group),
-      .next_floor      (start || !look_picked),
+      .shift           (late_taken),
+      .shift_amount    (late_amount),
       .valid           (chain_valid),
       .stepped         (chain_stepped),
       .point           (chain_point),
       .eligible        (chain_eligible),
       .eligible_tau    (chain_eligible_tau),
       .departure_bound (chain_bound),
+      .made            (chain_made),
+      .kept            (chain_kept),
+      .shifting        (chain_shifting),
+      .shifting_amount (chain_shifting_amount),
       .due_valid       (chain_due_valid),
       .due             (chain_due),
       .eligible_ready  (chain_eligible_ready),
@@ -359,10 +427,7 @@ module cbtm_run_slot
   assign key_place = $signed(key_entry[ISSUE_STAGES-1] - picked_pointer) - $signed(
       (RING_INDEX_W + 1)'(pick)
   );
-  // The chain marks its due date invalid in the cycle after a load, for a
-  // new tau at a start. A restart keeps tau, so that due date still holds the
-  // step made in the restart cycle.
-  assign key_write = key_pipe[1] && (chain_due_valid || restart_pipe[1]) && key_place >= 0;
+  assign key_write = key_pipe[1] && chain_due_valid && key_place >= 0;
 
   cbtm_run_keys #(
       .DEPTH(KEYS)
@@ -377,6 +442,8 @@ module cbtm_run_slot
       .write_eligible(key_eligible - STEP),
       .write_close   (chain_close),
       .pop           (pick),
+      .shift         (keys_shift),
+      .shift_amount  (keys_shift_amount),
       .head_valid    (key_valid),
       .head_due      (key_due),
       .head_ready    (key_ready),

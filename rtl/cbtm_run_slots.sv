@@ -189,6 +189,9 @@ module cbtm_run_slots
   logic        [RUN_SLOTS-1:0] restarting;
   logic        [RUN_SLOTS-1:0] restart_ok;
   logic        [RUN_SLOTS-1:0] exact_now;
+  logic        [RUN_SLOTS-1:0] late;  // a departure after its exact E
+  logic        [RUN_SLOTS-1:0] late_taken;
+  run_offset_t                 late_amount;
   ring_pointer_t               restart_entry   [RUN_SLOTS];
   run_point_t                  restart_point   [RUN_SLOTS];
   logic        [RUN_SLOTS-1:0] restart_full;
@@ -305,6 +308,11 @@ module cbtm_run_slots
           .restart_eligible    (restart_eligible[s]),
           .restarting          (restarting[s]),
           .restart_ok          (restart_ok[s]),
+          .late                (late[s]),
+          .late_entry          (exact_entry[s]),
+          .late_amount         (late_amount),
+          .restart_marked      (restart_pending[s]),
+          .late_taken          (late_taken[s]),
           .active              (state[s] == SLOT_ACTIVE),
           .free                (state[s] == SLOT_FREE),
           .tau                 (slot_tau[s]),
@@ -392,6 +400,7 @@ module cbtm_run_slots
       assign next_key_ready[s] = 1'b0;
       assign restarting[s] = 1'b0;
       assign restart_ok[s] = 1'b0;
+      assign late_taken[s] = 1'b0;
     end
   end
 
@@ -706,14 +715,21 @@ module cbtm_run_slots
 
   // CHAIN RESTART
   // A departure that leaves later than its exact E shows that the chain's
-  // departure bounds were low from that packet on, so the chain restarts from
-  // the exact state after it. A restart waits until the one before it has
-  // stepped again every entry keyed before it. The exact state of this
-  // cycle's departure is taken straight from the lane, and otherwise the
-  // exact registers hold the state of the next entry to depart.
+  // departure bounds were low from that packet on. The slot absorbs it by a
+  // shift where it can, and otherwise the chain restarts from the exact state
+  // after it. A restart waits until the one before it has stepped again every
+  // entry keyed before it. The exact state of this cycle's departure is taken
+  // straight from the lane, and otherwise the exact registers hold the state
+  // of the next entry to depart.
+  time_t late_time;
+
+  assign late_time   = exact_departure - slot_eligible[exact_slot];
+  assign late_amount = run_offset_t'($signed(late_time));
+
   always_comb begin
     for (int s = 0; s < RUN_SLOTS; s++) begin
       exact_now[s] = exact_valid && exact_slot == run_slot_t'(s);
+      late[s] = exact_now[s] && exact_departure != slot_eligible[s];
       if (exact_now[s]) begin
         restart_entry[s] = exact_entry[s] + 1'b1;
         restart_point[s] = run_point_t'($signed(exact_times.s_point - {now, FRAC_W'(0)}));
@@ -746,7 +762,7 @@ module cbtm_run_slots
       for (int s = 0; s < RUN_SLOTS; s++) begin
         if (slot_alloc[s] || restart[s]) begin
           restart_pending[s] <= 1'b0;
-        end else if (exact_now[s] && exact_departure != slot_eligible[s]) begin
+        end else if (late[s] && !late_taken[s]) begin
           restart_pending[s] <= 1'b1;
         end
         if (slot_alloc[s]) begin

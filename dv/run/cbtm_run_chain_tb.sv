@@ -34,6 +34,7 @@ module cbtm_run_chain_tb;
   tau_t tau;
   logic [LEAD_W-1:0] lead;
   logic load;
+  logic load_keep;
   run_point_t load_point;
   logic load_full;
   run_offset_t load_eligible;
@@ -42,12 +43,18 @@ module cbtm_run_chain_tb;
   product_t next_peak;
   logic next_group_valid;
   run_offset_t next_group;
+  logic shift;
+  run_offset_t shift_amount;
   logic valid;
   logic stepped;
   run_point_t point;
   run_offset_t eligible;
   run_offset_t eligible_tau;
   run_offset_t departure_bound;
+  logic made;
+  logic kept;
+  logic shifting;
+  run_offset_t shifting_amount;
   logic due_valid;
   run_offset_t due;
   logic eligible_ready;
@@ -60,6 +67,7 @@ module cbtm_run_chain_tb;
       .tau             (tau),
       .lead            (lead),
       .load            (load),
+      .load_keep       (load_keep),
       .load_point      (load_point),
       .load_full       (load_full),
       .load_eligible   (load_eligible),
@@ -68,13 +76,18 @@ module cbtm_run_chain_tb;
       .next_peak       (next_peak),
       .next_group_valid(next_group_valid),
       .next_group      (next_group),
-      .next_floor      (1'b1),
+      .shift           (shift),
+      .shift_amount    (shift_amount),
       .valid           (valid),
       .stepped         (stepped),
       .point           (point),
       .eligible        (eligible),
       .eligible_tau    (eligible_tau),
       .departure_bound (departure_bound),
+      .made            (made),
+      .kept            (kept),
+      .shifting        (shifting),
+      .shifting_amount (shifting_amount),
       .due_valid       (due_valid),
       .due             (due),
       .eligible_ready  (eligible_ready),
@@ -94,6 +107,7 @@ module cbtm_run_chain_tb;
     time_t due;
     time_t bound;
     bit close;
+    bit kept;
     longint unsigned tau;
   } chain_t;
 
@@ -114,7 +128,11 @@ module cbtm_run_chain_tb;
   time_t now;
   longint cycle;
   longint load_at;
+  longint keep_load_at;  // a restart load, which keeps the due date valid
   longint step_at;
+  longint shift_at;  // the shift reaches the chain registers at this update
+  run_offset_t shift_value;
+  longint made_at;
   longint steps_left;
   longint unsigned tau_value;
   int errors;
@@ -125,6 +143,9 @@ module cbtm_run_chain_tb;
   longint restarts_seen;
   longint peaks_seen;
   longint group_bounds_seen;
+  longint shifts_made;
+  longint keep_loads;
+  longint kept_seen;
 
   // HELPERS
   function automatic longint unsigned rand64();
@@ -216,11 +237,13 @@ module cbtm_run_chain_tb;
   // Corner loads first: full buckets, TDT exactly at now and one fraction
   // either side, TDT 2^40 behind now, the ahead and behind window edges of
   // S and E, and the behind limit of the scrubber.
-  task automatic draw_load(int index);
+  task automatic draw_load(int index, bit keep);
     longint unsigned tau_point;
-    sustain_interval = draw_interval();
-    peak_interval = sustain_interval - rand_below(sustain_interval - INTERVAL_LOW + 1);
-    tau_value = draw_tau(sustain_interval);
+    if (!keep) begin
+      sustain_interval = draw_interval();
+      peak_interval = sustain_interval - rand_below(sustain_interval - INTERVAL_LOW + 1);
+      tau_value = draw_tau(sustain_interval);
+    end
     tau_point = tau_value << 16;
     load_full = 1'b0;
     load_eligible = draw_near_offset();
@@ -274,6 +297,13 @@ module cbtm_run_chain_tb;
         endcase
       end
     endcase
+    // The chain has no floor at now, so its compares are made from E. A
+    // bucket point is never further ahead of E than the window allows S
+    // ahead of now.
+    if (load_point - run_point_t'({load_eligible, FRAC_W'(0)}) >= {AHEAD_LIMIT, FRAC_W'(0)}) begin
+      load_point = run_point_t'({load_eligible, FRAC_W'(0)})
+          + run_point_t'(rand_below(64'd1 << (40 + FRAC_W)));
+    end
     tau = tau_t'(tau_value);
     if ($urandom_range(0, 7) == 0) begin
       lead = $urandom();
@@ -318,9 +348,22 @@ module cbtm_run_chain_tb;
       end
     end
 
+    // Step record and shift
+    if (made !== (made_at == cycle)) mismatch("made", 64'(made), 64'(made_at == cycle));
+    if (made_at == cycle) begin
+      checks++;
+      if (kept !== cur.kept) mismatch("kept", 64'(kept), 64'(cur.kept));
+      if (cur.kept) kept_seen++;
+    end
+    if (shifting !== (shift_at == cycle)) mismatch("shifting", 64'(shifting), 64'(shift_at == cycle));
+    if (shift_at == cycle && shifting_amount != shift_value) begin
+      mismatch("shift amount", 64'(shifting_amount), 64'(shift_value));
+    end
+
     // Second stage, from the chain state of the last cycle
-    // The cycle after a load takes the new tau, so its due date is invalid
-    prev_due_valid = prev.valid && prev.stepped && load_at != cycle;
+    // The cycle after a start load takes the new tau, so its due date is
+    // invalid, and a restart load keeps it
+    prev_due_valid = prev.valid && prev.stepped && (load_at != cycle || keep_load_at == cycle);
     if (due_valid !== prev_due_valid) begin
       mismatch("due valid", 64'(due_valid), 64'(prev_due_valid));
     end
@@ -378,9 +421,10 @@ module cbtm_run_chain_tb;
         due: time_t'(due_next),
         bound: time_t'(bound),
         close: close_next != 0,
+        kept: (s_next - 64'(ops.sustain)) != (64'(time_t'(bound - tau_value)) << FRAC_W),
         tau: tau_value
     };
-    if (time_t'(bound) != now && time_t'(bound) != cur.eligible) group_bounds_seen++;
+    if (time_t'(bound) != cur.eligible) group_bounds_seen++;
     if (s_next != cur.s_point + 64'(ops.sustain)) restarts_seen++;
     if (time_t'(e_next) != time_t'((s_next + 64'hFFFF) >> FRAC_W)) peaks_seen++;
   endtask
@@ -406,7 +450,10 @@ module cbtm_run_chain_tb;
     peaks_seen = 0;
     group_bounds_seen = 0;
     load = 1'b0;
+    load_keep = 1'b0;
     step = 1'b0;
+    shift = 1'b0;
+    shift_amount = '0;
     tau = '0;
     tau_value = 0;
     lead = RELEASE_LEAD_RESET;
@@ -419,7 +466,14 @@ module cbtm_run_chain_tb;
     cur = '{default: 0};
     prev = cur;
     load_at = -1;
+    keep_load_at = -1;
     step_at = -1;
+    shift_at = -1;
+    shift_value = '0;
+    made_at = -1;
+    shifts_made = 0;
+    keep_loads = 0;
+    kept_seen = 0;
     steps_left = 0;
     for (int i = 0; i < HISTORY; i++) history[i] = '{default: 0};
 
@@ -436,20 +490,39 @@ module cbtm_run_chain_tb;
       check_outputs();
       prev = cur;
 
-      // New commands
+      // A shift moves the state that this cycle's update starts from
+      if (shift_at == cycle) begin
+        cur.s_point += 64'(shift_value) << FRAC_W;
+        cur.eligible += time_t'(shift_value);
+        cur.bound += time_t'(shift_value);
+        cur.due += time_t'(shift_value);
+      end
+
+      // New commands. A load lands one cycle after it is presented, so none
+      // is presented in the cycle after a shift, whose update it would replace.
       load = 1'b0;
+      load_keep = 1'b0;
       step = 1'b0;
-      if (load_at <= cycle && (steps_left == 0 || !in_window(cur, now))) begin
+      shift = 1'b0;
+      if (load_at <= cycle && shift_at != cycle + 1
+          && (steps_left <= 0 || !in_window(cur, now))) begin
         // A restart reloads the chain while the step issued before it is
         // still being made, under the old tau.
         if (cur.valid && in_window(cur, now) && $urandom_range(0, 3) == 0) begin
           step = 1'b1;
           reference_step();
           step_at = cycle + 1;
+          made_at = cycle + 1;
           steps_made++;
           steps_with_load++;
         end
-        draw_load(loads_made < CORNER_LOADS ? int'(loads_made) : CORNER_LOADS);
+        // A restart load keeps the contract and tau
+        load_keep = cur.valid && loads_made >= CORNER_LOADS && $urandom_range(0, 2) == 0;
+        draw_load(loads_made < CORNER_LOADS ? int'(loads_made) : CORNER_LOADS, load_keep);
+        if (load_keep) begin
+          keep_load_at = cycle + 2;
+          keep_loads++;
+        end
         load = 1'b1;
         loaded = '{
             valid: 1'b1,
@@ -460,6 +533,7 @@ module cbtm_run_chain_tb;
             due: '0,
             bound: '0,
             close: 1'b0,
+            kept: 1'b0,
             tau: tau_value
         };
         load_at = cycle + 2;
@@ -469,9 +543,18 @@ module cbtm_run_chain_tb;
         step = 1'b1;
         reference_step();
         step_at = cycle + 1;
+        made_at = cycle + 1;
         steps_left--;
         steps_made++;
       end
+      if (!load && cur.valid && load_at <= cycle && shift_at < cycle && in_window(cur, now)
+          && $urandom_range(0, 9) == 0) begin
+        shift = 1'b1;
+        shift_value = run_offset_t'(1 + rand_below(64'd1 << 22));
+        shift_at = cycle + 2;
+        shifts_made++;
+      end
+      shift_amount = shift_value;
       draw_operands();
 
       for (int i = HISTORY - 1; i > 0; i--) history[i] = history[i-1];
@@ -489,11 +572,12 @@ module cbtm_run_chain_tb;
     end
 
     $display(
-        "run_chain: %0d cycles, %0d loads (%0d beside a step), %0d steps, %0d restarts, %0d peak terms, %0d group bounds, %0d checks, %0d errors",
-        cycles, loads_made, steps_with_load, steps_made, restarts_seen, peaks_seen,
-        group_bounds_seen, checks, errors);
+        "run_chain: %0d cycles, %0d loads (%0d beside a step, %0d keeping tau), %0d steps, %0d restarts, %0d kept points, %0d peak terms, %0d group bounds, %0d shifts, %0d checks, %0d errors",
+        cycles, loads_made, steps_with_load, keep_loads, steps_made, restarts_seen, kept_seen,
+        peaks_seen, group_bounds_seen, shifts_made, checks, errors);
     if (errors != 0 || steps_made < cycles / 4 || restarts_seen == 0 || peaks_seen == 0
-        || group_bounds_seen == 0 || steps_with_load == 0) begin
+        || group_bounds_seen == 0 || steps_with_load == 0 || shifts_made == 0 || keep_loads == 0
+        || kept_seen == 0) begin
       $fatal(1, "run_chain: FAIL");
     end
     $display("run_chain: PASS");

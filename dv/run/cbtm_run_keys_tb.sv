@@ -16,6 +16,8 @@ module cbtm_run_keys_tb;
   run_offset_t write_eligible;
   logic write_close;
   logic pop;
+  logic shift;
+  run_offset_t shift_amount;
   logic head_valid;
   run_offset_t head_due;
   logic head_ready;
@@ -38,6 +40,8 @@ module cbtm_run_keys_tb;
       .write_eligible(write_eligible),
       .write_close   (write_close),
       .pop           (pop),
+      .shift         (shift),
+      .shift_amount  (shift_amount),
       .head_valid    (head_valid),
       .head_due      (head_due),
       .head_ready    (head_ready),
@@ -70,6 +74,7 @@ module cbtm_run_keys_tb;
   longint seconds_seen;
   longint pops;
   longint clears;
+  longint shifts;
   longint ready_seen;
   longint not_ready_seen;
 
@@ -88,6 +93,7 @@ module cbtm_run_keys_tb;
     seconds_seen = 0;
     pops = 0;
     clears = 0;
+    shifts = 0;
     ready_seen = 0;
     not_ready_seen = 0;
     lead = LEAD_W'(160_000);
@@ -98,6 +104,8 @@ module cbtm_run_keys_tb;
     write_due = '0;
     write_eligible = '0;
     write_close = 1'b0;
+    shift = 1'b0;
+    shift_amount = '0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -142,6 +150,8 @@ module cbtm_run_keys_tb;
       write_due = run_offset_t'($signed(64'($urandom_range(0, 4_000_000)) - 64'd1_000_000));
       write_eligible = run_offset_t'($signed(64'(longint'(lead)) + 64'($urandom_range(0, 400_000)) - 64'd200_000));
       write_close = $urandom_range(0, 1);
+      shift = $urandom_range(0, 15) == 0;
+      shift_amount = run_offset_t'($urandom_range(0, 2_000_000));
 
       // Model update for the next cycle
       if (clear) begin
@@ -166,15 +176,24 @@ module cbtm_run_keys_tb;
             pushes++;
           end
         end
+        // A shift moves the held keys and the one written with it
+        if (shift) begin
+          foreach (keys[i]) begin
+            keys[i].due += longint'(shift_amount);
+            keys[i].eligible += longint'(shift_amount);
+          end
+          shifts++;
+        end
       end
 
       @(posedge clk);
       #1;
     end
 
-    $display("run_keys: %0d cycles, %0d appends, %0d replaces, %0d pops, %0d clears, %0d ready and %0d not ready heads, %0d second keys, %0d errors",
-             cycles, pushes, replaces, pops, clears, ready_seen, not_ready_seen, seconds_seen, errors);
+    $display("run_keys: %0d cycles, %0d appends, %0d replaces, %0d pops, %0d clears, %0d shifts, %0d ready and %0d not ready heads, %0d second keys, %0d errors",
+             cycles, pushes, replaces, pops, clears, shifts, ready_seen, not_ready_seen, seconds_seen, errors);
     if (errors != 0 || pushes < cycles / 8 || replaces < cycles / 20 || seconds_seen < cycles / 4
+        || shifts < cycles / 32
         || ready_seen == 0 || not_ready_seen == 0) begin
       $fatal(1, "run_keys: FAIL");
     end
