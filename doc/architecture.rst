@@ -2203,10 +2203,13 @@ does not depend on the chain state one cycle ahead.
   stamp unit.
 - The registers are *S̃*, *Ẽ*, *Ẽ* − τ, the gap *Ẽ* − *S̃* with its
   fraction, and the departure bound of the last step.
-- The departure bound is the later of *Ẽ* and the group bound, one compare.
-  It is not floored at ``now``, so the chain is the recurrence with every
-  packet departing at its own *E* (the replay behind *D*\ :sup:`lo` in
-  ``doc/interface.rst``), and a disabled group gives no term.
+- The departure bound is the later of *Ẽ* and the group bound, one compare,
+  and a disabled group gives no term. A step can also be floored at
+  ``now``, which the operand stage folds into the group bound. Without the
+  floor the chain is the recurrence with every packet departing at its own
+  *E* (the replay behind *D*\ :sup:`lo` in ``doc/interface.rst``). The chain
+  reports for each step whether it kept a bucket point above bound − τ and
+  whether its bound came from the floor or the group.
 - The keep test is *S̃* ≥ *Ẽ* − τ or *S̃* ≥ bound − τ, each one compare of a
   register with a register or an operand. The peak test after a keep is
   gap ≥ *P_s* − ⌈\ *P_p*\ ⌉ or bound + ⌈\ *P_p*\ ⌉ − *P_s* ≥ *S̃*, and after a
@@ -2565,10 +2568,11 @@ slot's keys, a shift register of six entries held as offsets from ``now``,
 and the head key leaves at the pick. A step issued in cycle *t* gives a key
 that can be picked at *t* + 6, and the pick frees its place for an issue in
 the same cycle, so six keys carry a pick in every cycle. The look-up of the
-sixth key reads window entry 5, which is why the window holds eight. No
-step is floored at ``now``. Every value is then the recurrence with each
-earlier packet departing at its own *E*, a lower bound that equals *D* while
-the queue's packets depart at their own *E*.
+sixth key reads window entry 5, which is why the window holds eight. A step
+is floored at ``now`` only while a restart is marked or under way, and only
+for a packet not yet picked. Otherwise every value is the recurrence with
+each earlier packet departing at its own *E*, a lower bound that equals *D*
+while the queue's packets depart at their own *E*.
 
 An offer is formed from flops: the head key, its registered lead test, the
 group test (*E_g* within *R*, registered), the head entry and the class
@@ -2607,16 +2611,17 @@ one cycle. The slots differ from the plan above in these places:
 - A departure of the slot's queue at a time *a* later than its exact *E*
   shows that the chain is low from the next packet on. The chain is not
   reloaded when the slot has no enabled group, no restart is marked or in
-  progress, and the chain's step of that packet restarted the bucket (it
-  kept no point above *Ẽ* − τ). Its state for the next packet is then the
-  exact state less δ = *a* − *E* in both *S* and *E*, because both were
-  formed from the departure bound alone. The slot shifts the chain by δ and,
+  progress, the chain's step of that packet restarted the bucket (it kept
+  no point above *Ẽ* − τ), and no step from that packet on was floored.
+  Its state for the next packet is then the exact state less δ = *a* − *E*
+  in both *S* and *E*, because both were formed from *Ẽ* alone. The slot shifts the chain by δ and,
   one cycle after the shift reaches the chain registers, adds δ to every
   held key and to the key written in that cycle, so every key equals a
   restart's result. The forward steps go on in every cycle, and no key is
   dropped. The slot keeps a flag and a ring pointer per ring index for the
   last step of each entry, written one cycle after the step, to tell whether
-  the packet's step restarted the bucket.
+  the packet's step restarted the bucket, and the last entry whose step was
+  floored.
 - Otherwise the chain restarts. The restart loads the chain with the exact
   state of the next packet to depart, from the lane in the cycle of an
   exact write or from the exact registers otherwise, and steps again from
@@ -2657,16 +2662,20 @@ one cycle. The slots differ from the plan above in these places:
   loses every pick and ends with a run-end op, and its packet costs the
   write path of the queue state table two ops.
 - A ring with fewer than eight unpicked entries (read or in flight) marks
-  its read urgent, and the read arbiter serves urgent rings first. An
+  its read urgent while its head key would beat the scheduler's root (a
+  more urgent class, or the same class and an earlier due date, compared
+  one cycle ahead), and the read arbiter serves urgent rings first. A run
+  that keeps losing the pick therefore reads only in cycles without a head
+  pop. An
   urgent read that waited for a head pop is taken in the next cycle, which
   the store flags on ``head_stall``, and dispatch holds back a pick that
   needs a head pop in that cycle. A carried pick and a run pick that
-  releases still go. A slot beside heap roots that take
-  every pick therefore reads in every second cycle until it holds eight
-  entries, and from then on in cycles without a head pop, which include its
-  own picks, because a release reads neither RAM. A read without the mark
+  releases still go. A slot whose key beats heap roots that take every
+  pick therefore reads in every second cycle until it holds eight entries,
+  and from then on in cycles without a head pop, which include its own
+  picks, because a release reads neither RAM. A read without the mark
   still yields to every head pop, so the read-ahead of a slot that loses
-  its picks takes few heap cycles.
+  its picks takes no heap cycle.
 - The start test also reads the queue's pending commit flag from the queue
   state table (``seed.pending``, one cycle after the pick), so no run starts
   on a queue whose commit waits for its next feedback.

@@ -653,6 +653,7 @@ module cbtm_dispatch
       .seed_pending        (seed.pending),
       .start_pick          (start_pick),
       .start_entry         (picked.data.entry),
+      .root_valid          (picked.valid),
       .start_rsp_valid     (pop.rsp_valid),
       .start_rsp_more      (pop.rsp_more),
       .start_rsp_link      (pop.rsp_link),

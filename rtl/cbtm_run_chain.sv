@@ -21,6 +21,7 @@ module cbtm_run_chain
     input product_t    next_peak,
     input logic        next_group_valid,
     input run_offset_t next_group,
+    input logic        next_floor,  // the packet departs after now
     input logic        shift,             // move the chain by shift_amount at that step
     input run_offset_t shift_amount,
 
@@ -33,6 +34,7 @@ module cbtm_run_chain
     output run_offset_t departure_bound,
     output logic        made,             // a step was made in the last cycle
     output logic        kept,             // and it kept a bucket point above bound - tau
+    output logic        bounded,          // and its bound came from the floor or the group
     output logic        shifting,         // the registers move by shifting_amount in this cycle
     output run_offset_t shifting_amount,
 
@@ -142,6 +144,7 @@ module cbtm_run_chain
   product_t    peak_a;
   logic        group_valid_a;
   run_offset_t group_a;
+  logic        floor_a;
   run_offset_t shift_a;  // zero without a shift
 
   always_ff @(posedge clk) begin
@@ -149,6 +152,7 @@ module cbtm_run_chain
     peak_a        <= next_peak;
     group_valid_a <= next_group_valid;
     group_a       <= next_group;
+    floor_a       <= next_floor;
     shift_a       <= shift ? shift_amount : run_offset_t'(0);
   end
 
@@ -156,10 +160,11 @@ module cbtm_run_chain
   // Everything the step needs that does not depend on the chain state is
   // formed here, one cycle ahead, so that each candidate of the step is one
   // add of a chain register and an operand. group_base less two cycles is
-  // the bound at the step, and NO_BOUND stands for a disabled group. No bound
-  // is floored at now. A shift is added to the operands that are summed with
-  // a chain register and taken off those compared with one, so the step
-  // made with them is the step of the moved state.
+  // the bound at the step, and NO_BOUND stands for a disabled group. A bound
+  // floored at now takes 2 * STEP for a bound at or before now. A shift is
+  // added to the operands that are summed with a chain register and taken
+  // off those compared with one, so the step made with them is the step of
+  // the moved state.
   run_point_t  sustain_p;
   run_point_t  peak_p;
   run_point_t  peak_ceil_p;  // ceil(P_p) with zero fraction
@@ -169,7 +174,13 @@ module cbtm_run_chain
   assign sustain_p = from_product(sustain_a);
   assign peak_p = from_product(peak_a);
   assign peak_ceil_p = peak_p + up_frac($unsigned(peak_p[FRAC_W-1:0]));
-  assign group_base = group_valid_a ? group_a : NO_BOUND;
+  always_comb begin
+    if (!floor_a) begin
+      group_base = group_valid_a ? group_a : NO_BOUND;
+    end else begin
+      group_base = (group_valid_a && group_a > 2 * STEP) ? group_a : 2 * STEP;
+    end
+  end
   assign group_point = to_point(group_base);
 
   run_offset_t op_group;  // group bound at the step, less the shift
@@ -240,7 +251,7 @@ module cbtm_run_chain
   logic        gap_over_horizon_q;
 
   // STEP DECISIONS
-  // The departure bound is the later of E~ and the group bound. The
+  // The departure bound is the later of E~ and the group or floor bound. The
   // bucket keeps S~ when S~ + tau is not before that bound, and E~ of the
   // next packet is the peak term when it is not before the new S~.
   logic        from_eligible;
@@ -393,6 +404,7 @@ module cbtm_run_chain
   // STEP RECORD
   logic made_q;
   logic kept_q;
+  logic bounded_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -404,7 +416,8 @@ module cbtm_run_chain
 
   always_ff @(posedge clk) begin
     if (step) begin
-      kept_q <= keep_strict;
+      kept_q    <= keep_strict;
+      bounded_q <= !from_eligible;
     end
   end
 
@@ -431,6 +444,7 @@ module cbtm_run_chain
   assign departure_bound = bound_q;
   assign made            = made_q;
   assign kept            = kept_q;
+  assign bounded         = bounded_q;
   assign shifting        = op_shift != '0 && !load_q;
   assign shifting_amount = op_shift;
 

@@ -30,6 +30,7 @@ module cbtm_run_slot
     output logic         restarting,  // entries keyed before the restart are not stepped again yet
     output logic         restart_ok,
     // Departure of a ring entry later than its exact E
+    input  logic          departed,  // exact state written for late_entry + 1
     input  logic          late,
     input  ring_pointer_t late_entry,
     input  run_offset_t   late_amount,  // departure less exact E
@@ -140,6 +141,7 @@ module cbtm_run_slot
   logic          chain_due_valid;
   logic          chain_made;
   logic          chain_kept;
+  logic          chain_bounded;
   logic          chain_shifting;
   run_offset_t   chain_shifting_amount;
   logic          keys_shift;
@@ -327,19 +329,36 @@ module cbtm_run_slot
   end
 
   // LATE DEPARTURES
-  // Without a floor at now the chain is the recurrence with every packet
-  // departing at its own E, and it commutes with moving S and E by the same
-  // whole number of ticks. When a ring entry departs delta after its exact E
-  // and the chain's step of that entry restarted the bucket, the chain state
-  // for the next entry is the exact one less delta in both S and E, so the
-  // chain and every key are moved by delta in place of a restart. A group
-  // bound, a point kept by the bucket or a restart under way leaves the
-  // restart to do it.
+  // Outside a restart the chain is not floored at now, so it is the
+  // recurrence with every packet departing at its own E, and it commutes with
+  // moving S and E by the same whole number of ticks. When a ring entry
+  // departs delta after its exact E, the chain's step of that entry restarted
+  // the bucket, and no step from that entry on took its bound from the floor,
+  // the chain state for the next entry is the exact one less delta in both S
+  // and E. The chain and every key are then moved by delta in place of a
+  // restart. A group, a point kept by the bucket or a restart under way
+  // leaves the restart to do it. Steps made while a restart is marked or
+  // under way are floored at now again, because the chain is behind then.
   logic [RING_DEPTH-1:0] step_valid;
   logic [RING_DEPTH-1:0] step_kept;
   ring_pointer_t         step_entry[RING_DEPTH];
   ring_pointer_t         made_entry;
   ring_index_t           late_index;
+  logic                  bounded_valid;
+  ring_pointer_t         bounded_entry;  // last entry stepped from the floor
+  logic                  bounded_before;
+  logic                  floor;
+  logic [2:0]            floor_pipe;  // floored issues not yet recorded
+
+  assign floor = !start && !look_picked && (restart_marked || restarting);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_pipe <= '0;
+    end else begin
+      floor_pipe <= {floor_pipe[1:0], issue && floor};
+    end
+  end
 
   assign made_entry = key_entry[2] - 1'b1;
   assign late_index = late_entry[RING_INDEX_W-1:0];
@@ -361,9 +380,29 @@ module cbtm_run_slot
     end
   end
 
+  assign bounded_before = !bounded_valid || $signed(bounded_entry - late_entry) < 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bounded_valid <= 1'b0;
+    end else if (start) begin
+      bounded_valid <= 1'b0;
+    end else if (chain_made && chain_bounded) begin
+      bounded_valid <= 1'b1;
+    end else if (departed && bounded_before) begin
+      bounded_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain_made && chain_bounded) begin
+      bounded_entry <= made_entry;
+    end
+  end
+
   assign late_taken = late && active && !grouped && !restart_marked && !restarting
       && step_valid[late_index] && step_entry[late_index] == late_entry && !step_kept[late_index]
-      && late_amount > 0;
+      && bounded_before && floor_pipe == '0 && late_amount > 0;
 
   // The keys take the shift one cycle after the chain registers, together
   // with the key of the last step made before it
@@ -394,6 +433,7 @@ module cbtm_run_slot
       .next_peak       (op_peak),
       .next_group_valid(start ? start_group_enable : grouped),
       .next_group      (op_group),
+      .next_floor      (floor),
       .shift           (late_taken),
       .shift_amount    (late_amount),
       .valid           (chain_valid),
@@ -404,6 +444,7 @@ module cbtm_run_slot
       .departure_bound (chain_bound),
       .made            (chain_made),
       .kept            (chain_kept),
+      .bounded         (chain_bounded),
       .shifting        (chain_shifting),
       .shifting_amount (chain_shifting_amount),
       .due_valid       (chain_due_valid),

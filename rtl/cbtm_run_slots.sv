@@ -20,7 +20,8 @@ module cbtm_run_slots
 
     // Heap pick that may start a run, and its pop response two cycles later
     input logic   start_pick,
-    input entry_t start_entry,
+    input entry_t start_entry,  // the scheduler's root
+    input logic   root_valid,
     input logic   start_rsp_valid,
     input more_t  start_rsp_more,
     input desc_t  start_rsp_link,
@@ -229,6 +230,7 @@ module cbtm_run_slots
   run_offset_t [RUN_SLOTS-1:0] next_key_due;
   logic        [RUN_SLOTS-1:0] next_key_ready;
   logic        [RUN_SLOTS-1:0] next_offer;
+  logic        [RUN_SLOTS-1:0] ahead_of_root;  // the head key beats the scheduler's root
 
   logic        [RUN_SLOTS-1:0] slot_pick;
   logic        [RUN_SLOTS-1:0] last_pick;  // picked in the last cycle, first for a refill
@@ -308,6 +310,7 @@ module cbtm_run_slots
           .restart_eligible    (restart_eligible[s]),
           .restarting          (restarting[s]),
           .restart_ok          (restart_ok[s]),
+          .departed            (exact_now[s]),
           .late                (late[s]),
           .late_entry          (exact_entry[s]),
           .late_amount         (late_amount),
@@ -415,7 +418,7 @@ module cbtm_run_slots
       .ring_read_desc    (ring_read_desc),
       .ring_read_run     (ring_read_run),
       .ring_read_behind  (ring_read_behind),
-      .ring_read_short   (ring_read_short),
+      .ring_read_short   (ring_read_short & ahead_of_root),
       .read_grant        (read_grant),
       .read_valid        (read_valid),
       .read_slot         (read_slot),
@@ -476,6 +479,26 @@ module cbtm_run_slots
     end else begin
       for (int s = 0; s < RUN_SLOTS; s++) begin
         group_ok[s] <= time_diff(slot_group_e[s], now + STEP) <= $signed(TIME_W'(lead));
+      end
+    end
+  end
+
+  // A slot short of entries takes a head pop cycle for its read only while
+  // its head key would beat the scheduler's root. A run that keeps losing the
+  // pick reads in the cycles without a head pop, so new runs that never pick
+  // do not halve the heap picks.
+  run_offset_t root_offset;
+
+  assign root_offset = run_offset_t'($signed(start_entry.due - now));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_of_root <= '0;
+    end else begin
+      for (int s = 0; s < RUN_SLOTS; s++) begin
+        ahead_of_root[s] <= key_valid[s] && !class_paused[slot_class[s]] && (!root_valid
+            || slot_class[s] < start_entry.cls
+            || (slot_class[s] == start_entry.cls && key_due[s] < root_offset));
       end
     end
   end

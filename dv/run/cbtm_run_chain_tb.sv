@@ -13,11 +13,13 @@ module cbtm_run_chain_tb;
     input longint unsigned peak,
     input int group_valid,
     input longint unsigned group_eligible,
+    input int floor,
     output longint unsigned res_s_point,
     output longint unsigned res_eligible,
     output longint unsigned res_due,
     output longint unsigned res_bound,
-    output int res_close
+    output int res_close,
+    output int res_bounded
   );
 
   localparam time_t STEP = TIME_W'(TICKS_PER_CYCLE);
@@ -43,6 +45,7 @@ module cbtm_run_chain_tb;
   product_t next_peak;
   logic next_group_valid;
   run_offset_t next_group;
+  logic next_floor;
   logic shift;
   run_offset_t shift_amount;
   logic valid;
@@ -53,6 +56,7 @@ module cbtm_run_chain_tb;
   run_offset_t departure_bound;
   logic made;
   logic kept;
+  logic bounded;
   logic shifting;
   run_offset_t shifting_amount;
   logic due_valid;
@@ -76,6 +80,7 @@ module cbtm_run_chain_tb;
       .next_peak       (next_peak),
       .next_group_valid(next_group_valid),
       .next_group      (next_group),
+      .next_floor      (next_floor),
       .shift           (shift),
       .shift_amount    (shift_amount),
       .valid           (valid),
@@ -86,6 +91,7 @@ module cbtm_run_chain_tb;
       .departure_bound (departure_bound),
       .made            (made),
       .kept            (kept),
+      .bounded         (bounded),
       .shifting        (shifting),
       .shifting_amount (shifting_amount),
       .due_valid       (due_valid),
@@ -108,6 +114,7 @@ module cbtm_run_chain_tb;
     time_t bound;
     bit close;
     bit kept;
+    bit bounded;
     longint unsigned tau;
   } chain_t;
 
@@ -116,6 +123,7 @@ module cbtm_run_chain_tb;
     product_t peak;
     bit group_valid;
     run_offset_t group;
+    bit floor;
     time_t now;
     logic [LEAD_W-1:0] lead;
   } operands_t;
@@ -146,6 +154,7 @@ module cbtm_run_chain_tb;
   longint shifts_made;
   longint keep_loads;
   longint kept_seen;
+  longint bounded_seen;
 
   // HELPERS
   function automatic longint unsigned rand64();
@@ -231,6 +240,7 @@ module cbtm_run_chain_tb;
     next_peak = product_t'(64'(wire_bytes) * peak_interval);
     next_group_valid = $urandom_range(0, 1) == 1;
     next_group = draw_near_offset();
+    next_floor = $urandom_range(0, 1) == 1;
   endtask
 
   // LOADS
@@ -353,6 +363,8 @@ module cbtm_run_chain_tb;
     if (made_at == cycle) begin
       checks++;
       if (kept !== cur.kept) mismatch("kept", 64'(kept), 64'(cur.kept));
+      if (bounded !== cur.bounded) mismatch("bounded", 64'(bounded), 64'(cur.bounded));
+      if (cur.bounded) bounded_seen++;
       if (cur.kept) kept_seen++;
     end
     if (shifting !== (shift_at == cycle)) mismatch("shifting", 64'(shifting), 64'(shift_at == cycle));
@@ -408,10 +420,12 @@ module cbtm_run_chain_tb;
     longint unsigned due_next;
     longint unsigned bound;
     int close_next;
+    int bounded_next;
     ops = history[1];
     run_chain_ref(64'(now), cur.s_point, int'(cur.full), 64'(cur.eligible), tau_value,
                   64'(ops.sustain), 64'(ops.peak), int'(ops.group_valid),
-                  64'(ops.now + time_t'(ops.group)), s_next, e_next, due_next, bound, close_next);
+                  64'(ops.now + time_t'(ops.group)), int'(ops.floor), s_next, e_next, due_next, bound,
+                  close_next, bounded_next);
     step_result = '{
         valid: 1'b1,
         stepped: 1'b1,
@@ -422,9 +436,10 @@ module cbtm_run_chain_tb;
         bound: time_t'(bound),
         close: close_next != 0,
         kept: (s_next - 64'(ops.sustain)) != (64'(time_t'(bound - tau_value)) << FRAC_W),
+        bounded: bounded_next != 0,
         tau: tau_value
     };
-    if (time_t'(bound) != cur.eligible) group_bounds_seen++;
+    if (time_t'(bound) != now && time_t'(bound) != cur.eligible) group_bounds_seen++;
     if (s_next != cur.s_point + 64'(ops.sustain)) restarts_seen++;
     if (time_t'(e_next) != time_t'((s_next + 64'hFFFF) >> FRAC_W)) peaks_seen++;
   endtask
@@ -474,6 +489,7 @@ module cbtm_run_chain_tb;
     shifts_made = 0;
     keep_loads = 0;
     kept_seen = 0;
+    bounded_seen = 0;
     steps_left = 0;
     for (int i = 0; i < HISTORY; i++) history[i] = '{default: 0};
 
@@ -534,6 +550,7 @@ module cbtm_run_chain_tb;
             bound: '0,
             close: 1'b0,
             kept: 1'b0,
+            bounded: 1'b0,
             tau: tau_value
         };
         load_at = cycle + 2;
@@ -563,6 +580,7 @@ module cbtm_run_chain_tb;
           peak: next_peak,
           group_valid: next_group_valid,
           group: next_group,
+          floor: next_floor,
           now: now,
           lead: lead
       };
@@ -572,12 +590,12 @@ module cbtm_run_chain_tb;
     end
 
     $display(
-        "run_chain: %0d cycles, %0d loads (%0d beside a step, %0d keeping tau), %0d steps, %0d restarts, %0d kept points, %0d peak terms, %0d group bounds, %0d shifts, %0d checks, %0d errors",
+        "run_chain: %0d cycles, %0d loads (%0d beside a step, %0d keeping tau), %0d steps, %0d restarts, %0d kept points, %0d peak terms, %0d group bounds, %0d floor or group bounds, %0d shifts, %0d checks, %0d errors",
         cycles, loads_made, steps_with_load, keep_loads, steps_made, restarts_seen, kept_seen,
-        peaks_seen, group_bounds_seen, shifts_made, checks, errors);
+        peaks_seen, group_bounds_seen, bounded_seen, shifts_made, checks, errors);
     if (errors != 0 || steps_made < cycles / 4 || restarts_seen == 0 || peaks_seen == 0
         || group_bounds_seen == 0 || steps_with_load == 0 || shifts_made == 0 || keep_loads == 0
-        || kept_seen == 0) begin
+        || kept_seen == 0 || bounded_seen == 0) begin
       $fatal(1, "run_chain: FAIL");
     end
     $display("run_chain: PASS");

@@ -39,15 +39,18 @@ extern "C" {
 typedef unsigned long long dpi_u64;
 
 /* One packet of a run: packet j, with bucket point s (or a full bucket) and
-   eligible time e, departs at the bound a = max(e, group bound), with no
-   floor at now. The results are the next packet's bucket point, eligible
-   time and due date. now is the reference of the compares. */
+   eligible time e, departs at the bound a = max(e, group bound), or
+   max(e, now, group bound) with the floor. The results are the next
+   packet's bucket point, eligible time and due date, and whether the bound
+   is not e alone. now is the reference of the compares. */
 void run_chain_ref(dpi_u64 now, dpi_u64 s_point, int full, dpi_u64 eligible, dpi_u64 tau,
-                   dpi_u64 sustain, dpi_u64 peak, int group_valid, dpi_u64 group_eligible,
+                   dpi_u64 sustain, dpi_u64 peak, int group_valid, dpi_u64 group_eligible, int floor,
                    dpi_u64 *res_s_point, dpi_u64 *res_eligible, dpi_u64 *res_due,
-                   dpi_u64 *res_bound, int *res_close) {
+                   dpi_u64 *res_bound, int *res_close, int *res_bounded) {
   uint64_t e = eligible & TIME_MASK;
   uint64_t a = e;
+  int other_valid = floor || group_valid;
+  wide_t other = floor ? 0 : -(((wide_t)1) << 60);
   uint64_t ps = sustain & PROD_MASK;
   uint64_t pp = peak & PROD_MASK;
   uint64_t base;
@@ -61,6 +64,9 @@ void run_chain_ref(dpi_u64 now, dpi_u64 s_point, int full, dpi_u64 eligible, dpi
   wide_t margin;
   wide_t ws;
 
+  if (group_valid && offset(group_eligible & TIME_MASK, now) > other) other = offset(group_eligible & TIME_MASK, now);
+  *res_bounded = other_valid && !(offset(e, now) > other);
+  if (floor && offset(e, now) <= 0) a = now & TIME_MASK;
   if (group_valid && offset(group_eligible & TIME_MASK, now) > offset(a, now))
     a = group_eligible & TIME_MASK;
 
