@@ -2722,14 +2722,12 @@ packets that cannot be given back to the descriptor store:
   With τ = 0 that delay is not made up, so frequent losses lower its rate.
 
 With the slots in use, ``make test-runs-top_run_line_rate`` gives the lone
-200 Gb/s queue of 64-byte frames 174.57 Mpps, a rate error of −41.34 %
-against the 0.01 % target. The slot is picked in every cycle while it holds
-keys, but every chain restart leaves its head without a key for several
-cycles. The wire then idles, the next packets depart after their *E*, and
-each of them marks a new restart, so the run never settles at its exact
-*E*. The figures of the other runs-on tests are in
-``doc/known_issues.rst``. The targets are the requirements', measured by
-``make test-top_r1_rate`` and the run tests below.
+200 Gb/s queue of 64-byte frames 297.62 Mpps, a rate error of 0.0000 %,
+with no model error. Its first run packets depart after their *E*, and each
+such departure is taken by a shift of the chain, so the slot keeps its keys
+and the run settles at its exact *E*. The figures of the other runs-on tests
+are in ``doc/known_issues.rst``. The targets are the requirements', measured
+by ``make test-top_r1_rate`` and the run tests below.
 
 Cost
 ~~~~

@@ -901,7 +901,8 @@ requirements, the specification and the plan as input. Each case was worked
 by hand from the cycle numbers of the plan, and nothing was simulated. The
 plan includes the fixes. W1 to W3 are built with the ring RAM of row W5,
 W3 in another form, and W4 is not. W6 and W7 were found with the slots in
-use in the top-level tests, and their fixes are built.
+use in the top-level tests, and their fixes are built, as are those of the
+later rows.
 
 .. list-table::
    :header-rows: 1
@@ -1095,6 +1096,45 @@ use in the top-level tests, and their fixes are built.
      - runs-on ``top_run_line_rate`` (111.99 Mpps before, 174.57 Mpps
        after, no model error), ``top_r1_rate`` and ``top_rate_fast_short``
        (``doc/known_issues.rst``), and ``run_ring`` with the window of eight
+   * - W12
+     - A lone run of 64-byte frames at 200 Gb/s with the slots in use
+       (``top_run_line_rate``, 174.57 Mpps). A restart comes with five picked
+       packets undeparted. The held keys are picked at one per cycle while
+       the one chain steps the picked packets again at one per cycle, so the
+       first new key is picked 15 cycles after the restart, the wire idles,
+       and later packets depart after their *E* and mark the next restart.
+     - high
+     - Outside a restart the chain takes no floor at ``now``, so a departure
+       *δ* after its exact *E*, of a packet whose step restarted the bucket,
+       leaves the chain exactly *δ* low in *S* and *E*. An ungrouped slot
+       then adds *δ* to the chain (through the operands of the step two
+       cycles later, or to the held registers) and to its keys a cycle after,
+       and no step is dropped or repeated. Other cases restart as before. The
+       plan was reviewed by reading. Its findings were a key shift register
+       that two shifts two cycles apart would overwrite (built as a delay
+       line of one stage per cycle, so it does not arise), a keep flag that
+       must be a strict compare (built strict), and a floor at ``now`` left in
+       the shifted steps (built without it outside a restart, and a shift is
+       refused over a floored step).
+     - runs-on ``top_run_line_rate`` (297.62 Mpps, 0.0000 %, no model error),
+       ``run_chain`` (shifts two cycles apart and alone, restart loads that
+       keep τ, steps with and without the floor) and ``run_keys`` (shifts)
+   * - W13
+     - Runs-on ``top_park_classes`` (seed 199). Every class-0 pick starts a
+       run whose key loses to the other class-0 roots. Each new slot marks its
+       read urgent until it holds eight entries, so head pops take only every
+       second cycle, the link is 46 % idle and class 1 gets one packet per
+       queue every 1,152 cycles (group share 0.7168).
+     - high
+     - A short ring marks its read urgent only while its head key beats the
+       scheduler's root (class, then due date, registered one cycle ahead).
+       A slot that loses the pick reads in cycles without a head pop. Keeping
+       the mark also for a run that has made a pick was tried and not kept
+       (fourteen 14 Gb/s queues of ``top_run_slots`` −35.3 % against
+       −25.9 %).
+     - runs-on ``top_park_classes`` (group share 1.0000, passes). The same
+       cause is likely behind the runs-on ``top_park_r2`` and
+       ``top_r8_one_class`` figures, which were not run on the fix
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -153,14 +153,18 @@ Not built yet
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
   on ``8a05bb8`` and, where a figure is given, again on six keys with the
-  window of eight (the present tree). None of them shows a model error
+  window of eight. ``top_run_line_rate``, ``top_r1_rate``,
+  ``top_rate_fast_short``, ``top_park_classes``, ``top_run_slots`` and
+  ``top_smoke`` were run once more on the chain shift and the urgent-read
+  rule of rows W12 and W13 (the present tree), and the other figures of the
+  present column are from the six-key tree. None of them shows a model error
   other than the one given, a policer violation or a checker stop, and the
   only bench errors are the packet counts of the 14 Gb/s queues of
   ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
   ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
   ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
-  ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` on the
-  present tree. The other top-level tests were not run with the slots in
+  ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` and
+  ``top_park_classes`` on the present tree. The other top-level tests were not run with the slots in
   use.
 
   .. list-table::
@@ -174,15 +178,15 @@ Not built yet
      * - ``top_run_line_rate``
        - rate error (0.01 %)
        - −62.37 % (111.99 Mpps)
-       - −41.34 % (174.57 Mpps)
+       - 0.0000 % (297.62 Mpps), passes
      * - ``top_r1_rate``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −52.96 %
-       - −48.80 %
+       - −46.23 %
      * - ``top_rate_fast_short``
        - 200 and 100 Gb/s, 64 bytes (0.01 %)
        - −71.15 %, −39.91 %
-       - −67.12 %, −34.24 %
+       - −62.93 %, −34.24 %
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −58.05 %, no model error
@@ -190,7 +194,7 @@ Not built yet
      * - ``top_park_classes``
        - group rate share (0.99)
        - 0.7168, no model error
-       - 0.7168, no model error
+       - 1.0000, passes
      * - ``top_park_r2``
        - 64-byte link utilization (99.5 %)
        - 53.76 % (160.00 Mpps), one priority error
@@ -206,7 +210,7 @@ Not built yet
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
-       - −51.52 %, −0.54 %, −2.75 %
+       - −25.92 %, −17.90 %, −19.15 %
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
@@ -253,8 +257,10 @@ Not built yet
   The fourteen 14 Gb/s queues of ``top_run_slots`` do worse than with the
   slots at zero (−4.00 %). In ``top_park_r2`` (seed 181) the link carries
   exactly one 64-byte frame every two cycles, and its mixed phase passes
-  over one class 3 entry of group 4 (the priority error). None of these
-  three causes is traced.
+  over one class 3 entry of group 4 (the priority error). The stalls of a
+  lone run and the class 1 starvation are traced and fixed (rows W12 and
+  W13). The ``top_park_r2`` causes are not traced, and that test was not
+  run on the fix of W13.
 - The specification may not promise the rate of ``top_run_limits`` under a
   depth limit of 4, because a run can pick up to Λ ahead and its popped
   descriptors count toward the limit. The test keeps its 0.01 % check until
@@ -455,23 +461,28 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A lone run of 64-byte frames reaches 174.57 Mpps (rate error −41.34 %)
-  with the slots in use (rows W9 and W11). A trace of ``top_run_line_rate``
-  (debug prints in a copy) shows a period of 22 cycles with 12 picks in
-  consecutive cycles. A restart comes with five picked packets undeparted,
-  and the held keys are picked at one per cycle while the chain steps the
-  picked packets again at one per cycle, so the chain reaches the head only
-  after the keys run out. The first new key is picked 15 cycles after the
-  restart. By count, 12 picks after a gap give departure times a lead of
-  under one cycle over ``now`` (0.075 cycles per pick), so the next gap
-  leaves the packets behind it after their *E*, and they mark the next
-  restart. A restart that does not
-  hold up the forward steps (a second stepper, or the step of an exact state
-  over several packets at once) is not built.
-- Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
-  (``top_run_slots``, seed 347), against −4.00 % with the slots at zero, and
-  no presentation of them comes within 16 cycles of the one before. The
-  cause is not traced.
+- A late run departure is taken by a shift of the chain only for an
+  ungrouped slot whose chain step of that packet restarted the bucket. A
+  queue held at its sustained rate with a burst of one frame or more keeps a
+  point in its bucket at every step, so each of its late departures still
+  restarts the chain with the gap of row W12. The class-3 15 Gb/s queues of
+  ``top_run_slots`` (seed 347) reach −17.90 % before the pause and −19.15 %
+  after it with the slots in use, against −0.54 % and −2.75 % on the tree
+  before the shift.
+- Fourteen 14 Gb/s queues of class 0 reach −25.05 % to −25.92 % with the
+  slots in use (``top_run_slots``, seed 347), against −51.52 % before the
+  shift and −4.00 % with the slots at zero. With the shift alone (no floor
+  at ``now`` in any step, and every short ring's read urgent) they reached
+  −0.26 % to −0.41 %. Which of the two later changes, the floor around a
+  restart or the urgent-read rule of row W13, costs the difference is not
+  traced.
+- ``top_r1_rate`` and ``top_rate_fast_short`` keep at most six and eight
+  descriptors of their fast queue in the block. With the slots in use the
+  100 Gb/s queue of ``top_r1_rate`` reaches −46.23 %, and the 200 and
+  100 Gb/s queues of 64-byte frames of ``top_rate_fast_short`` −62.93 % and
+  −34.24 %. A trace of the latter shows its run picked every two to five
+  cycles with every stamp at ``now``. Whether the read-ahead latency with so
+  few descriptors is the whole cause is not traced.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
@@ -495,12 +506,15 @@ Design
 - The descriptor store's ``head_stall`` flop gates dispatch's pop request
   and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
-  rings in RAM the run slot unit still holds 63,742 flops as mapped by
+  rings in RAM the run slot unit holds 95,041 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
-  (``doc/synthesis.rst``, "Run slot flops"). That run predates the restart
-  file, the window of eight and the six keys. ``make stat-unit`` now counts
-  92,477 flop bits for the unit before mapping.
+  (``doc/synthesis.rst``, "Run slot flops").
+- In that run the descriptor read request (``read_desc``) misses the output
+  delay of ``syn/cbtm.sdc`` by 923.4 ps, from a ring's ``written`` flag
+  through the 16-way read arbiter. The path between registers has +11.3 ps
+  (the group bound into ``op_tau_ceil_group`` of a chain), so the chain's
+  operand stage has almost no room left.
 - The ring RAM of the run slots (256 × 185 in the default build) has no
   ASAP7 macro shape, and needs the wrapper change of row H3 of
   ``doc/design_review.rst``.

@@ -721,6 +721,15 @@ run took about 55 minutes on a shared machine, the 4-slot run about six.
      - −454.0
      - not recorded
      - −356.0
+   * - 16, with the chain shift
+     - 742,484
+     - 95,041
+     - 2
+     - 96,256
+     - 106,456.7
+     - +11.3
+     - +335.6
+     - −923.4
    * - 4
      - 170,211
      - 22,881
@@ -731,7 +740,17 @@ run took about 55 minutes on a shared machine, the 4-slot run about six.
      - +778.0
      - −321.9
 
-The 16-slot row was measured before the start test was split over two
+The second 16-slot row is the present unit, with the chain shift of row
+W12 of ``doc/design_review.rst`` and the urgent-read rule of row W13. The
+run took about 20 minutes on a shared machine. Its
+worst path between registers is the group bound into ``op_tau_ceil_group``
+in a chain's operand stage, its worst input path the exact write's
+departure into a chain's shift register, and its worst output the
+descriptor read request from a ring's ``written`` flag through the read
+arbiter. The exact lane of dispatch, which loads a run packet in the cycle
+of its predecessor's departure, is not in this unit and stays untimed.
+
+The first 16-slot row was measured before the start test was split over two
 cycles, the carry select of ``best_due``, the restart file, the window of
 eight and the six keys, and has not been run again. Its worst path between registers was the start test into
 ``start_close_2``, and ``best_due`` missed the output delay of

@@ -138,7 +138,7 @@ module cbtm_run_chain_tb;
   longint load_at;
   longint keep_load_at;  // a restart load, which keeps the due date valid
   longint step_at;
-  longint shift_at;  // the shift reaches the chain registers at this update
+  run_offset_t shift_due[longint];  // shifts by the update that they reach, two may be in flight
   run_offset_t shift_value;
   longint made_at;
   longint steps_left;
@@ -155,6 +155,7 @@ module cbtm_run_chain_tb;
   longint keep_loads;
   longint kept_seen;
   longint bounded_seen;
+  longint shifts_in_flight;  // presented while another was in flight
 
   // HELPERS
   function automatic longint unsigned rand64();
@@ -367,9 +368,11 @@ module cbtm_run_chain_tb;
       if (cur.bounded) bounded_seen++;
       if (cur.kept) kept_seen++;
     end
-    if (shifting !== (shift_at == cycle)) mismatch("shifting", 64'(shifting), 64'(shift_at == cycle));
-    if (shift_at == cycle && shifting_amount != shift_value) begin
-      mismatch("shift amount", 64'(shifting_amount), 64'(shift_value));
+    if (shifting !== shift_due.exists(cycle)) begin
+      mismatch("shifting", 64'(shifting), 64'(shift_due.exists(cycle)));
+    end
+    if (shift_due.exists(cycle) && shifting_amount != shift_due[cycle]) begin
+      mismatch("shift amount", 64'(shifting_amount), 64'(shift_due[cycle]));
     end
 
     // Second stage, from the chain state of the last cycle
@@ -483,13 +486,13 @@ module cbtm_run_chain_tb;
     load_at = -1;
     keep_load_at = -1;
     step_at = -1;
-    shift_at = -1;
     shift_value = '0;
     made_at = -1;
     shifts_made = 0;
     keep_loads = 0;
     kept_seen = 0;
     bounded_seen = 0;
+    shifts_in_flight = 0;
     steps_left = 0;
     for (int i = 0; i < HISTORY; i++) history[i] = '{default: 0};
 
@@ -507,11 +510,11 @@ module cbtm_run_chain_tb;
       prev = cur;
 
       // A shift moves the state that this cycle's update starts from
-      if (shift_at == cycle) begin
-        cur.s_point += 64'(shift_value) << FRAC_W;
-        cur.eligible += time_t'(shift_value);
-        cur.bound += time_t'(shift_value);
-        cur.due += time_t'(shift_value);
+      if (shift_due.exists(cycle)) begin
+        cur.s_point += 64'(shift_due[cycle]) << FRAC_W;
+        cur.eligible += time_t'(shift_due[cycle]);
+        cur.bound += time_t'(shift_due[cycle]);
+        cur.due += time_t'(shift_due[cycle]);
       end
 
       // New commands. A load lands one cycle after it is presented, so none
@@ -520,7 +523,7 @@ module cbtm_run_chain_tb;
       load_keep = 1'b0;
       step = 1'b0;
       shift = 1'b0;
-      if (load_at <= cycle && shift_at != cycle + 1
+      if (load_at <= cycle && !shift_due.exists(cycle + 1)
           && (steps_left <= 0 || !in_window(cur, now))) begin
         // A restart reloads the chain while the step issued before it is
         // still being made, under the old tau.
@@ -564,11 +567,12 @@ module cbtm_run_chain_tb;
         steps_left--;
         steps_made++;
       end
-      if (!load && cur.valid && load_at <= cycle && shift_at < cycle && in_window(cur, now)
+      if (!load && cur.valid && load_at <= cycle && in_window(cur, now)
           && $urandom_range(0, 9) == 0) begin
         shift = 1'b1;
         shift_value = run_offset_t'(1 + rand_below(64'd1 << 22));
-        shift_at = cycle + 2;
+        if (shift_due.exists(cycle + 1)) shifts_in_flight++;
+        shift_due[cycle+2] = shift_value;
         shifts_made++;
       end
       shift_amount = shift_value;
@@ -590,12 +594,12 @@ module cbtm_run_chain_tb;
     end
 
     $display(
-        "run_chain: %0d cycles, %0d loads (%0d beside a step, %0d keeping tau), %0d steps, %0d restarts, %0d kept points, %0d peak terms, %0d group bounds, %0d floor or group bounds, %0d shifts, %0d checks, %0d errors",
+        "run_chain: %0d cycles, %0d loads (%0d beside a step, %0d keeping tau), %0d steps, %0d restarts, %0d kept points, %0d peak terms, %0d group bounds, %0d floor or group bounds, %0d shifts (%0d beside another), %0d checks, %0d errors",
         cycles, loads_made, steps_with_load, keep_loads, steps_made, restarts_seen, kept_seen,
-        peaks_seen, group_bounds_seen, bounded_seen, shifts_made, checks, errors);
+        peaks_seen, group_bounds_seen, bounded_seen, shifts_made, shifts_in_flight, checks, errors);
     if (errors != 0 || steps_made < cycles / 4 || restarts_seen == 0 || peaks_seen == 0
         || group_bounds_seen == 0 || steps_with_load == 0 || shifts_made == 0 || keep_loads == 0
-        || kept_seen == 0 || bounded_seen == 0) begin
+        || kept_seen == 0 || bounded_seen == 0 || shifts_in_flight == 0) begin
       $fatal(1, "run_chain: FAIL");
     end
     $display("run_chain: PASS");
