@@ -150,16 +150,19 @@ Not built yet
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
-  on ``8a05bb8`` and on ``0f81286`` (the present column). None of them
-  shows a model error other than the one given, a policer violation or a
-  checker stop, and the only bench errors are the packet counts of the
-  14 Gb/s queues of ``top_run_slots``. The nine reduced-build tests
-  ``top_smoke``, ``top_random_reduced``, ``top_pause``, ``top_reset``,
-  ``top_timely``, ``top_rejects``, ``top_commit_waiting``,
-  ``top_paused_pick`` and ``top_latency_group`` pass on ``8a05bb8``, and
-  ``top_smoke`` on the six keys with the window of eight. The other
-  top-level tests were not run with the slots in use, except
-  ``top_r8_one_class`` below.
+  on ``8a05bb8`` and on ``0f81286``. ``top_run_line_rate``,
+  ``top_r1_rate``, ``top_rate_fast_short``, ``top_park_classes``,
+  ``top_run_slots`` and ``top_smoke`` were run once more on the chain shift
+  and the urgent-read rule of rows W12 and W13 (the present column), and the
+  other figures of that column are from ``0f81286``. None of them shows a
+  model error other than the one given, a policer violation or a checker
+  stop, and the only bench errors are the packet counts of the 14 Gb/s
+  queues of ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
+  ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
+  ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
+  ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` and
+  ``top_park_classes`` on the present tree. The other top-level tests were
+  not run with the slots in use, except ``top_r8_one_class`` below.
 
   .. list-table::
      :header-rows: 1
@@ -172,15 +175,15 @@ Not built yet
      * - ``top_run_line_rate``
        - rate error (0.01 %)
        - −62.37 % (111.99 Mpps)
-       - −41.34 % (174.57 Mpps), on the six keys
+       - 0.0000 % (297.62 Mpps), passes
      * - ``top_r1_rate``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −52.96 %
-       - −48.80 %, on the six keys
+       - −46.23 %
      * - ``top_rate_fast_short``
        - 200 and 100 Gb/s, 64 bytes (0.01 %)
        - −71.15 %, −39.91 %
-       - −67.12 %, −34.24 %, on the six keys
+       - −62.93 %, −34.24 %
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −58.05 %, no model error
@@ -188,7 +191,7 @@ Not built yet
      * - ``top_park_classes``
        - group rate share (0.99)
        - 0.7168, no model error
-       - 0.7168 (class 0 102.16 Gb/s, class 1 5.36 Gb/s), no model error
+       - 1.0000, passes
      * - ``top_park_r2``
        - 64-byte link utilization (99.5 %)
        - 53.76 % (160.00 Mpps), one priority error
@@ -208,7 +211,7 @@ Not built yet
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
-       - −51.52 %, −0.54 %, −2.75 %
+       - −25.92 %, −17.90 %, −19.15 %
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
@@ -253,9 +256,12 @@ Not built yet
   On ``8a05bb8`` a lone run stalls for 11 cycles after every 7 packets at
   200 Gb/s and at 100 Gb/s with a line-rate peak, and for 4 to 8 cycles in
   a period of 32 cycles with the peak at 100 Gb/s. A 100 Gb/s run that
-  starts after its queue has gone idle once meets its rate. The three
-  causes below were narrowed at the ports on ``0f81286``, and all three are
-  the RTL's by the specification:
+  starts after its queue has gone idle once meets its rate. The stalls of
+  a lone run and the class 1 starvation of ``top_park_classes`` are traced
+  and fixed (rows W12 and W13). The three causes below were narrowed at the
+  ports on ``0f81286``, and all three are the RTL's by the specification.
+  The first is the one that row W13 fixes, and ``top_park_r2`` and
+  ``top_r8_one_class`` were not run on that fix:
 
   - Picks fall to one every second cycle while many queues of one class
     are backlogged, late and have room in their buckets, although E lies
@@ -478,25 +484,28 @@ Design
 - Run feedbacks hold activations of their queue like any op in flight, so a
   packet that arrives during a run waits until the final feedback is
   written.
-- A lone run of 64-byte frames reaches 174.57 Mpps (rate error −41.34 %)
-  with the slots in use (rows W9 and W11). A trace of ``top_run_line_rate``
-  (debug prints in a copy) shows a period of 22 cycles with 12 picks in
-  consecutive cycles. A restart comes with five picked packets undeparted,
-  and the held keys are picked at one per cycle while the chain steps the
-  picked packets again at one per cycle, so the chain reaches the head only
-  after the keys run out. The first new key is picked 15 cycles after the
-  restart. By count, 12 picks after a gap give departure times a lead of
-  under one cycle over ``now`` (0.075 cycles per pick), so the next gap
-  leaves the packets behind it after their *E*, and they mark the next
-  restart. A restart that does not
-  hold up the forward steps (a second stepper, or the step of an exact state
-  over several packets at once) is not built.
-- Fourteen 14 Gb/s queues of class 0 reach −51.52 % with the slots in use
-  (``top_run_slots``, seed 347), against −4.00 % with the slots at zero, and
-  no presentation of them comes within 16 cycles of the one before. The
-  picks run at one per two cycles with a 10-cycle idle wire in every 43
-  cycles ("Not built yet" above). Seen at the ports only, not traced in the
-  RTL.
+- A late run departure is taken by a shift of the chain only for an
+  ungrouped slot whose chain step of that packet restarted the bucket. A
+  queue held at its sustained rate with a burst of one frame or more keeps a
+  point in its bucket at every step, so each of its late departures still
+  restarts the chain with the gap of row W12. The class-3 15 Gb/s queues of
+  ``top_run_slots`` (seed 347) reach −17.90 % before the pause and −19.15 %
+  after it with the slots in use, against −0.54 % and −2.75 % on the tree
+  before the shift.
+- Fourteen 14 Gb/s queues of class 0 reach −25.05 % to −25.92 % with the
+  slots in use (``top_run_slots``, seed 347), against −51.52 % before the
+  shift and −4.00 % with the slots at zero. With the shift alone (no floor
+  at ``now`` in any step, and every short ring's read urgent) they reached
+  −0.26 % to −0.41 %. Which of the two later changes, the floor around a
+  restart or the urgent-read rule of row W13, costs the difference is not
+  traced.
+- ``top_r1_rate`` and ``top_rate_fast_short`` keep at most six and eight
+  descriptors of their fast queue in the block. With the slots in use the
+  100 Gb/s queue of ``top_r1_rate`` reaches −46.23 %, and the 200 and
+  100 Gb/s queues of 64-byte frames of ``top_rate_fast_short`` −62.93 % and
+  −34.24 %. A trace of the latter shows its run picked every two to five
+  cycles with every stamp at ``now``. Whether the read-ahead latency with so
+  few descriptors is the whole cause is not traced.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
@@ -520,12 +529,15 @@ Design
 - The descriptor store's ``head_stall`` flop gates dispatch's pop request
   and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
-  rings in RAM the run slot unit still holds 63,742 flops as mapped by
+  rings in RAM the run slot unit holds 95,041 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
-  (``doc/synthesis.rst``, "Run slot flops"). That run predates the restart
-  file, the window of eight and the six keys. ``make stat-unit`` now counts
-  92,477 flop bits for the unit before mapping.
+  (``doc/synthesis.rst``, "Run slot flops").
+- In that run the descriptor read request (``read_desc``) misses the output
+  delay of ``syn/cbtm.sdc`` by 923.4 ps, from a ring's ``written`` flag
+  through the 16-way read arbiter. The path between registers has +11.3 ps
+  (the group bound into ``op_tau_ceil_group`` of a chain), so the chain's
+  operand stage has almost no room left.
 - The ring RAM of the run slots (256 × 185 in the default build) has no
   ASAP7 macro shape, and needs the wrapper change of row H3 of
   ``doc/design_review.rst``.
