@@ -73,6 +73,7 @@ module cbtm_group
   logic [NUM_GROUPS-1:0] enabled;
   logic [NUM_GROUPS-1:0] pending;
   logic [NUM_GROUPS-1:0] armed;
+  logic [NUM_GROUPS-1:0] timer_live;  // armed and not left late by a retire
   logic [NUM_GROUPS-1:0] in_return;
   logic [NUM_GROUPS-1:0] return_busy;
   logic [NUM_GROUPS-1:0] locked;
@@ -708,7 +709,7 @@ module cbtm_group
       .release_lead   (cfg.global_cfg.release_lead),
       .enabled        (enabled),
       .pending        (pending),
-      .armed          (armed),
+      .armed          (timer_live),
       .in_return      (in_return),
       .nonempty       (admit_nonempty),
       .locked         (locked),
@@ -781,10 +782,14 @@ module cbtm_group
       .admit_request_group(admit_request_group),
       .retire_valid       (bounce_retire_valid && !grp.upd_valid),
       .retire_group       (bounce_retire_group),
+      .park_valid         (admit_list_op_valid && !admit_list_op_push),
+      .park_group         (admit_list_op_item.entry.group),
+      .park_class         (admit_list_op_item.entry.cls),
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
       .armed              (armed),
+      .live               (timer_live),
       .nonempty           (nonempty),
       .in_return          (in_return),
       .busy               (return_busy),

@@ -25,12 +25,16 @@ module cbtm_group_return
     input  group_t                                    admit_request_group,
     input  logic                                      retire_valid,  // a bounce gives up its charge
     input  group_t                                    retire_group,
+    input  logic                                      park_valid,  // admission parks a new entry
+    input  group_t                                    park_group,
+    input  class_t                                    park_class,
 
     // Group flags
     input  logic         [NUM_GROUPS-1:0]             enabled,
     input  logic         [NUM_GROUPS-1:0]             pending,
     input  logic         [NUM_GROUPS-1:0]             locked,
     input  logic         [NUM_GROUPS-1:0]             armed,
+    output logic         [NUM_GROUPS-1:0]             live,  // armed and not stale
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             in_return,
     output logic         [NUM_GROUPS-1:0]             busy,  // admission parks the group's entries
@@ -174,13 +178,97 @@ module cbtm_group_return
   assign newly_paused = class_paused & ~paused_before;
   assign in_return = in_pass;
 
+  // A raise of R can bring a group within the lead with no timer and no
+  // event, because a group whose charges exceed the old R arms none.
+  logic [LEAD_W-1:0] lead_before;
+  logic              lead_raised;
+
+  assign lead_raised = release_lead > lead_before;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       paused_before <= '0;
+      lead_before   <= '0;
     end else begin
       paused_before <= class_paused;
+      lead_before   <= release_lead;
     end
   end
+
+  // LATE TIMERS
+  // A timer set from the charges is late once a charge it counted is
+  // retired (a departure, a bounce, or a head recharged at its send), the
+  // pause mask changes the classes it counted, or an entry parks in a class
+  // above the one it was set for. The wheel cannot move a timer, so such a
+  // group is marked stale until its timer fires. Admission then sees it
+  // without a timer and asks for a pass, and a pass that wants a timer asks
+  // again instead of arming. A park is taken a cycle late, off admission's
+  // decision path, and asks for the pass itself, because admission leaves
+  // none behind an armed timer.
+  //
+  // A retire or pause change from the take of a pass to its arm reaches
+  // the timer that the pass sets from its earlier read. It is kept in
+  // touched and marks that timer stale in the cycle after the arm, when the
+  // timer shows as armed. A park in that time asks for a pass, which finds
+  // the timer set for a lower class.
+  logic [NUM_GROUPS-1:0] stale;
+  logic [NUM_GROUPS-1:0] stale_next;
+  logic [NUM_GROUPS-1:0] armed_tight;
+  logic [NUM_GROUPS-1:0] touched;  // a retire or pause change since the take of the group's pass
+  logic [NUM_GROUPS-1:0] touched_next;
+  logic [NUM_GROUPS-1:0] retired_set;  // groups with a retire in this cycle
+  logic [NUM_GROUPS-1:0] taken_set;
+  logic                  pass_timer_above;  // the pass wants a timer for a class above the armed one
+  class_t                timer_class[NUM_GROUPS];  // class that a timer from the charges was set for
+  logic                  arm_seen;
+  group_t                arm_seen_group;
+  class_t                arm_seen_class;
+  class_t                park_timer_class;
+  logic                  park_seen;
+  group_t                park_seen_group;
+  class_t                park_seen_class;
+  logic                  park_above;
+
+  assign armed_tight = armed & tight;
+  assign live = armed & ~stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_seen <= 1'b0;
+    end else begin
+      park_seen <= park_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    park_seen_group <= park_group;
+    park_seen_class <= park_class;
+  end
+
+  assign park_timer_class = (arm_seen && arm_seen_group == park_seen_group) ? arm_seen_class
+      : timer_class[park_seen_group];
+  assign park_above = park_seen && armed_tight[park_seen_group] && !stale[park_seen_group]
+      && park_seen_class < park_timer_class;
+
+  always_comb begin
+    retired_set = '0;
+    if (class_paused != paused_before) begin
+      retired_set = '1;
+    end
+    if (depart_valid) begin
+      retired_set[depart_group] = 1'b1;
+    end
+    if (retire_valid) begin
+      retired_set[retire_group] = 1'b1;
+    end
+    if (recharged_valid) begin
+      retired_set[recharged_group] = 1'b1;
+    end
+  end
+
+  assign taken_set = take ? take_hit : '0;
+  assign touched_next = (touched & ~taken_set) | (retired_set & (in_pass | taken_set));
+
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,7 +281,7 @@ module cbtm_group_return
         if ((nonempty[g] & resumed) != '0) begin
           request[g] <= 1'b1;
         end
-        if (newly_paused != '0 && (nonempty[g] & ~class_paused) != '0) begin
+        if ((newly_paused != '0 || lead_raised) && (nonempty[g] & ~class_paused) != '0) begin
           request[g] <= 1'b1;
         end
       end
@@ -242,6 +330,9 @@ module cbtm_group_return
       end
       if (recharged_valid) begin
         request[recharged_group] <= 1'b1;
+      end
+      if (park_above) begin
+        request[park_seen_group] <= 1'b1;
       end
     end
   end
@@ -833,7 +924,7 @@ module cbtm_group_return
   // it is set to the projection, but only when time alone can bring the
   // projection within the lead, that is when the charges are at most R.
   // Charges above that can only be retired by a departure or a bounce, and
-  // each of those asks for a pass.
+  // each of those asks for a pass, as does a raise of R.
   assign reachable_5 = far_5 || (send_5 ? !(room_t'(charge_5) > slack_5) : slack_5 >= 0);
 
   always_comb begin
@@ -864,6 +955,37 @@ module cbtm_group_return
     end else if (timer_wanted && reachable_5 && !armed[pass_5.group]) begin
       pass_arm    = arm_space;
       again_valid = !arm_space;
+    end else if (timer_wanted && reachable_5 && (stale[pass_5.group] || pass_timer_above)) begin
+      again_valid = 1'b1;
+    end
+  end
+
+  assign pass_timer_above = tight[pass_5.group] && timer_class[pass_5.group] > pass_5.cls;
+
+  // STALE TIMERS
+  always_comb begin
+    stale_next = stale | (retired_set & armed_tight);
+    if (park_above) begin
+      stale_next[park_seen_group] = 1'b1;
+    end
+    if (arm_seen && touched[arm_seen_group] && tight[arm_seen_group]) begin
+      stale_next[arm_seen_group] = 1'b1;
+    end
+    if (timer_wanted && reachable_5 && armed[pass_5.group] && pass_timer_above) begin
+      stale_next[pass_5.group] = 1'b1;
+    end
+    if (timer_valid) begin
+      stale_next[timer_group] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale   <= '0;
+      touched <= '0;
+    end else begin
+      stale   <= stale_next;
+      touched <= touched_next;
     end
   end
 
@@ -890,6 +1012,31 @@ module cbtm_group_return
       tight <= '0;
     end else if (arm_valid) begin
       tight[arm_group] <= pass_arm && !far_5;
+    end
+  end
+
+  // The class of a pass's timer is stored a cycle after the arm, which keeps
+  // the load on the arm path to one flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_seen <= 1'b0;
+    end else begin
+      arm_seen <= pass_arm;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    arm_seen_group <= pass_5.group;
+    arm_seen_class <= pass_5.cls;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        timer_class[g] <= '0;
+      end
+    end else if (arm_seen) begin
+      timer_class[arm_seen_group] <= arm_seen_class;
     end
   end
 

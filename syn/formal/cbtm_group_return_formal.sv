@@ -17,7 +17,7 @@ module cbtm_group_return_formal
     input class_t                 admit_class,
     input logic             [1:0] admit_wire,
     input logic                   admit_park,     // park even when a send is allowed
-    input logic                   admit_asks,     // a park behind an armed timer asks all the same
+    input logic                   admit_asks,     // a park behind a live timer asks all the same
     input logic                   admit_pop_in,
     input logic                   depart_in,
     input queue_t                 depart_queue,
@@ -141,6 +141,10 @@ module cbtm_group_return_formal
   // enabled under one contract.
   logic [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty;
   logic [NUM_GROUPS-1:0]                  armed;
+  logic [NUM_GROUPS-1:0]                  live;
+  logic                                   admit_parked;  // a new entry parks
+  group_t                                 admit_parked_group;
+  class_t                                 admit_parked_class;
   logic [NUM_GROUPS-1:0]                  in_return;
   logic [NUM_GROUPS-1:0]                  busy;
   logic                                   read_valid;
@@ -234,10 +238,14 @@ module cbtm_group_return_formal
       .admit_request_group(request_group),
       .retire_valid       (bounce),
       .retire_group       (bounce_group),
+      .park_valid         (admit_parked),
+      .park_group         (admit_parked_group),
+      .park_class         (admit_parked_class),
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
       .armed              (armed),
+      .live               (live),
       .nonempty           (nonempty),
       .in_return          (in_return),
       .busy               (busy),
@@ -463,7 +471,7 @@ module cbtm_group_return_formal
   // empty. It may park for any reason, from the first cycle after reset on.
   // An entry of a disabled group goes to its heap with no charge unless a
   // commit is pending or was switched since the read. A park asks for a
-  // pass unless the group has a timer armed, where it may or may not ask,
+  // pass unless the group has a live timer, where it may or may not ask,
   // since that depends on its projection, or a commit is pending.
   //
   // A bounce takes the same pipeline as a push to the head of its list. It
@@ -545,8 +553,11 @@ module cbtm_group_return_formal
   assign send_class = op_class;
   assign send_charge = charge_of(q_wire[op_queue]);
   assign request_valid = op_valid && !pending[op_group]
-      && (!armed[op_group] || (q_asks[op_queue] && !op_push));
+      && (!live[op_group] || (q_asks[op_queue] && !op_push));
   assign request_group = op_group;
+  assign admit_parked = op_valid && !op_push;
+  assign admit_parked_group = op_group;
+  assign admit_parked_class = op_class;
 
   // The charged sends of admission leave its output FIFO in order. A free
   // pop takes the oldest, and the FIFO is never left waiting two cycles in
