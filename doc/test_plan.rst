@@ -439,6 +439,17 @@ Unit tests
        ahead of ``now`` within *R*. The timer that the failing return pass
        sets from the charges must not lie after the model's *E_p*, and the
        entry must come back within 1,000 cycles.
+   * - ``group_lead_raise``, ``group_late_timer``, ``group_recharge_timer``
+     - the ``group`` bench with ``+phase=lead_raise``, ``late_timer`` or
+       ``recharge_timer`` alone, each a way for a group to come within *R*
+       with no event of its own. A write raises *R* above charges that
+       exceeded the old *R*. A departure at the peak rate moves *E_g* by half
+       the charge it retires, below a timer set from the charges. A commit
+       cuts the charge of a parked head, and the pass that sends it sets its
+       timer from the stored charge. In each case the group checker's wait
+       for a return pass must stay within 9 counted cycles, and the parked
+       entry must leave within 24 cycles of the model's *E_p* coming within
+       *R*.
    * - ``group_short_resets``, ``group_short_resets_seeds``
      - the ``group`` bench on seed 1, and on seeds 2 to 11, with twelve
        resets of one to four cycles that start zero to two cycles after a

@@ -264,6 +264,12 @@ module cbtm_group_tb;
   time_t scrub_full_at[NUM_GROUPS];
   int scrub_checks = 0;
 
+  // release lead and lookahead as the limiter sees them, and as requested
+  longint lead = LEAD;
+  longint lookahead = LOOKAHEAD;
+  longint lead_request = LEAD;
+  longint lookahead_request = LOOKAHEAD;
+
   // pause
   logic [NUM_CLASSES-1:0] pause_request = '0;
   int paused_since[NUM_CLASSES];
@@ -438,10 +444,10 @@ module cbtm_group_tb;
       end
     end
     e = floor_known[g] ? lim_e[g] : now;
-    new_state = ahead(time_max(e, now), now) + longint'(q) - LEAD;
+    new_state = ahead(time_max(e, now), now) + longint'(q) - lead;
     if (cycle - window_edge[g] > SETTLE) return new_state;
     e = window_known[g] ? window_e[g] : now;
-    old_state = ahead(time_max(e, now), now) + longint'(q) - LEAD;
+    old_state = ahead(time_max(e, now), now) + longint'(q) - lead;
     if (window_single[g]) old_state += longint'(r);
     return old_state < new_state ? old_state : new_state;
   endfunction
@@ -451,8 +457,8 @@ module cbtm_group_tb;
     longint unsigned q;
     q = 0;
     for (int k = 0; k <= int'(c); k++) q += charges[g][k];
-    if (!floor_known[g]) return longint'(q) - LEAD;
-    return ahead(time_max(lim_e[g], now), now) + longint'(q) - LEAD;
+    if (!floor_known[g]) return longint'(q) - lead;
+    return ahead(time_max(lim_e[g], now), now) + longint'(q) - lead;
   endfunction
 
   // RESET OF THE REFERENCE
@@ -1481,7 +1487,7 @@ module cbtm_group_tb;
         end
         paused_return = tm.class_paused[p.item.entry.cls];
         bounce = p.pending ||
-            p.enable && !disp_full[g] && ahead(disp_e[g], now) > LOOKAHEAD ||
+            p.enable && !disp_full[g] && ahead(disp_e[g], now) > lookahead ||
             p.enable && $urandom_range(0, 99) < bounce_percent;
         if (paused_return || bounce) begin
           return_t r;
@@ -1513,7 +1519,7 @@ module cbtm_group_tb;
         projected = ahead(time_max(wire_free, now), now);
         foreach (picks[i]) projected += 64 * longint'(picks[i].item.entry.wire_len);
         if (stage_valid) projected += 64 * longint'(stage.item.entry.wire_len);
-        if (projected <= LOOKAHEAD) begin
+        if (projected <= lookahead) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
             int best;
             if (tm.class_paused[c] || starve_classes[c] || pool[c].size() == 0) continue;
@@ -1666,6 +1672,12 @@ module cbtm_group_tb;
       tm.class_paused <= pause_request;
       tm.stop <= stop_request;
 
+      // RELEASE LEAD AND LOOKAHEAD
+      cfg.global_cfg.release_lead <= LEAD_W'(lead_request);
+      cfg.global_cfg.lookahead <= LEAD_W'(lookahead_request);
+      lead = lead_request;
+      lookahead = lookahead_request;
+
       // WATCHDOG
       if (all_idle()) last_progress = cycle;
       if (cycle - last_progress > STALL_CYCLES) begin
@@ -1693,6 +1705,8 @@ module cbtm_group_tb;
     stop_request = 1'b0;
     freeze_picks = 1'b0;
     freeze_output = 1'b0;
+    lead_request = LEAD;
+    lookahead_request = LOOKAHEAD;
     @(negedge clk);
     rst_n = 1'b1;
     wait (sys_ready);
@@ -2211,7 +2225,7 @@ module cbtm_group_tb;
   task automatic judge_hazard(string what, int q, group_t g, time_t e_new, int offset);
     longint excess;
     if (leave_cycle[q] < 0) return;
-    excess = ahead(e_new, leave_now[q]) - LEAD;
+    excess = ahead(e_new, leave_now[q]) - lead;
     trace(g, $sformatf("%s offset %0d left at cycle %0d, excess %0d", what, offset, leave_cycle[q],
                        excess));
     if (excess > PARK_MARGIN)
@@ -2726,6 +2740,210 @@ module cbtm_group_tb;
     set_map_default();
   endtask
 
+  // WAIT FOR A RETURN PASS
+  // Follows a parked entry of group g until it leaves, with the longest wait
+  // for a return pass that the group checker counted, and the cycles from
+  // the first cycle in which the model's E_p of its class lies within R.
+  localparam int OPEN_LEAVE_BOUND = 24;  // pass bound of 9 plus the walk and the output FIFO
+
+  task automatic watch_return(string what, group_t g, int q, int limit);
+    int start;
+    int open_cycle;
+    int longest_wait;
+    start = cycle;
+    open_cycle = -1;
+    longest_wait = 0;
+    while (held[q].valid && cycle - start < limit) begin
+      @(posedge clk);
+      if (open_cycle < 0 && live_excess(g, queue_class[q], tm.now) <= 0) open_cycle = cycle;
+`ifndef GROUP_MODEL
+      if (int'(u_group.u_group_checker.pass_wait[g]) > longest_wait)
+        longest_wait = int'(u_group.u_group_checker.pass_wait[g]);
+`endif
+    end
+    $display("INFO %s: E_p within R from cycle %0d, the parked entry left %0d cycles later, longest wait for a pass %0d counted cycles",
+             what, open_cycle - start, held[q].valid ? -1 : cycle - open_cycle, longest_wait);
+    if (open_cycle < 0) fail($sformatf("%s: E_p of group %0d never came within R", what, g));
+    else if (held[q].valid)
+      fail($sformatf("%s: group %0d queue %0d still parked %0d cycles after E_p came within R", what, g, q,
+                     cycle - open_cycle));
+    else if (cycle - open_cycle > OPEN_LEAVE_BOUND)
+      fail($sformatf("%s: group %0d queue %0d left %0d cycles after E_p came within R (bound %0d)", what, g, q,
+                     cycle - open_cycle, OPEN_LEAVE_BOUND));
+`ifndef GROUP_MODEL
+    if (longest_wait > 9)
+      fail($sformatf("%s: group %0d waited %0d counted cycles for a return pass (bound 9)", what, g, longest_wait));
+`endif
+  endtask
+
+  task automatic end_directed(string what, group_t g);
+    freeze_picks = 1'b0;
+    depart_percent = 80;
+    drain(what, 30_000);
+    frame_override = 0;
+    commit_group(g, '0);
+    settle_commits();
+    lead_request = LEAD;
+    repeat (2) @(posedge clk);
+    lookahead_request = LOOKAHEAD;
+    repeat (2) @(posedge clk);
+    set_map_default();
+  endtask
+
+  // A class 0 entry in the heap holds a charge of 180 cycles, above R, so
+  // the class 0 entry parked behind it gets no timer. A write that raises R
+  // to 200 cycles brings it within R with no departure or timer.
+  task automatic phase_lead_raise();
+    group_t g;
+    int start;
+    g = group_t'(14 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(0);
+    end
+    commit_group(g, contract(1'b1, 180, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    sched_ready_percent = 100;
+
+    freeze_picks = 1'b1;
+    frame_override = 84;
+    start = cycle;
+    inject(0, cycle);
+    while (leave_cycle[0] < start && cycle - start < 100) @(posedge clk);
+    if (leave_cycle[0] < start) fail("lead raise: the first entry did not reach the scheduler");
+    start = cycle;
+    inject(1, cycle);
+    wait_held_or_left(1, start, 100);
+    repeat (DECIDE + 16) @(posedge clk);
+    if (!held[1].valid) fail("lead raise: the second entry was not parked");
+`ifndef GROUP_MODEL
+    if (u_group.armed[g]) fail("lead raise: a timer was set although the charges exceed R");
+`endif
+
+    lookahead_request = 1_200_000;
+    repeat (2) @(posedge clk);
+    lead_request = 1_000_000;
+    watch_return("lead raise", g, 1, 1000);
+    end_directed("lead raise", g);
+  endtask
+
+  // A class 0 departure pushes E_g ahead at the peak rate. Once E_g lies
+  // within R, a class 0 entry goes to its heap with a charge of 180 cycles
+  // and a class 1 entry parks behind it, so a pass sets the timer from the
+  // charges. The class 0 entry then departs, and E_g moves on by its peak
+  // product, half its charge, so the group comes within R 90 cycles before
+  // that timer.
+  task automatic phase_late_timer();
+    group_t g;
+    int start;
+    g = group_t'(15 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(k == 2 ? 1 : 0);
+    end
+    lookahead_request = 1_200_000;
+    repeat (2) @(posedge clk);
+    lead_request = 1_000_000;
+    commit_group(g, contract(1'b1, 180, 20_000, 1'b1));
+    settle_commits();
+    wait_group_eligible(g);
+    sched_ready_percent = 100;
+    depart_percent = 100;
+
+    // E_g ahead by more than R
+    start = cycle;
+    frame_override = 300;
+    inject(0, cycle);
+    while (write_edge[g] < start && cycle - start < 300) @(posedge clk);
+    if (write_edge[g] < start) fail("late timer: the first entry did not depart");
+    frame_override = 84;
+    while (ahead(lim_e[g], tm.now) > lead - 2 * CYCLE_TICKS && cycle - start < 1000) @(posedge clk);
+
+    // class 0 entry in the heap, class 1 entry parked behind its charge
+    freeze_picks = 1'b1;
+    start = cycle;
+    inject(1, cycle);
+    while (leave_cycle[1] <= start && cycle - start < 100) @(posedge clk);
+    start = cycle;
+    inject(2, cycle);
+    wait_held_or_left(2, start, 100);
+    repeat (DECIDE + 8) @(posedge clk);
+    if (!held[2].valid) fail("late timer: the class 1 entry was not parked");
+`ifndef GROUP_MODEL
+    if (!u_group.armed[g] || !u_group.u_return.tight[g])
+      fail("late timer: no timer set from the charges");
+`endif
+
+    // departure of the class 0 entry
+    start = cycle;
+    freeze_picks = 1'b0;
+    while (write_edge[g] < start && cycle - start < 100) @(posedge clk);
+    if (write_edge[g] < start) fail("late timer: the class 0 entry did not depart");
+    freeze_picks = 1'b1;
+    if (live_excess(g, class_t'(1), tm.now) <= 0)
+      fail("late timer: the departure left the group within R at once");
+    watch_return("late timer", g, 2, 1000);
+    end_directed("late timer", g);
+  endtask
+
+  // Two class 1 entries park under a contract that charges 180 cycles each,
+  // and a commit then cuts the charge to 60 cycles. The pass that sends the
+  // first one sets its timer from the stored charge, and stage 6 charges 60.
+  // The group comes within R for the second entry 120 cycles before that
+  // timer.
+  task automatic phase_recharge_timer();
+    group_t g;
+    int start;
+    g = group_t'(16 % NUM_GROUPS);
+    for (int q = 0; q < NUM_QUEUES; q++) queue_active[q] = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      queue_group[k] = g;
+      queue_class[k] = class_t'(1);
+    end
+    lookahead_request = 1_200_000;
+    repeat (2) @(posedge clk);
+    lead_request = 1_000_000;
+    commit_group(g, contract(1'b1, 180, 0, 1'b0));
+    settle_commits();
+    wait_group_eligible(g);
+    sched_ready_percent = 100;
+    depart_percent = 100;
+
+    // E_g far beyond R
+    start = cycle;
+    frame_override = 200;
+    inject(0, cycle);
+    while (write_edge[g] < start && cycle - start < 300) @(posedge clk);
+    if (write_edge[g] < start) fail("recharge timer: the first entry did not depart");
+    if (ahead(lim_e[g], tm.now) <= lead + 40 * CYCLE_TICKS) fail("recharge timer: E_g not far beyond R");
+
+    // two entries park with the charge of the first contract
+    freeze_picks = 1'b1;
+    frame_override = 84;
+    for (int q = 1; q < 3; q++) begin
+      start = cycle;
+      inject(q, cycle);
+      wait_held_or_left(q, start, 100);
+    end
+    repeat (DECIDE + 4) @(posedge clk);
+    if (count_class(g, 1) != 2) fail("recharge timer: the two entries were not parked");
+    commit_group(g, contract(1'b1, 60, 0, 1'b0));
+    settle_commits();
+    if (count_class(g, 1) != 2) fail("recharge timer: an entry left before E_g came within R");
+
+    // the first entry goes out on the group timer, and the second one waits
+    start = cycle;
+    while (held[1].valid && cycle - start < 1000) @(posedge clk);
+    if (held[1].valid) fail("recharge timer: the first entry did not leave");
+    if (leave_charge[1] != charge_of(cfg_active[g], len_t'(84)))
+      fail($sformatf("recharge timer: the first entry left with charge %0d", leave_charge[1]));
+    watch_return("recharge timer", g, 2, 1000);
+    end_directed("recharge timer", g);
+  endtask
+
   // A commit that takes away the burst tolerance of a group in debt moves E_g
   // far ahead. An entry that reaches the limiter once GROUP_STATUS shows the
   // commit applied must stay parked until E_g comes within R.
@@ -3036,8 +3254,9 @@ module cbtm_group_tb;
              NUM_GROUPS, NUM_CLASSES, NUM_QUEUES, LIVE_BOUND);
     repeat (4) @(posedge clk);
     do_reset(4);
-    // +phase=class_share, charge_timer, heads_waiting, held_take or
-    // disable_drain runs that phase alone
+    // +phase=class_share, charge_timer, heads_waiting, held_take,
+    // disable_drain, lead_raise, late_timer or recharge_timer runs that
+    // phase alone
     if ($value$plusargs("phase=%s", only_phase)) begin
       if (only_phase == "class_share") begin
         phase_class_share(96.0);
@@ -3050,6 +3269,12 @@ module cbtm_group_tb;
         phase_held_take();
       end else if (only_phase == "disable_drain") begin
         phase_disable_drain();
+      end else if (only_phase == "lead_raise") begin
+        phase_lead_raise();
+      end else if (only_phase == "late_timer") begin
+        phase_late_timer();
+      end else if (only_phase == "recharge_timer") begin
+        phase_recharge_timer();
       end else begin
         fail($sformatf("unknown phase %s", only_phase));
       end

@@ -2,7 +2,7 @@
 # dispatch, the register block and the time base
 
 TESTS += group group_seeds group_model group_model_faults group_short_resets group_short_resets_seeds \
-	group_charge_timer group_disable_drain
+	group_charge_timer group_disable_drain group_lead_raise group_late_timer group_recharge_timer
 
 GROUP_BUILD := $(BUILD)/group
 GROUP_SEED ?= 1
@@ -29,7 +29,7 @@ group_run = $(1) $(GROUP_RUN_ARGS) $(3) > $(GROUP_BUILD)/$(2).log 2>&1; \
 
 .PHONY: test-group test-group_seeds test-group_model test-group_model_faults \
 	test-group_short_resets test-group_short_resets_seeds test-group_charge_timer \
-	test-group_disable_drain
+	test-group_disable_drain test-group_lead_raise test-group_late_timer test-group_recharge_timer
 
 test-group: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group)
@@ -57,6 +57,18 @@ test-group_charge_timer: $(GROUP_BUILD)/Vcbtm_group_tb
 # the list order of new entries checked
 test-group_disable_drain: $(GROUP_BUILD)/Vcbtm_group_tb
 	$(call group_run,$<,group_disable_drain,+phase=disable_drain)
+
+# A group brought within R by a raise of R, by a departure that leaves its
+# timer from the charges late, and by a send charged less under the contract
+# in force than its stored charge
+test-group_lead_raise: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group_lead_raise,+phase=lead_raise)
+
+test-group_late_timer: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group_late_timer,+phase=late_timer)
+
+test-group_recharge_timer: $(GROUP_BUILD)/Vcbtm_group_tb
+	$(call group_run,$<,group_recharge_timer,+phase=recharge_timer)
 
 test-group_model: $(GROUP_BUILD)/Vcbtm_group_model_tb
 	$(call group_run,$<,group_model)
