@@ -1022,7 +1022,9 @@ list non-empty                 4,096 bits                  flops  one per (group
 charges added by admission     8 × 512 × 51, 3 copies      RAM    monotonic sum per (group, class), copies for the adder and the two readers
 charges added by returns       8 × 512 × 51, 3 copies      RAM    as above, for the sends of the return pipeline
 charges retired                8 × 512 × 51, 3 copies      RAM    as above, for departure updates and bounces
-timer armed, tight             512 bits each               flops  a timer is in the skid buffer or the timer wheel, the timer was set from the charges
+timer armed, tight, stale      512 bits each               flops  a timer is in the skid buffer or the timer wheel, the timer was set from the charges, it may be late
+retired in pass                512 bits                    flops  a retire or pause change since the take of the group's pass
+timer class                    512 × 3                     flops  class that a tight timer was set for
 return requests, in return     512 bits each               flops  groups to look at, groups in the return pipeline
 admission hold                 512 bits                    flops  groups that asked while admission held a charged send of them
 start classes                  512 × 3                     flops  class at which the next return pass of a group starts
@@ -1224,6 +1226,10 @@ A group is put on the return request set by:
   unpaused class, because the paused class's charges leave the projection of
   the classes below it
 - a head whose charge changed at its send (below)
+- a raise of *R*, for every group with a non-empty list of an unpaused
+  class, because a group whose charges exceeded the old *R* has no timer
+- a new entry parked in a class above the one that the group's tight timer
+  was set for, one cycle after the park
 
 =====  ==============================================================================
 Stage  Return
@@ -1273,8 +1279,9 @@ The last element of a walk decides what follows:
   request, and the start class moves to the class after the walk's own
 - sent without room, or not sent because *E_p* lies beyond *R*: a return
   request when a class above the walk's own had a non-empty unpaused list
-  at stage 1, otherwise a timer, when none is armed, by the rule below. The
-  start class goes back to class 0.
+  at stage 1, otherwise a timer, when none is armed, by the rule below, or
+  a return request when the armed timer is stale. The start class goes back
+  to class 0.
 - not sent because of a pending commit or a paused class: a return request
 
 A pass serves one class, and the start class of its group keeps one busy
@@ -1300,10 +1307,11 @@ the earliest time that no later event can bring forward:
 - *E_g* within ``now`` + *R* and charges at most *R* (*E_p* less the part of
   *E_g* ahead of ``now``): a timer at *E_p*. Such a timer lies at most *R*
   ahead, and it is marked tight, so every departure update of the group asks
-  for a pass while it is armed.
+  for a pass while it is armed. A later event can bring *E_p* forward, and
+  then the tight timer is marked stale (see Timers).
 - charges above *R*: no timer. Time alone never reduces the charges, and
   every departure update and bounce retire of a group without a timer asks
-  for a pass.
+  for a pass, as does a raise of *R*.
 
 A step that sends takes the charges after its head. The offset of *E_g* is
 taken at stage 1 from the same read as the projection, and the test of the
@@ -1372,6 +1380,24 @@ offer to the wheel stable until the wheel takes it. A timer that the wheel
 takes late fires early at worst, and the return pass it starts checks the
 projection again. The offset is capped at 2\ :sup:`43` − 1 ticks, inside
 the wheel's reach.
+
+A tight timer is late once its group's *E_p* moves forward, and the wheel
+cannot move it. It is marked stale, until it fires, by any of these events
+of its group:
+
+- a departure update, a bounce retire, or a head charged at stage 6 with
+  another charge than the one it was admitted with
+- a change of the pause mask (every tight timer)
+- a new entry parked in a class above the one that the timer was set for
+
+A retire or pause change between the take of a pass and its arm marks the
+timer of that pass stale in the cycle after the arm, because the pass read
+the group before it. A pass that wants a timer for a class above the one
+the armed timer was set for marks it stale too, which covers an entry
+parked while the pass ran. Admission sees a group with a stale timer as
+having none, so a park asks for a pass. A return pass that wants a timer
+for such a group asks again instead of arming, and the group is passed in
+turn until the stale timer fires and frees its wheel node.
 
 Scheduler port
 ~~~~~~~~~~~~~~

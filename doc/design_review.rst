@@ -785,6 +785,26 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        change of the drain, which the wait leaves with nothing to send.
      - ``group_disable_drain`` (286 order errors, in
        ``doc/known_issues.rst``)
+   * - L29
+     - A group comes within *R* with no request, timer or event that starts
+       a return pass, and random top-level traffic waited up to 321 counted
+       cycles against the bound of 9 plus 2 per pass of another group. A
+       write that raises *R* asks for no pass, and a group whose charges
+       exceeded the old *R* has no timer. A timer set from the charges is
+       never moved earlier, so a departure, bounce or pause change that
+       brings *E_p* forward without bringing it within *R* leaves the group
+       to the late timer. A sending pass sets its timer from the charge
+       stored at admission, which a commit can have made far larger than
+       the charge in force.
+     - high
+     - A raise of *R* asks for a pass of every group with a parked entry in
+       an unpaused class. A timer set from the charges is marked stale by a
+       departure update, a bounce retire or a lower charge at stage 6 of its
+       group, by a change of the pause mask, and by a park in a class above
+       the one it was set for. Until it fires, admission treats the group as
+       having no timer and a pass that wants a timer asks again.
+     - ``group_lead_raise``, ``group_late_timer``,
+       ``group_recharge_timer``, which fail on the RTL before the fix
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

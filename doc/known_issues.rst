@@ -360,21 +360,14 @@ Design
   traffic showed no class 1 pass, admission hold or timer. With *R* at 40
   cycles instead of 32, on a copy of the bench not kept, the walks sent 13
   or 14 heads and the group reached 99.99 %.
-- A group timer set from the charges (*E_g* within *R* of ``now`` and
-  charges of at most *R*) cannot be moved. A departure or bounce retire that
-  brings the projection forward without bringing it within *R* leaves the
-  parked heads to that timer, which can then fire up to *R* (32 cycles at
-  the reset value) after the group could send them. Found by reasoning, not
-  seen in a test.
 - Every departure update of a group with parked entries and no timer, or a
   timer set from the charges, starts a return pass, and most of them fail.
   Under heavy parking these passes take return pipeline slots from passes
   that would send. Not measured on its own.
-- A group timer set from the charges of one class also holds an entry of a
-  higher class that parks over *R* while it is armed, because that entry
-  leaves no return request. The entry can wait up to the charges of the
-  classes between them (at most *R*) past its own *E_p* − *R*, unless a
-  departure asks for a pass first. Found by reasoning, not seen in a test.
+- A group whose timer from the charges is stale is passed again after every
+  pass that wants a timer, until that timer fires (up to *R* later), and
+  admission parks its new entries while it is in a pass. Not measured on
+  its own.
 - Classes of a group whose lists both stay non-empty take turns at the
   group's return passes. With the scheduler port ready in 75 % of cycles
   the "class share" case of ``group`` (``+share_ready=75``) gives class 0
