@@ -1640,10 +1640,19 @@ commands and the next stage (G6 in ``doc/design_review.rst``):
 - A waiting command of an enabled group whose group floor lies beyond *C*,
   or whose group already has a held command, is held instead of taken. Run
   packets and commands with a waiting commit are never held.
-- The oldest held command leaves when its floor fits under *C*, comes within
-  three cycles of ``now``, or its class is paused. A later command passes a
-  held one only when its floor fits under *C* and it ends on the wire by the
-  held command's floor (review G4).
+- A held command leaves when its floor fits under *C* or comes within three
+  cycles of ``now``. Held commands of one group leave in pick order, and
+  those of different groups need not. Every held command is checked against
+  the lookahead in every cycle and sent back as a bounce when its group
+  floor lies beyond Λ, and every held command of a paused class is sent back
+  at the pause cutoff (G8, G11).
+- A later command passes a held one only when its floor fits under *C* and
+  it ends on the wire by the held command's floor (review G4, G7). The
+  specification states the exception in port terms: a command *Y* is
+  presented ahead of an older *X* of another enabled group only when *X*'s
+  floor, taken after every departure before *Y*'s presentation, is at or
+  above the stamp of *Y* plus its wire time (G10). The floor of the next
+  stage includes the departure of the presented command of its group (G9).
 
 A copy of the RTL with this buffer, without the last condition, reaches
 78.04 % in ``top_group_util_4x50g_peak50`` with no model or checker error,

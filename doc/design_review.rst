@@ -1196,7 +1196,8 @@ The plan in ``doc/architecture.rst`` ("Groups at the link rate (planned)")
 was reviewed by reading, with the requirements, the specification and the
 plan as input. Each case was worked by hand, and nothing was simulated. The
 plan includes the fixes. Only G1 is fixed, in another form than planned.
-Row G6 comes from a trace of the failing test instead of a reading.
+Row G6 comes from a trace of the failing test instead of a reading, and
+rows G7 to G11 from a review of the proposal of G6 by reading.
 
 .. list-table::
    :header-rows: 1
@@ -1282,3 +1283,50 @@ Row G6 comes from a trace of the failing test instead of a reading.
        not been through synthesis).
      - not yet covered (``top_group_util_4x50g_peak50`` fails and stays in
        ``dv/known_failures.txt``)
+   * - G7
+     - Review of the G6 proposal. *X* (class 0, 64 bytes, *E_g* 25,000
+       ticks ahead) is held, and a later 9,216-byte command of class 7 of a
+       disabled group passes it. *X* then leaves 601,104 ticks after its
+       floor and counts as late, which pick order would not have done.
+     - high
+     - The proposal keeps the condition of G4: a later command passes a held
+       one only when it ends on the wire by the held command's floor. The
+       78.04 % copy did not have it.
+     - not built
+   * - G8
+     - Review of the G6 proposal. A departure of the group after the pick
+       raises *E_g* by 118,220,800 ticks (a 9,216-byte frame under a 1 Gb/s
+       group peak). The held command gets no lookahead check, waits about
+       23,600 cycles, and holds the younger held commands of other groups
+       behind it in pick order.
+     - high
+     - Every held command is checked against Λ in every cycle and bounced
+       beyond it, and only commands of one group keep pick order in the
+       hold, so a held command waits at most about Λ.
+     - not built
+   * - G9
+     - Review of the G6 proposal. The presented and the loaded command share
+       a 10 Gb/s group, and the loaded command's floor leaves out the
+       presented one's departure, so a passing command is stamped 112,896
+       ticks while the held floor is 20,000 ticks ahead.
+     - medium
+     - The next stage's floor includes the pending departure of the
+       presented command of its group.
+     - not built
+   * - G10
+     - Review of the G6 proposal. The pass rule uses ``now`` of the choice
+       cycle and the floor of the loaded command, which the ports do not
+       show. Under a TREADY stall a legal pass and a faulty one give the same
+       trace, so the model would have to accept every pass.
+     - medium
+     - The specification states the exception at *Y*'s presentation: *X*'s
+       floor at or above the stamp of *Y* plus its wire time.
+     - not built
+   * - G11
+     - Review of the G6 proposal. Only the oldest held command is tested for
+       a pause. A held command of a paused class behind a slower one stays
+       held past the cutoff and is presented after the pause ahead of a
+       later pick of its class with an earlier due date (an EDD error).
+     - medium
+     - Every held command of a paused class is sent back at the cutoff.
+     - not built
