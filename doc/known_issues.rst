@@ -32,16 +32,16 @@ Failing tests
        default build −77.92 %. Each case is printed on its own MEASURE line.
    * - ``top_park_s3``
      - 512 groups at 400 Mb/s with 16 backlogged 30 Mb/s queues each reach
-       98.70 % utilization and 294.26 Mpps (targets 99.5 % and 297.6 Mpps).
+       98.39 % utilization and 292.83 Mpps (targets 99.5 % and 297.6 Mpps).
        The model reports no error.
    * - ``top_park_s3_burst64``, ``top_park_s3_burst64_small``
      - Over-rate groups offered one 64-byte frame per cycle, with depth
-       limit 4, reach 99.93 % and 297.34 Mpps (512 groups, so only the
-       packet rate is missed) and 98.17 % and 292.25 Mpps (64 groups).
+       limit 4, reach 99.95 % and 297.38 Mpps (512 groups, so only the
+       packet rate is missed) and 98.39 % and 292.82 Mpps (64 groups).
        Every departure conforms and the model reports no error.
    * - ``top_group_util_4x50g_peak50``
      - Four enabled 50 Gb/s groups of 64-byte frames with a group peak of
-       50 Gb/s keep the link 39.83 % busy, against 99.5 %. The cause is
+       50 Gb/s keep the link 39.88 % busy, against 99.5 %. The cause is
        traced in ``doc/architecture.rst`` ("Groups at the link rate
        (planned)"), and no fix is kept. A copy that holds commands back in
        dispatch reached 78.04 %.
@@ -82,11 +82,6 @@ Failing tests
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
        burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
        checks pass.
-   * - ``top_group_random_lead``, ``top_group_random_lead_wrap``
-     - The group checker stops both runs on the return-pass bound: group 53
-       waits 12 counted cycles (cycle 4,060), and group 16 in the wrap form
-       10 (cycle 13,276). With the assertion not stopping the run, the model
-       and the policer report no error in either.
    * - ``group_disable_drain``
      - New entries of a disabled group pass entries parked in their lists
        before the disabling commit (217 order errors, seed 1). The bench
@@ -112,18 +107,18 @@ Missed targets
        ``test-top_rate_r2``, ``test-top_rate_s2``
    * - Link utilization with 512 over-rate groups (S3)
      - 99.5 %
-     - 98.70 % (294.26 Mpps)
+     - 98.39 % (292.83 Mpps)
      - ``make test-top_park_s3``
    * - Link utilization with over-rate groups offered one 64-byte frame
        per cycle (depth limit 4)
      - 99.5 %, 297.6 Mpps
-     - 99.93 %, 297.34 Mpps (512 groups), 98.17 %, 292.25 Mpps (64 groups)
+     - 99.95 %, 297.38 Mpps (512 groups), 98.39 %, 292.82 Mpps (64 groups)
      - ``make test-top_park_s3_burst64``,
        ``test-top_park_s3_burst64_small``
    * - Link utilization with enabled groups of 64-byte frames whose rates
        sum to the link rate
      - 99.5 %
-     - 39.83 % (four 50 Gb/s groups, peak 50 Gb/s). Four 50 Gb/s groups
+     - 39.88 % (four 50 Gb/s groups, peak 50 Gb/s). Four 50 Gb/s groups
        with a peak of 200 Gb/s reach 100.00 %
        (``make test-top_group_util_4x50g_peak200``)
      - ``make test-top_group_util_4x50g_peak50``
@@ -136,8 +131,9 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 2,304 s on 8 cores on commit ``111af2c``, passed, with a full-size
-       ``make synth`` beside it, and on 2 cores inside 120 minutes but short
+     - 2,005 s on 8 cores on commit ``52405a0``, passed, with a full-size
+       ``make synth`` beside it (over the half hour, within 35 minutes), and
+       on 2 cores inside 120 minutes but short
        of the one-hour aim on an earlier tree, not measured on the present
        one (``doc/test_plan.rst``, "Measured CI runs")
      - ``.ci/run``

@@ -2314,13 +2314,13 @@ log.
    * - Machine and commit
      - Total
      - Notes
-   * - 8 cores, ``111af2c``
-     - 2,304 s, passed
-     - simulator builds 1,069 s after lint and elaboration, ``make test``
-       879 s after them with 95 passed and 23 listed failures, 18 proofs
-       PASS, mutants 31 killed and 2 waived. A full-size ``make synth``
-       (three jobs) ran beside it for the whole run, so the figure is
-       above that of an idle machine. Over the 35-minute aim.
+   * - 8 cores, ``52405a0``
+     - 2,005 s, passed
+     - simulator builds 707 s after lint and elaboration, ``make test``
+       1,035 s with 103 passed and 22 listed failures, 18 proofs PASS,
+       mutants 31 killed and 2 waived. A full-size ``make synth`` (three
+       jobs) ran beside it for the whole run, so the figure is above that of
+       an idle machine.
    * - 2 cores of 8, ``0e890ea``
      - 5,732 s, passed
      - lint and elaboration 149 s, proofs 293 s, builds 1,543 s, tests with

@@ -161,10 +161,11 @@ are the requirements' figures.
 | Utilization with a parked 1 Mb/s group beside full load (S1) | 99.5 % | 100 % | `make test-top_park_s1` |
 | Group rate with its higher class paused (S5) | group rate | 1.0000 of the group rate | `make test-top_park_s5` |
 | Over-rate group of 1,000 queues | group rate | 1.0000 of the group rate | `make test-top_park_over` |
-| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.70 %, 294.26 Mpps (missed) | `make test-top_park_s3` |
-| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 99.98 % and 297.57 Mpps, mixed 100 % | `make test-top_park_r2` |
-| Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 1.0000 of the group rate, class 0 at 1.1047 of its queues' rate | `make test-top_park_classes` |
-| Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.83 % (missed) and 100.00 % | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
+| 512 groups at 400 Mb/s, 16 queues of 30 Mb/s each, 64-byte frames (S3) | 99.5 %, 297.6 Mpps | 98.39 %, 292.83 Mpps (missed) | `make test-top_park_s3` |
+| Over-rate groups offered one 64-byte frame per cycle, depth limit 4, 512 and 64 groups | 99.5 %, 297.6 Mpps | 99.95 % and 297.38 Mpps (packet rate missed), 98.39 % and 292.82 Mpps (missed) | `make test-top_park_s3_burst64`, `make test-top_park_s3_burst64_small` |
+| Four 50 Gb/s groups, 64-byte and mixed frames (R2) | 99.5 % | 100.0 % and 297.46 Mpps, mixed 100 % | `make test-top_park_r2` |
+| Group of 150 Gb/s, class 0 limited to 96 Gb/s by its queues, class 1 backlogged | group rate | 1.0000 of the group rate, class 0 at 1.1028 of its queues' rate | `make test-top_park_classes` |
+| Four 50 Gb/s groups of eight 12 Gb/s queues, 64-byte frames, group peak 50 and 200 Gb/s | 99.5 % | 39.88 % (missed) and 100.0 % | `make test-top_group_util_4x50g_peak50`, `make test-top_group_util_4x50g_peak200` |
 | One 200 Gb/s group of 64 queues of 7.25 Gb/s, 64-byte frames | 99.5 % | 100.0 %, 297.60 Mpps | `make test-top_group_util_1x200g` |
 | One 150 Gb/s group of 64 queues of 5.6875 Gb/s in classes 0 and 1, 64-byte frames | 99.5 % of the group rate | 99.99 % (class 0 117.48 Gb/s, class 1 32.51 Gb/s) | `make test-top_group_util_1x150g_classes` |
 | Normal-path turnaround | 16 cycles or fewer | 16 cycles, every sample of a lone queue and the median of eight sharing a class | `make test-top_turnaround` |
@@ -179,7 +180,7 @@ are the requirements' figures.
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,558, group timer wheel 52,384, queue state table 42,688, dispatch 39,941, group admission 27,964, group return 27,808, group remainder 20,879, group commit 6,937, group park 5,113, the rest below 30,000, on commit f94c490 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 2,304 s (38.4 minutes), passed, on commit 111af2c with a full-size synthesis beside it (missed) (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 2,005 s (33.4 minutes), passed, on commit 52405a0 with a full-size synthesis beside it (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes on an earlier tree, short of the one-hour aim, not measured on the present one (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 100.0 %, above) | `make test-dispatch` |
