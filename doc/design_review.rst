@@ -813,8 +813,8 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - A held group goes ahead only when the pointer passed it while it was
        held, or when its last admission send was charged at most *R*. Other
        held groups keep their place in the round.
-     - ``top_park_s3_burst64_small`` (98.17 %), ``top_park_s3_burst64``
-       (99.93 %), ``top_park_s3`` (98.70 % against 96.93 %),
+     - ``top_park_s3_burst64_small`` (98.39 %), ``top_park_s3_burst64``
+       (99.95 %), ``top_park_s3`` (98.39 % against 96.93 %),
        ``top_group_util_4x50g_peak200`` (89.99 % as before, 87.54 % with
        the charge rule left out), and the ``held_take`` case of ``group``
    * - L31
