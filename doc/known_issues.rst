@@ -364,7 +364,7 @@ Design
   group goes back to the request set and is taken again later.
 - Picks follow due dates whatever the time at which each entry's group can
   send, and dispatch presents in pick order, so four 50 Gb/s groups with
-  *I_s* = *I_p* and 64-byte frames keep the wire 39.40 % busy
+  *I_s* = *I_p* and 64-byte frames keep the wire 39.88 % busy
   (``make test-top_group_util_4x50g_peak50``). Same-group commands leave
   gaps, the wire runs up to 47 cycles ahead, every *E_g* follows it beyond
   *R* and admission starves. Bouncing at the load (38.65 %), sending back to
