@@ -131,7 +131,7 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 2,005 s on 8 cores on commit ``52405a0``, passed, with a full-size
+     - 2,005 s on 8 cores on commit ``4b5b9b8``, passed, with a full-size
        ``make synth`` beside it (over the half hour, within 35 minutes), and
        on 2 cores inside 120 minutes but short
        of the one-hour aim on an earlier tree, not measured on the present

@@ -2314,7 +2314,7 @@ log.
    * - Machine and commit
      - Total
      - Notes
-   * - 8 cores, ``52405a0``
+   * - 8 cores, ``4b5b9b8``
      - 2,005 s, passed
      - simulator builds 707 s after lint and elaboration, ``make test``
        1,035 s with 103 passed and 22 listed failures, 18 proofs PASS,
