@@ -122,6 +122,11 @@ Missed targets
        with a peak of 200 Gb/s reach 100.00 %
        (``make test-top_group_util_4x50g_peak200``)
      - ``make test-top_group_util_4x50g_peak50``
+   * - Worst setup slack at 320 MHz, slow corner, full size
+     - 0 ps or more
+     - −1,113.7 ps at 1,370 endpoints of the group limiter (``0f81286``
+       met it by +38.4 ps)
+     - ``make synth``
    * - Line and branch coverage
      - 90 %
      - lines 91.1 % (603 of 662 points), branches 99.2 % (923 of 930) on
@@ -818,13 +823,12 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
-- The walk refresh adds a four-term sum from the stage 4 projection to the
-  room registers of stage 5 and a select on the return take. No ``make
-  synth`` has timed them, though neither lies on the path from ``pass_5``
-  to the arm skid buffer.
-- The full-size design meets timing by +38.4 ps (``make synth`` on
-  ``e318909``), from the group limiter's return stage 5 into the timer arm
-  skid buffer, a thin margin for a run without placement or wires.
+- The full-size design misses timing by 1,113.7 ps at 1,370 endpoints of
+  the group limiter (``make synth`` on ``4b5b9b8``). A return pass subtracts
+  the charge of admission's send of its stage 4 cycle, which admission
+  decides late from the return side's stage 6 flags, and the parked lists
+  miss by 774.2 ps. The fix (register that send, or hold such a pass as over
+  as before) is not built. ``0f81286`` met timing by +38.4 ps.
 - The run slot unit of the reduced build with four slots (``make
   synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
   UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but

@@ -238,11 +238,17 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth SYNTH_JOBS=3`` on commit ``e318909`` took about 60 minutes on
-a shared machine. Every unit meets timing. The worst slack is +38.4 ps,
-from the return walk's stage 5 pass (``pass_5``) of the group limiter
-through the timer arm into the arm skid buffer (``spare_data``), and no
-endpoint fails.
+``make synth SYNTH_JOBS=3`` on commit ``4b5b9b8`` took about 65 minutes on
+a shared machine. The group limiter misses timing by 1,113.7 ps at 1,370
+endpoints, and every other unit meets it. The worst path starts at the
+return side's stage 6 send flag, goes through admission's parking decision
+and its send of the cycle into the charges of admission sends that a return
+pass now counts in its stage 4, and ends at the pass slack of stage 5
+(``pass_slack_5``). That subtraction is a ripple adder after a late send,
+where the earlier design only tested that charge for zero. The same
+netlist shows the parked lists at -774.2 ps and the group remainder at
+-391.1 ps. The commit before the admission rule, the walk refresh and the
+held take (``0f81286``) met timing by +38.4 ps.
 
 =============  =========  =======  ============  ==========  =======
 Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
@@ -250,27 +256,20 @@ Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
 calc           28,466     5,808    0             521.5       0
 calc_activate  28,466     5,808    0             521.5       0
 desc_store     7,051      1,218    8,724,480     1,128.5     0
-dispatch       43,133     7,517    4,576         459.7       0
-group          440,988    49,455   6,730,064     38.4        0
-qstate         235,473    30,651   7,841,078     403.5       0
-regs           9,667      1,840    3,355,648     1,068.5     0
-sched          1,035,944  99,619   11,243,008    308.0       0
+dispatch       43,375     7,517    4,576         473.2       0
+group          475,055    53,561   6,730,064     -1,113.7    1,370
+qstate         235,473    30,651   7,841,078     405.9       0
+regs           9,672      1,840    3,355,648     1,008.6     0
+sched          1,035,944  99,619   11,243,008    285.4       0
 wheel          93,767     13,905   3,510,272     1,256.5     0
-wire           2,022      198      0             508.4       0
-total          1,924,980  216,020  41,409,126    38.4        0
+wire           2,022      198      0             425.2       0
+total          1,959,294  220,126  41,409,126    -1,113.7    1,370
 =============  =========  =======  ============  ==========  =======
 
-Within the group limiter the return block has +135.4 ps (the scan pointer,
-from admission's request group), admission +60.2 ps, the parked lists
-+481.7 ps and the commit block +607.4 ps. The return walk makes its take
-twice, with the group of admission's send of the cycle left in the ready set
-and with it masked, and reads the class row, drain flag and start class of
-both groups found. The send, which admission decides late, only selects
-between the two. This took the return block from 119,190 to 130,095 cells
-with the same 7,061 flops, and the full-size worst slack from -915.9 ps at
-1,637 endpoints (``make synth`` on ``8a05bb8``, the worst path from the
-heads in flight through admission's send into the class row of the first
-stage) to the figure above.
+The return walk makes its take twice, with the group of admission's send of
+the cycle left in the ready set and with it masked, and reads the class row,
+drain flag and start class of both groups found. The send, which admission
+decides late, only selects between the two.
 
 Reduced build
 ~~~~~~~~~~~~~
