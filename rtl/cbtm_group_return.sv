@@ -279,7 +279,6 @@ module cbtm_group_return
   assign taken_set = take ? take_hit : '0;
   assign touched_next = (touched & ~taken_set) | (retired_set & (in_pass | taken_set));
 
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       request <= '0;
@@ -412,6 +411,7 @@ module cbtm_group_return
   end
 
   assign admit_behind = flight_hit != '0;
+
   // ADMISSION SENDS IN FLIGHT
   // A group is not taken while admission holds a charged send of it in its
   // output FIFO, so that no later entry of the same list, parked and
