@@ -4,7 +4,7 @@ localparam int RUN_TURNAROUND = 16;  // normal-path turnaround target, cycles
 localparam int RUN_OLD_GEN_LIMIT = 9;  // old-generation packets at a commit's write response
 localparam int RUN_IDLE_CYCLES = 16;
 localparam int RUN_WARMUP = 8;  // departures left out after a change, while the bucket settles
-localparam int RUN_WINDOW = 2000;  // packets per rate window
+localparam int RUN_WINDOW = 10000;  // packets per rate window
 localparam int RUN_HOLD_LIMIT = 400;  // cycles a stall or pause may wait for a commit's write response
 
 // how a commit case meets the running queue
@@ -51,17 +51,26 @@ function automatic void run_watch(int q);
 endfunction
 
 // RATE WINDOW
-// The queue must be alone on the link and backlogged for the whole window,
-// so the gap between two departures is its bucket interval and the window
-// may be shorter than 10,000 packets. The 0.01 % figure is set for queues,
-// so a window bound by a group is judged by its share of the group rate, as
-// the parking tests do.
-task automatic run_rate(int q, int packets, longint unsigned sustain, longint unsigned limit_cycles, string name,
-                        bit group_bound = 0);
+// A window counts the wire bytes of its packets over the time from the
+// departure of the first to the departure of the one after the last, so the
+// queue must stay backlogged until that departure. The 0.01 % figure is set
+// for queues, so a window bound by a group is judged by its share of the
+// group rate, as the parking tests do.
+
+// Cycles allowed for a window of 64-byte frames: a quarter above the time
+// the sustained interval gives, plus the turnaround of its first packet
+function automatic longint unsigned run_window_limit(int packets, longint unsigned sustain);
+  real per_packet = real'(wire_of(64)) * real'(sustain) / 65536.0 / real'(TICKS_PER_CYCLE);
+  return longint'(1.25 * per_packet * real'(packets)) + 2000;
+endfunction
+
+task automatic run_rate(int q, int packets, longint unsigned sustain, string name, bit group_bound = 0,
+                        longint unsigned limit_cycles = 0);
   longint unsigned start = cycle;
   real delivered, expected, error_pct, mpps;
   int measured;
 
+  if (limit_cycles == 0) limit_cycles = run_window_limit(packets, sustain);
   run_watch(q);
   rate_on[q] = 1;
   rate_count[q] = 0;
@@ -116,7 +125,7 @@ task automatic test_run_line_rate();
     feed_backlog(Q, 1, 24, 64, cycle + 100000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_line_rate");
-  run_rate(Q, 10000, RATE_FASTEST, 60000, "run_line_rate");
+  run_rate(Q, 10000, RATE_FASTEST, "run_line_rate", 1'b0, 60000);
   if (run_consecutive == 0)
     tb_error("run_line_rate: no two packets of the run presented in consecutive cycles");
   end_of_test();
@@ -138,12 +147,12 @@ task automatic test_run_pause();
   run_fast_queue(Q, 0, 0, LIMIT);
   setup_queue(OTHER, 20000.0, 200000.0, 20000, NC - 1, 0, 8);
   wait_writes();
-  stop_at = cycle + 200000;
+  stop_at = cycle + 600000;
   fork
     feed_backlog(Q, 1, LIMIT, 64, stop_at);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_pause");
-  run_rate(Q, RUN_WINDOW, fast, 20000, "run_pause_before");
+  run_rate(Q, RUN_WINDOW, fast, "run_pause_before");
 
   for (int round = 0; round < 6; round++) begin
     int pause_input = round % 2;
@@ -178,7 +187,7 @@ task automatic test_run_pause();
     pfc_pause[pause_input] <= 1'b0;
     wait_queue_empty(OTHER, 20000);
     run_settle(Q, RUN_WARMUP, 4000, "run_pause");
-    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_pause_after_%0d", round));
+    run_rate(Q, RUN_WINDOW, fast, $sformatf("run_pause_after_%0d", round));
   end
   end_of_test();
 endtask
@@ -196,12 +205,12 @@ task automatic test_run_stop();
   run_fast_queue(Q, 0, 0, 32);
   run_fast_queue(SECOND, 1, 0, 32);
   wait_writes();
-  stop_at = cycle + 200000;
+  stop_at = cycle + 400000;
   fork
     feed_backlog(Q, 1, 20, 64, stop_at);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_stop");
-  run_rate(Q, RUN_WINDOW, fast, 20000, "run_stop_before");
+  run_rate(Q, RUN_WINDOW, fast, "run_stop_before");
 
   for (int round = 0; round < 4; round++) begin
     int hold = 40 + int'($urandom_range(360));
@@ -228,7 +237,7 @@ task automatic test_run_stop();
     global_stop <= 1'b0;
     wait_queue_empty(SECOND, 20000);
     run_settle(Q, RUN_WARMUP, 4000, "run_stop");
-    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_stop_after_%0d", round));
+    run_rate(Q, RUN_WINDOW, fast, $sformatf("run_stop_after_%0d", round));
   end
   end_of_test();
 endtask
@@ -422,13 +431,13 @@ task automatic test_run_commit();
   run_fast_queue(Q, 0, 0, 64);
   wait_writes();
   fork
-    feed_backlog(Q, 1, 48, 64, cycle + 300000);
+    feed_backlog(Q, 1, 48, 64, cycle + 400000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_commit");
-  run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), 20000, "run_commit_0");
+  run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), "run_commit_0");
   for (int i = 1; i < 4; i++) begin
     run_commit_case(Q, interval_for_mbps(mbps[i]), $sformatf("run_commit_%0d", i));
-    run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[i]), 20000, $sformatf("run_commit_%0d", i));
+    run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[i]), $sformatf("run_commit_%0d", i));
   end
   end_of_test();
 endtask
@@ -449,7 +458,7 @@ task automatic test_run_reset();
       feed_backlog(Q, 1, 24, 64, cycle + 100000);
     join_none
     run_settle(Q, RUN_WARMUP, 4000, "run_reset");
-    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_reset_%0d", round));
+    run_rate(Q, RUN_WINDOW, fast, $sformatf("run_reset_%0d", round));
 
     set_backpressure(70 + 10 * round, 100);
     wait_cycles(20 + int'($urandom_range(60)));
@@ -475,7 +484,7 @@ task automatic test_run_reset();
     feed_backlog(Q, 1, 24, 64, cycle + 100000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_reset");
-  run_rate(Q, RUN_WINDOW, fast, 20000, "run_reset_after");
+  run_rate(Q, RUN_WINDOW, fast, "run_reset_after");
   end_of_test();
 endtask
 
@@ -493,12 +502,12 @@ task automatic test_run_idle();
   run_fast_queue(Q, 1, 0, 32);
   for (int j = 0; j < 8; j++) commit_queue(FIRST_JUMBO + j, RATE_FASTEST, RATE_FASTEST, 9236, 0, 0, 1'b1, 4);
   wait_writes();
-  stop_at = cycle + 200000;
+  stop_at = cycle + 400000;
   fork
     feed_backlog(Q, 1, 24, 64, stop_at);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_idle");
-  run_rate(Q, RUN_WINDOW, fast, 20000, "run_idle_before");
+  run_rate(Q, RUN_WINDOW, fast, "run_idle_before");
 
   for (int round = 0; round < 3; round++) begin
     wait_cycles(int'($urandom_range(40)));
@@ -514,7 +523,7 @@ task automatic test_run_idle();
     if (run_gap_max <= RUN_IDLE_CYCLES)
       tb_error($sformatf("run_idle round %0d: queue %0d was never idle for %0d cycles", round, Q, RUN_IDLE_CYCLES));
     run_settle(Q, RUN_WARMUP, 4000, "run_idle");
-    run_rate(Q, RUN_WINDOW, fast, 20000, $sformatf("run_idle_after_%0d", round));
+    run_rate(Q, RUN_WINDOW, fast, $sformatf("run_idle_after_%0d", round));
   end
   end_of_test();
 endtask
@@ -534,16 +543,16 @@ task automatic test_run_commit_held();
   run_fast_queue(Q, 0, 0, 64);
   wait_writes();
   fork
-    feed_backlog(Q, 1, 48, 64, cycle + 400000);
+    feed_backlog(Q, 1, 48, 64, cycle + 800000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_commit_held");
-  run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), 20000, "run_commit_held_0");
+  run_rate(Q, RUN_WINDOW, interval_for_mbps(mbps[0]), "run_commit_held_0");
   for (int i = 1; i < 7; i++) begin
     string name = $sformatf("run_commit_held_%0d", i);
     real applied = second_mbps[i] != 0.0 ? second_mbps[i] : mbps[i];
     run_commit_case(Q, interval_for_mbps(mbps[i]), name, holds[i], 0,
                     second_mbps[i] != 0.0 ? interval_for_mbps(second_mbps[i]) : 0);
-    run_rate(Q, RUN_WINDOW, interval_for_mbps(applied), 20000, name);
+    run_rate(Q, RUN_WINDOW, interval_for_mbps(applied), name);
   end
   end_of_test();
 endtask
@@ -576,10 +585,10 @@ task automatic test_run_park();
   commit_queue(JUMBO, fast, RATE_FASTEST, 4 * wire_of(9216), 0, G, 1'b1, 8);
   wait_writes();
   fork
-    feed_backlog(Q, 1, 24, 64, cycle + 400000);
+    feed_backlog(Q, 1, 24, 64, cycle + 600000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_park");
-  run_rate(Q, RUN_WINDOW, fast, 20000, "run_park_alone");
+  run_rate(Q, RUN_WINDOW, fast, "run_park_alone");
 
   // both queues backlogged
   for (int round = 0; round < 2; round++) begin
@@ -593,7 +602,8 @@ task automatic test_run_park();
     peer_before = dep_count[PEER];
     park_rate_start(G);
     start = cycle;
-    while (park_rate_count[G] < longint'(RUN_WINDOW + 1) && cycle - start < 20000) @(posedge clk);
+    while (park_rate_count[G] < longint'(RUN_WINDOW + 1) && cycle - start < run_window_limit(RUN_WINDOW, group_rate))
+      @(posedge clk);
     share = park_rate_share(G, group_rate);
     $display("MEASURE %s group %0d departures %0d over %0d cycles, queue %0d %0d, queue %0d %0d", name, G,
              park_rate_count[G], cycle - start, Q, dep_count[Q] - queue_before, PEER, dep_count[PEER] - peer_before);
@@ -605,7 +615,7 @@ task automatic test_run_park();
     while (cycle < peer_stop) @(posedge clk);
     wait_queue_empty(PEER, 20000);
     run_settle(Q, RUN_WARMUP, 4000, name);
-    run_rate(Q, RUN_WINDOW, fast, 20000, {name, "_after"});
+    run_rate(Q, RUN_WINDOW, fast, {name, "_after"});
   end
 
   // jumbo frames of a higher class of the group
@@ -627,7 +637,7 @@ task automatic test_run_park();
     $display("MEASURE %s longest gap between presentations of queue %0d: %0d cycles, largest stamp lead %0d ticks",
              name, Q, run_gap_max, park_lead_max);
     run_settle(Q, RUN_WARMUP, 4000, name);
-    run_rate(Q, RUN_WINDOW, fast, 20000, {name, "_after"});
+    run_rate(Q, RUN_WINDOW, fast, {name, "_after"});
   end
   end_of_test();
 endtask
@@ -662,18 +672,18 @@ task automatic test_run_group();
   run_fast_queue(Q, 0, G, 32);
   wait_writes();
   fork
-    feed_backlog(Q, 1, 24, 64, cycle + 200000);
+    feed_backlog(Q, 1, 24, 64, cycle + 400000);
   join_none
   run_settle(Q, RUN_WARMUP, 4000, "run_group");
-  run_rate(Q, RUN_WINDOW, group_rate, 20000, "run_group_limit", 1'b1);
+  run_rate(Q, RUN_WINDOW, group_rate, "run_group_limit", 1'b1);
 
   run_group_commit(G, interval_for_mbps(150000.0));
   run_settle(Q, RUN_WARMUP, 4000, "run_group");
-  run_rate(Q, RUN_WINDOW, fast, 20000, "run_group_raised");
+  run_rate(Q, RUN_WINDOW, fast, "run_group_raised");
 
   run_group_commit(G, group_rate);
   run_settle(Q, RUN_WARMUP, 4000, "run_group");
-  run_rate(Q, RUN_WINDOW, group_rate, 20000, "run_group_cut", 1'b1);
+  run_rate(Q, RUN_WINDOW, group_rate, "run_group_cut", 1'b1);
   end_of_test();
 endtask
 

@@ -32,8 +32,9 @@ function automatic void plan_clear_counts(int queues[$]);
 endfunction
 
 // RATE WINDOWS OF SEVERAL QUEUES
-// All windows open together, and each queue is judged over its own number
-// of packets, so the queues must stay backlogged until the last one ends.
+// All windows open together, and each queue's window closes at its own
+// number of packets. Every queue must stay backlogged until the last one
+// ends, so that the others keep their share of the link.
 task automatic plan_rates(int queues[$], longint unsigned sustains[$], int packets[$],
                           longint unsigned limit_cycles, string name);
   longint unsigned start = cycle;
@@ -47,7 +48,10 @@ task automatic plan_rates(int queues[$], longint unsigned sustains[$], int packe
   do begin
     @(posedge clk);
     done = 1;
-    foreach (queues[i]) if (rate_count[queues[i]] < longint'(packets[i] + 1)) done = 0;
+    foreach (queues[i]) begin
+      if (rate_count[queues[i]] < longint'(packets[i] + 1)) done = 0;
+      else rate_on[queues[i]] = 0;
+    end
   end while (!done && cycle - start < limit_cycles);
   foreach (queues[i]) rate_on[queues[i]] = 0;
 
@@ -90,15 +94,18 @@ endtask
 // BURST AT THE PEAK RATE
 // One queue with I_s = 128.0, I_p = 64.0 and B = 8,400 bytes (tau =
 // 1,075,200 ticks) gets a backlog of 400 frames of 64 bytes, loaded under a
-// global stop. From a full bucket the first 201 frames may leave at the
-// peak interval, which is the line rate, and the rest at the sustained one.
-// Frames 2 to 150 are judged against the peak rate and 250 to 400 against
-// the sustained rate. The model checks E and D of every frame and the
-// policer every departure. The second backlog follows at once, so its
-// bucket holds a few frames at most, and the third after an idle gap that
-// refills the bucket.
+// global stop, and is then kept backlogged up to 10,250 frames. From a full
+// bucket the first 201 frames may leave at the peak interval, which is the
+// line rate, and the rest at the sustained one. Frames 2 to 150 are judged
+// against the peak rate and the 10,000 frames from frame 250 against the
+// sustained rate. The model checks E and D of every frame and the policer
+// every departure. The second backlog follows at once, so its bucket holds a
+// few frames at most, and the third after an idle gap that refills the
+// bucket.
 localparam int BURST_QUEUE = 20;
 localparam int BURST_FRAMES = 400;
+localparam int BURST_TOTAL = 10250;
+localparam int BURST_SUSTAINED_FIRST = 250;
 localparam int BURST_BYTES = 8400;
 
 task automatic burst_window(int first, int last, longint unsigned interval, string name);
@@ -140,13 +147,26 @@ task automatic burst_backlog(bit stopped, string name);
     @(negedge clk);
     global_stop <= 1'b0;
   end
-  wait_queue_empty(BURST_QUEUE, 20000);
+  fork
+    begin
+      int pushed = BURST_FRAMES;
+      while (pushed < BURST_TOTAL && !feed_stop) begin
+        @(negedge clk);
+        if (outstanding[BURST_QUEUE] + in_list[BURST_QUEUE] < 64) begin
+          push_desc(BURST_QUEUE, 64);
+          pushed++;
+        end
+      end
+    end
+  join_none
+  wait_queue_empty(BURST_QUEUE, int'(run_window_limit(BURST_TOTAL, interval_for_mbps(100000.0))));
   traced[BURST_QUEUE] = 0;
   foreach (trace_log[i]) if (trace_log[i].time_a > trace_log[i].eligible) late++;
   $display("MEASURE %s departures %0d, after their own E %0d, presented within %0d cycles of the handshake before %0d, in the next cycle %0d",
            name, trace_log.size(), late, RUN_TURNAROUND, plan_close[BURST_QUEUE], plan_consecutive[BURST_QUEUE]);
   if (stopped) burst_window(2, 150, RATE_FASTEST, {name, "_peak"});
-  burst_window(250, BURST_FRAMES, interval_for_mbps(100000.0), {name, "_sustained"});
+  burst_window(BURST_SUSTAINED_FIRST, BURST_SUSTAINED_FIRST + RUN_WINDOW, interval_for_mbps(100000.0),
+               {name, "_sustained"});
   if (stopped && plan_consecutive[BURST_QUEUE] == 0)
     tb_error($sformatf("%s: no two frames of queue %0d presented in consecutive cycles at the peak rate", name,
                        BURST_QUEUE));
@@ -167,7 +187,7 @@ endtask
 // Fourteen class-0 queues of 14 Gb/s, each above the 13.44 Gb/s that one
 // frame of 64 bytes per turnaround gives, then five class-0 queues of
 // 25 Gb/s beside four class-3 queues of 15 Gb/s. Class 3 is then paused for
-// 2 ms, during which a class-2 queue of 50 Gb/s and a class-1 queue with a
+// 8 ms, during which a class-2 queue of 50 Gb/s and a class-1 queue with a
 // 200 Gb/s peak, 1 Gb/s sustained and a burst of 100 frames are loaded.
 // Every queue is judged by its rate, and the class-3 queues again after
 // the pause.
@@ -179,7 +199,7 @@ localparam int SLOTS_LOW_FIRST = 56;
 localparam int SLOTS_LOW = 4;
 localparam int SLOTS_MIDDLE = 60;
 localparam int SLOTS_BURSTY = 61;
-localparam int SLOTS_PAUSE_CYCLES = 640000;  // 2 ms
+localparam int SLOTS_PAUSE_CYCLES = 2560000;  // 8 ms, long enough for 10,000 packets at 1 Gb/s
 
 function automatic void slots_list(int first, int count, longint unsigned sustain, int packets, ref int queues[$],
                                    ref longint unsigned sustains[$], ref int counts[$]);
@@ -230,17 +250,17 @@ task automatic test_run_slots();
   for (int q = SLOTS_LOW_FIRST; q < SLOTS_LOW_FIRST + SLOTS_LOW; q++) feed_queues.push_back(q);
   feed_stop = 0;
   fork
-    plan_feed_list(feed_queues, 24, cycle + 2000000);
+    plan_feed_list(feed_queues, 24, cycle + 4000000);
   join_none
   wait_cycles(2000);
   queues.delete();
   sustains.delete();
   counts.delete();
   slots_list(SLOTS_WIDE_FIRST, SLOTS_WIDE, wide, 10000, queues, sustains, counts);
-  slots_list(SLOTS_LOW_FIRST, SLOTS_LOW, low, 5000, queues, sustains, counts);
-  plan_rates(queues, sustains, counts, 100000, "run_slots_before");
+  slots_list(SLOTS_LOW_FIRST, SLOTS_LOW, low, RUN_WINDOW, queues, sustains, counts);
+  plan_rates(queues, sustains, counts, run_window_limit(RUN_WINDOW, low), "run_slots_before");
 
-  // class 3 paused for 2 ms, with a class-2 and a class-1 queue loaded
+  // class 3 paused for 8 ms, with a class-2 and a class-1 queue loaded
   set_class_pause(3, 1'b1);
   pause_end = cycle + SLOTS_PAUSE_CYCLES;
   wait_cycles(PAUSE_REACTION + 4);
@@ -254,7 +274,7 @@ task automatic test_run_slots();
   counts.delete();
   slots_list(SLOTS_WIDE_FIRST, SLOTS_WIDE, wide, 10000, queues, sustains, counts);
   slots_list(SLOTS_MIDDLE, 1, middle, 10000, queues, sustains, counts);
-  slots_list(SLOTS_BURSTY, 1, slow, 2000, queues, sustains, counts);
+  slots_list(SLOTS_BURSTY, 1, slow, RUN_WINDOW, queues, sustains, counts);
   plan_rates(queues, sustains, counts, pause_end - 22000 - cycle, "run_slots_paused");
   while (cycle < pause_end) @(posedge clk);
   set_class_pause(3, 1'b0);
@@ -266,8 +286,8 @@ task automatic test_run_slots();
   queues.delete();
   sustains.delete();
   counts.delete();
-  slots_list(SLOTS_LOW_FIRST, SLOTS_LOW, low, 2000, queues, sustains, counts);
-  plan_rates(queues, sustains, counts, 40000, "run_slots_after");
+  slots_list(SLOTS_LOW_FIRST, SLOTS_LOW, low, RUN_WINDOW, queues, sustains, counts);
+  plan_rates(queues, sustains, counts, run_window_limit(RUN_WINDOW, low), "run_slots_after");
   end_of_test();
 endtask
 
@@ -337,7 +357,7 @@ task automatic test_run_limits();
     commit_queue(q, rate, RATE_FASTEST, wire_of(64), 3, 0, 1'b1, 4);
     queues.push_back(q);
     sustains.push_back(rate);
-    counts.push_back(1500);
+    counts.push_back(RUN_WINDOW);
   end
   wait_writes();
 
@@ -348,7 +368,7 @@ task automatic test_run_limits();
       plan_feed_list(queues, 5, cycle + 200000);
     join_none
     wait_cycles(500);
-    plan_rates(queues, sustains, counts, 20000, $sformatf("run_limits_depth_%0d", round));
+    plan_rates(queues, sustains, counts, run_window_limit(RUN_WINDOW, rate), $sformatf("run_limits_depth_%0d", round));
     limits_pause_round(round, 4, 0, "run_limits_depth");
   end
   wait_cycles(2000);
@@ -422,7 +442,7 @@ task automatic test_run_due_date();
   plan_tie_first = DUE_PAIR_FIRST;
   plan_tie_second = DUE_PAIR_FIRST + 1;
   plan_ties = 0;
-  stop_at = cycle + 70000;
+  stop_at = cycle + 100000;
   feed_stop = 0;
   fork
     feed_backlog(DUE_F, 1, 24, 64, stop_at);
@@ -447,9 +467,9 @@ task automatic test_run_due_date();
   for (int q = DUE_PAIR_FIRST; q < DUE_PAIR_FIRST + 2; q++) begin
     queues.push_back(q);
     sustains.push_back(pair);
-    counts.push_back(2000);
+    counts.push_back(RUN_WINDOW);
   end
-  plan_rates(queues, sustains, counts, 30000, "run_due_date_pair");
+  plan_rates(queues, sustains, counts, run_window_limit(RUN_WINDOW, pair), "run_due_date_pair");
   due_hold_once(DUE_PAIR_FIRST);
   while (cycle < stop_at) @(posedge clk);
   $display("MEASURE run_due_date presentations of queue %0d with the TUSER D of the last one of queue %0d: %0d",
