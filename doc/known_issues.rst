@@ -151,19 +151,21 @@ Not built yet
   zero (``RUN_SLOTS_BUILT``), so a lone fast queue of small frames is capped
   by the 16-cycle turnaround (design review R2, S2).
 - With the slots in use (``make test-runs-NAME``), the tests below were run
-  on ``8a05bb8`` and on ``0f81286``. ``top_run_line_rate``,
-  ``top_r1_rate``, ``top_rate_fast_short``, ``top_park_classes``,
-  ``top_run_slots`` and ``top_smoke`` were run once more on the chain shift
-  and the urgent-read rule of rows W12 and W13 (the present column), and the
-  other figures of that column are from ``0f81286``. None of them shows a
-  model error other than the one given, a policer violation or a checker
-  stop, and the only bench errors are the packet counts of the 14 Gb/s
-  queues of ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
+  on ``8a05bb8`` and again later (the present column). The rows of
+  ``top_run_line_rate``, ``top_r1_rate``, ``top_rate_fast_short``,
+  ``top_park_classes``, ``top_reset_near_pick`` and ``top_s4_group_rate``
+  are from the chain shift and the urgent-read rule of rows W12 and W13, or
+  from ``0f81286``. Every other row was measured on ``550003b`` with the
+  10,000-packet windows of ``doc/test_plan.rst``. The run tests of that run
+  show no model error, policer violation or checker stop, and their only
+  bench errors are the packet counts of windows cut at their cycle limit
+  (the 14 Gb/s queues of ``top_run_slots`` and the 40 Gb/s pair of
+  ``top_run_due_date``). The nine reduced-build tests ``top_smoke``,
   ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
   ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
   ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` and
-  ``top_park_classes`` on the present tree. The other top-level tests were
-  not run with the slots in use, except ``top_r8_one_class`` below.
+  ``top_park_classes`` on the chain shift. The other top-level tests were
+  not run with the slots in use.
 
   .. list-table::
      :header-rows: 1
@@ -172,7 +174,7 @@ Not built yet
      * - Test
        - Figure (target)
        - ``8a05bb8``
-       - ``0f81286``
+       - present
      * - ``top_run_line_rate``
        - rate error (0.01 %)
        - −62.37 % (111.99 Mpps)
@@ -188,7 +190,7 @@ Not built yet
      * - ``top_rate_s2``
        - 100 Gb/s, 64 bytes (0.01 %)
        - −58.05 %, no model error
-       - −56.84 %, no model error
+       - −51.77 %, no model error
      * - ``top_park_classes``
        - group rate share (0.99)
        - 0.7168, no model error
@@ -196,11 +198,12 @@ Not built yet
      * - ``top_park_r2``
        - 64-byte link utilization (99.5 %)
        - 53.76 % (160.00 Mpps), one priority error
-       - 53.76 % (160.00 Mpps), one priority error
+       - 87.85 % (261.48 Mpps), 35 parked-list, one priority and
+         two EDD errors
      * - ``top_r8_one_class``
        - 64-byte picks (297.6 Mpps)
        - not run
-       - 160.04 Mpps (53.78 %)
+       - 202.32 Mpps (67.97 %)
      * - ``top_reset_near_pick``
        - model errors
        - pass
@@ -216,43 +219,45 @@ Not built yet
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
-       - −3.17 % to −6.12 %
+       - −3.78 % to −4.66 %
      * - ``top_run_burst``
-       - peak and sustained rate (0.01 %)
+       - peak rate, sustained rate over 10,000 frames (0.01 %)
        - −62.73 %, −25.51 %
-       - −41.85 %, +19.27 % (second backlog +17.36 %)
+       - −41.85 %, +0.645 % (second backlog 0.000 %)
      * - ``top_run_due_date``
        - 40 Gb/s pair (0.01 %)
        - −23.72 %, −23.65 %
-       - −30.68 %, −30.47 %
+       - −31.98 %, −31.90 %
      * - ``top_run_park``
        - 100 Gb/s alone, group share (0.01 %, 0.99)
        - −24.75 %, 0.8610
-       - +0.050 %, 0.9268, after the rounds 0.000 % and +0.025 %
+       - +0.010001 %, 0.9972 and 0.9484, after the rounds 0.000 % and
+         −0.019 %, met after the jumbo rounds
      * - ``top_run_pause``, ``top_run_reset``
        - 100 Gb/s in every window (0.01 %)
        - −24.75 %
-       - +0.050 % in every window
+       - +0.010001 % in every window, but the last of ``top_run_pause``
+         (0.000 %)
      * - ``top_run_stop``
        - 100 Gb/s in every window (0.01 %)
        - −24.75 % (−24.68 % after)
-       - +0.050 %, after the stops +0.050 % and −0.072 %
+       - +0.010001 %, 0.000 % after every stop
      * - ``top_run_commit``
        - 100 Gb/s, then three contracts (0.01 %)
        - −24.75 %, then met
-       - +0.050 %, then met
+       - +0.010001 %, then met
      * - ``top_run_commit_held``
        - seven cases (0.01 %)
        - −24.75 % in cases 0, 2, 4 and 5, −0.04 % in case 3
-       - +0.050 % in case 0, +0.025 % in 2, 4 and 5, +0.020 % in 3, met in 1 and 6
+       - +0.010001 % in case 0, met in the other six (+0.005 % at most)
      * - ``top_run_idle``
        - 100 Gb/s before and after starvation (0.01 %)
        - −24.75 % before, 0.00 % after
-       - +0.050 % before, 0.000 % after
+       - +0.010001 % before, 0.000 % after
      * - ``top_run_group``
        - group share, 100 Gb/s raised (0.99, 0.01 %)
        - 1.0000, −24.75 %
-       - 1.0000, +0.025 %
+       - 1.0000, +0.005 %, passes
 
   On ``8a05bb8`` a lone run stalls for 11 cycles after every 7 packets at
   200 Gb/s and at 100 Gb/s with a line-rate peak, and for 4 to 8 cycles in
@@ -261,8 +266,7 @@ Not built yet
   a lone run and the class 1 starvation of ``top_park_classes`` are traced
   and fixed (rows W12 and W13). The three causes below were narrowed at the
   ports on ``0f81286``, and all three are the RTL's by the specification.
-  The first is the one that row W13 fixes, and ``top_park_r2`` and
-  ``top_r8_one_class`` were not run on that fix:
+  The first is the one that row W13 fixes:
 
   - Picks fall to one every second cycle while many queues of one class
     are backlogged, late and have room in their buckets, although E lies
@@ -282,17 +286,34 @@ Not built yet
     send it within *R* (its projection at most 106,216 ticks ahead of
     ``now`` from cycle 51,277).
 
-- The 100 Gb/s windows of the run tests read +0.050 % (exactly 1/1,999)
-  or +0.025 % although the policer finds every departure conforming. Their
-  queues have a burst of one frame, so a conforming queue whose first
-  departure in a window lags by up to τ can deliver up to
-  τ / (1,999 · *P_s*) above its rate over 2,000 packets. The bench is at
-  fault: it assumes that every gap of the window is one bucket interval,
-  and it judges 2,000 packets where the specification gives 10,000. The
-  windows are not changed yet, because 10,000-packet windows need longer
-  limits and feeds in every run test. The burst test's sustained windows
-  (+19.27 %) read high for the same reason after a peak phase that left
-  burst credit unspent.
+  On ``550003b`` the following were narrowed at the ports, and all are the
+  RTL's by the specification:
+
+  - A lone 100 Gb/s run with a line-rate peak presents its ninth packet
+    6.25 cycles after its *E* once per run start (``top_run_pause``,
+    seed 239, cycle 475), beyond its τ, so a window that holds that
+    departure reads −0.019 % (``top_run_park``, after its second round).
+  - At the line-rate peak (``top_run_burst``, seed 337) a run presents 12
+    packets in consecutive cycles and then nothing for 10 cycles, so frames
+    2 to 150 miss the peak rate by −41.85 %. The burst credit left over
+    makes the 10,000 frames from frame 250 read +0.645 %.
+  - The 100 Gb/s queue of ``top_rate_s2`` (seed 199) is passed by slow
+    queues with later due dates, and about 30 % of the cycles present
+    nothing while its next packet is eligible (for example cycles
+    100,134 to 100,142).
+  - In ``top_park_r2`` (seed 181) the entry of queue 144 passes the earlier
+    entry of queue 160 in the parked list of group 3, class 0, in cycle
+    26,934, one of 35 such errors of the model's parked-list rule.
+  - ``top_r8_one_class`` picks 202.32 Mpps with one class and no groups.
+
+- A conforming queue can miss the rate figure of the specification
+  ("Latency and throughput": the delivered rate over any 10,000 of its
+  packets within 0.01 % of its setting). A window that starts on a
+  departure lagging its bucket point by τ or more gets one burst back, so a
+  queue with a burst of one frame reads +1/9,999 (+0.010001 %) over 10,000
+  packets. In the run tests with the slots in use, the ninth departure
+  after a run starts lags its *E* by 31,240 ticks, and most windows start
+  there and read +0.010001 %. The windows keep the 0.01 % bound.
 - The specification may not promise the rate of ``top_run_limits`` under a
   depth limit of 4, because a run can pick up to Λ ahead and its popped
   descriptors count toward the limit. The test keeps its 0.01 % check until
@@ -620,8 +641,8 @@ Verification
   commit was offered, but enqueued before its response, passes. A second
   commit offered while the first still waits is handled by the replacement
   rule in the model. ``top_run_commit_held`` drives it behind a held
-  command and behind a pause, but on the present RTL no run is in progress
-  there, so it has not met run packets.
+  command and behind a pause, and with the slots in use the held cases
+  meet nine old-generation packets after the response.
 - A queue commit whose write response comes within 16 cycles after a
   departure that applied an earlier pending commit is taken by the model as
   pending behind the next packet. The block may still be processing that
@@ -630,11 +651,11 @@ Verification
   only. The model then reports *E* and *D* errors for the queue's later
   packets (``top_group_random_lead`` at seed 22, queue 126 from cycle
   31,289). The fixed seeds do not meet it.
-- ``top_run_commit_held`` and ``top_run_park`` have only run on RTL in
-  which no run starts. Each held commit has therefore met one
-  old-generation packet, never the nine that the bound allows, and no run
-  has yet been ended by a parking group or kept its packets through a
-  pause in these tests.
+- In the shipped builds no run starts, so there ``top_run_commit_held``
+  meets one old-generation packet per held commit. With the slots in use
+  the three stall cases meet exactly the nine that the bound allows and
+  the three pause cases one, so a run that keeps its packets through a
+  pause is not seen to hold more than one.
 - A replay for *D*\ :sup:`lo` that starts from a full bucket (the first
   packet after reset) takes that packet's own *E* for its first step,
   because the specification's rule needs a stored eligible time there.

@@ -238,11 +238,13 @@ rules of the specification ("Same-queue runs"):
 The run tests in ``dv/top/cbtm_tb_run.svh`` and
 ``dv/top/cbtm_tb_run_plan.svh`` use the reduced build. The first nine each
 drive one fast queue of 64-byte frames, alone on the link during its rate
-windows and backlogged throughout, so the gap between two departures is its
-bucket interval. A window is 2,000 packets unless the table says otherwise.
-Every window fails when its rate misses the target, and also when no packet
-of the queue is presented within 16 cycles of the handshake before it, which
-only a run can do.
+windows and backlogged throughout. A window is 10,000 packets, the figure of
+the specification, and counts their wire bytes over the time from the
+departure of the first to the departure of the one after the last. It is
+given a quarter more cycles than the sustained interval needs. Every window
+fails when its rate misses the target, and also when no packet of the queue
+is presented within 16 cycles of the handshake before it, which only a run
+can do.
 
 .. list-table::
    :header-rows: 1
@@ -315,20 +317,21 @@ only a run can do.
        round
    * - ``top_run_burst``
      - 400 frames loaded under a stop into a queue with *I_s* = 128.0,
-       *I_p* = 64.0 and *B* = 8,400 bytes, a second backlog as soon as it
-       drains and a third after 1,000 idle cycles
+       *I_p* = 64.0 and *B* = 8,400 bytes and kept backlogged up to 10,250
+       frames, a second backlog as soon as it drains and a third after
+       1,000 idle cycles
      - the peak rate within 0.01 % over frames 2 to 150 of the first and
-       third backlogs and the sustained rate over frames 250 to 400 of
-       every backlog, at least two frames presented in consecutive cycles
-       at the peak rate, which the model checks as every other command
+       third backlogs and the sustained rate over the 10,000 frames from
+       frame 250 of every backlog, at least two frames presented in
+       consecutive cycles at the peak rate, which the model checks as every
+       other command
    * - ``top_run_slots``
      - fourteen 14 Gb/s queues of class 0, then five 25 Gb/s queues of
        class 0 beside four 15 Gb/s queues of class 3, which is then paused
-       for 2 ms while a 50 Gb/s queue of class 2 and a 1 Gb/s queue of
+       for 8 ms while a 50 Gb/s queue of class 2 and a 1 Gb/s queue of
        class 1 with a 200 Gb/s peak and a 100-frame burst are loaded
-     - every queue's rate within 0.01 % over 10,000 packets (class 0 and 2),
-       5,000 (class 3 before the pause), 2,000 (the 1 Gb/s queue after its
-       burst and class 3 after the pause)
+     - every queue's rate within 0.01 % over 10,000 packets, the 1 Gb/s
+       queue from its 250th departure, after its burst
    * - ``top_run_limits``
      - four 30 Gb/s queues of class 3 with ``QUEUE_LIMIT`` 4, offered one
        descriptor beyond it, five pauses of class 3, then ``QUEUE_LIMIT`` 8
@@ -337,8 +340,7 @@ only a run can do.
        descriptors outstanding in each pause and never above
        ``SHARED_LIMIT``, two descriptors per queue beyond the limits
        rejected in each pause, depth and shared rejects both seen, and the
-       rate of each queue within 0.01 % over 1,500 packets before each pause
-       of the first part
+       rate of each queue within 0.01 % before each pause of the first part
    * - ``top_run_due_date``
      - a 200 Gb/s queue with *B* = 0 in a 100 Gb/s group, single frames of
        a class 0 queue whose *D* lies 20,000 ticks after its *E*, TREADY
@@ -346,22 +348,22 @@ only a run can do.
        40 Gb/s queues of class 1 with one contract beside it and TREADY
        held once more on one of them
      - order and reported *D* bounds of every command by the model, the
-       rate of the two class 1 queues within 0.01 % over 2,000 packets, and
-       the count of their commands with equal *D* printed
+       rate of the two class 1 queues within 0.01 %, and the count of their
+       commands with equal *D* printed
 
 Every top-level test also has a target ``test-runs-NAME`` that builds and
 runs it with the run slots in use (``CBTM_RUNS_ON``) under ``build/runs``.
-These targets are not part of ``make test``. The run tests above, with
-``top_rate_s2``, ``top_park_r2``, ``top_park_classes`` and
-``top_r8_one_class``, were run this way on ``0f81286``, and their figures
-are in ``doc/known_issues.rst`` ("Not built yet").
+These targets are not part of ``make test``. The run tests above but
+``top_run_line_rate``, with ``top_rate_s2``, ``top_park_r2`` and
+``top_r8_one_class``, were run this way on ``550003b`` with the
+10,000-packet windows, and their figures are in ``doc/known_issues.rst``
+("Not built yet").
 
-A rate window of the run tests starts and ends on departures, so a queue
-whose first departure in the window lags by up to its τ and then catches up
-through its bucket reads above its rate by up to τ / (*n* · *P_s*) over *n*
-intervals. With a burst of one frame and 2,000 packets that is +0.050 %,
-which the windows fail although every departure conforms. The
-specification gives the figure over 10,000 packets.
+A rate window starts and ends on departures. When the first departure of
+a window lags its bucket point, the queue catches up by at most τ, so it
+reads above its rate by up to τ / (*n* · *P_s* − τ) over *n* packets. With a
+burst of one frame and 10,000 packets that is +0.010001 %, which fails the
+0.01 % bound although every departure conforms (``doc/known_issues.rst``).
 
 The bench prints the presentations and handshakes of one queue with
 ``+TRACE_QUEUE=N``, or of every queue with ``+TRACE_ALL``, from cycle
