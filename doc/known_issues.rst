@@ -286,8 +286,8 @@ Not built yet
     send it within *R* (its projection at most 106,216 ticks ahead of
     ``now`` from cycle 51,277).
 
-  On ``550003b`` the following were narrowed at the ports, and all are the
-  RTL's by the specification:
+  On ``550003b`` the following were narrowed at the ports. The first five
+  are the RTL's by the specification:
 
   - A lone 100 Gb/s run with a line-rate peak presents its ninth packet
     6.25 cycles after its *E* once per run start (``top_run_pause``,
@@ -305,6 +305,12 @@ Not built yet
     entry of queue 160 in the parked list of group 3, class 0, in cycle
     26,934, one of 35 such errors of the model's parked-list rule.
   - ``top_r8_one_class`` picks 202.32 Mpps with one class and no groups.
+  - In ``top_run_due_date`` (seed 353) the class 0 run of the group-limited
+    queue 80 books the wire 15 to 34 cycles ahead at its group's *E_g*, and
+    the 40 Gb/s pair of class 1 (τ = 0) departs up to 10.75 cycles after
+    its *E* behind it (cycle 30,019). This is the gap of "Groups at the
+    link rate" in ``doc/architecture.rst``, which the specification does
+    not yet forbid, and it costs the pair −32 %.
 
 - A conforming queue can miss the rate figure of the specification
   ("Latency and throughput": the delivered rate over any 10,000 of its

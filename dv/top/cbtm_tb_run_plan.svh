@@ -108,6 +108,8 @@ localparam int BURST_TOTAL = 10250;
 localparam int BURST_SUSTAINED_FIRST = 250;
 localparam int BURST_BYTES = 8400;
 
+int burst_round = 0;  // a feeder stops once its backlog is over
+
 task automatic burst_window(int first, int last, longint unsigned interval, string name);
   longint unsigned bytes = 0;
   longint signed span;
@@ -147,10 +149,12 @@ task automatic burst_backlog(bit stopped, string name);
     @(negedge clk);
     global_stop <= 1'b0;
   end
+  burst_round++;
   fork
     begin
+      int round = burst_round;
       int pushed = BURST_FRAMES;
-      while (pushed < BURST_TOTAL && !feed_stop) begin
+      while (pushed < BURST_TOTAL && !feed_stop && round == burst_round) begin
         @(negedge clk);
         if (outstanding[BURST_QUEUE] + in_list[BURST_QUEUE] < 64) begin
           push_desc(BURST_QUEUE, 64);
@@ -160,6 +164,8 @@ task automatic burst_backlog(bit stopped, string name);
     end
   join_none
   wait_queue_empty(BURST_QUEUE, int'(run_window_limit(BURST_TOTAL, interval_for_mbps(100000.0))));
+  burst_round++;
+  wait_queue_empty(BURST_QUEUE, 20000);
   traced[BURST_QUEUE] = 0;
   foreach (trace_log[i]) if (trace_log[i].time_a > trace_log[i].eligible) late++;
   $display("MEASURE %s departures %0d, after their own E %0d, presented within %0d cycles of the handshake before %0d, in the next cycle %0d",
