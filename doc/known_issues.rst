@@ -304,7 +304,10 @@ Not built yet
   - In ``top_park_r2`` (seed 181) the entry of queue 144 passes the earlier
     entry of queue 160 in the parked list of group 3, class 0, in cycle
     26,934, one of 35 such errors of the model's parked-list rule.
-  - ``top_r8_one_class`` picks 202.32 Mpps with one class and no groups.
+  - ``top_r8_one_class`` (seed 37) picks 202.32 Mpps with one class and no
+    groups. From cycle 605,000 two presentations and four empty cycles
+    take turns, broken by streaks of consecutive ones, while thousands of
+    late entries wait.
   - In ``top_run_due_date`` (seed 353) the class 0 run of the group-limited
     queue 80 books the wire 15 to 34 cycles ahead at its group's *E_g*, and
     the 40 Gb/s pair of class 1 (τ = 0) departs up to 10.75 cycles after
