@@ -57,8 +57,7 @@ endfunction
 // for queues, so a window bound by a group is judged by its share of the
 // group rate, as the parking tests do.
 
-// Cycles allowed for a window of 64-byte frames: a quarter above the time
-// the sustained interval gives, plus the turnaround of its first packet
+// cycles allowed for a window of 64-byte frames
 function automatic longint unsigned run_window_limit(int packets, longint unsigned sustain);
   real per_packet = real'(wire_of(64)) * real'(sustain) / 65536.0 / real'(TICKS_PER_CYCLE);
   return longint'(1.25 * per_packet * real'(packets)) + 2000;
