@@ -215,7 +215,8 @@ Not built yet
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
-       - −25.92 %, −17.90 %, −19.15 %
+       - −25.05 % to −25.92 %, −15.52 % to −15.99 %, −2.02 % to −2.49 %,
+         every queue of the paused phase met
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
