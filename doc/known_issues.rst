@@ -846,7 +846,9 @@ Verification
   ``top_release_lead_spike``, ``top_group_util_1x150g_classes`` and
   ``top_group_util_50g_classes`` has a row, and the rows of the
   run tests added last and of the tests that had none were measured at a
-  load average of 21 to 36.
+  load average of 21 to 36. The rows of the same-queue run tests were
+  measured with 2,000-packet windows and a 2 ms pause in ``top_run_slots``,
+  so they are short of the present run times.
 
 Timing
 ~~~~~~
