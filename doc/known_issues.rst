@@ -72,16 +72,18 @@ Failing tests
        response. The two cases that commit twice under the hold end with the
        generation one higher. In ``top_run_park`` an entry of an enabled
        group goes around a 22-cycle loop, so the first queue alone misses
-       its 100 Gb/s by −90.23 %, and the two queues together reach 13.04 %
+       its 100 Gb/s by −90.23 %, and the two queues together reach 13.03 %
        of the group's 150 Gb/s, so the group never has to park them. The
-       jumbo rounds do hold the first queue back, for 631 and 639 cycles,
+       jumbo rounds do hold the first queue back, for 624 and 637 cycles,
        and every stamp stays within the lookahead.
    * - ``top_run_burst``, ``top_run_slots``, ``top_run_limits``,
        ``top_run_due_date``
      - No run starts in the shipped builds, so queues above 13.44 Gb/s of
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
-       burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
-       checks pass.
+       burst at its peak). In the burst test only about 1,910 of the 10,250
+       frames of a backlog depart within its cycle limit, so its sustained
+       windows are not measured. The limit, ``DESC_IN_USE``, order and
+       due-date checks pass.
    * - ``group_disable_drain``
      - New entries of a disabled group pass entries parked in their lists
        before the disabling commit (217 order errors, seed 1). The bench
