@@ -291,29 +291,31 @@ mutants:
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TASKS := stream_fifo4 stream_fifo3 stream_skid stream_fiforam4 stream_fiforam5 stream_fiforam6 \
 	stream_equiv4 stream_equiv5 stream_equiv6 desc_store_bmc desc_store_second wheel_bmc group_bmc \
-	group_enabled group_return_lists group_return_proj group_return_pass group_return_pass_events
+	group_enabled group_return_lists group_return_proj group_return_pass group_return_pass_events \
+	group_return_charges group_charge_prove
 FORMAL_SIM_SOURCES := rtl/cbtm_ram_1r1w.sv rtl/cbtm_fifo_ram.sv rtl/cbtm_fifo.sv rtl/cbtm_skid.sv \
 	syn/formal/cbtm_stream_formal.sv \
 	syn/formal/cbtm_stream_token_checker.sv syn/formal/cbtm_stream_bind.sv \
 	syn/formal/cbtm_stream_formal_tb.sv
 
 .PHONY: formal formal-faults formal-sim formal-wheel formal-group formal-group_return \
-	formal-desc_store formal-stream
+	formal-group_charge formal-desc_store formal-stream
 
-# The five sby files run side by side, the longest first, and sby runs the
+# The six sby files run side by side, the longest first, and sby runs the
 # tasks of one file side by side itself. The tasks of one file share its
 # status database, so a file is never split over several sby runs.
 formal:
 	rm -rf $(FORMAL_DIR)
 	mkdir -p $(FORMAL_DIR)
 	$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target formal-group formal-group_return \
-	  formal-wheel formal-desc_store formal-stream formal-sim
+	  formal-wheel formal-group_charge formal-desc_store formal-stream formal-sim
 	@for task in $(FORMAL_TASKS); do \
 	  grep -q '^PASS' $(FORMAL_DIR)/$${task}/status 2>/dev/null \
 	    || { echo "formal: $$task did not pass"; exit 1; }; \
 	done
 
-formal-wheel formal-group formal-group_return formal-desc_store formal-stream: formal-%:
+formal-wheel formal-group formal-group_return formal-group_charge formal-desc_store \
+	formal-stream: formal-%:
 	sby -f --prefix $(FORMAL_DIR)/$* syn/formal/cbtm_$*.sby
 
 formal-sim:

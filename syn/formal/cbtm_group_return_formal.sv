@@ -2,7 +2,7 @@
 module cbtm_group_return_formal
   import cbtm_pkg::*;
 #(
-    parameter bit [2:0] CHECK = 3'b111,  // lists, projection, return pass
+    parameter bit [3:0] CHECK = 4'b0111,  // lists, projection, return pass, charges
     parameter bit EVENTS = 1'b1,  // bounces and commits occur
     parameter int PASS_BASE = 9,  // counted cycles from a group coming within R to a return pass
     parameter int PASS_PER_PASS = 2,  // added for every pass of another group in that time
@@ -942,7 +942,7 @@ module cbtm_group_return_formal
   end
 
   always_comb begin
-    if (CHECK[1] && rst_n && u_return.adopt_4) begin
+    if ((CHECK[1] || CHECK[3]) && rst_n && u_return.adopt_4) begin
       ap_adopt_group : assert (refresh_snap[4].group == u_return.pass_4.group);
     end
   end
@@ -986,6 +986,52 @@ module cbtm_group_return_formal
     if (CHECK[1] && rst_n && paused_steady && return_decide) begin
       ap_return_within : assert (
           projection(return_snap[return_decide_group], return_decide_class) <= total_t'(LEAD));
+    end
+  end
+
+  // CHARGES AT THE RETURN READER
+  // The reader shows in cycle r + 1 the sums of the group read in cycle r,
+  // with every send and retire taken up to cycle r - 1. Every send decision
+  // of a pass or a walk step takes the projection total that the harness
+  // forms from its own sums, as the projection property reads them, so each
+  // send counted from the read through stage 4, the admission send of stage
+  // 4 and the refresh of a walk are checked exactly, not only against R.
+  logic   read_valid_1;
+  owed_t  read_owed_1[NUM_CLASSES];
+  logic   [SUM_W-1:0] reader_owed[NUM_CLASSES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_1 <= 1'b0;
+    end else begin
+      read_valid_1 <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      read_owed_1[c] <= added[read_group][c] - retired[read_group][c];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reader_owed[c] = read_added_admit[c] + read_added_return[c] - read_retired[c];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_reader
+    always_comb begin
+      if (CHECK[3] && rst_n && read_valid_1) begin
+        ap_reader_sum : assert (OWED_W'(reader_owed[c]) == read_owed_1[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (CHECK[3] && rst_n && paused_steady && return_decide) begin
+      ap_return_total : assert (total_t'(u_return.total_5)
+          == projection(return_snap[return_decide_group], return_decide_class));
     end
   end
 
