@@ -228,9 +228,43 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
   - Return pass. The bound of the limiter harness, with the same counted
     cycles. A refusal of the admission FIFO's offer counts as a refusal of
     the port.
+  - Charges. In the cycle after a read, the return reader shows for each
+    class of the group it read the two added sums less the retired one
+    equal to the charges that the harness counted as decided less retired
+    up to the cycle before the read. The difference is compared one bit
+    wider than the sums, so a wrap or a negative difference fails. At every
+    send decision of a pass or a walk step, the total of the return
+    pipeline (``total_5``, the *E_g* offset and the owed charges) equals
+    the harness's *E_p* − ``now`` of the projection property. This checks
+    exactly, not only against *R*, the sends counted from the read through
+    stage 4, the admission send of stage 4, the head ahead of a walk step
+    and the reading that a step takes from a refresh.
 
   The parameter ``EVENTS`` turns the bounces and commits on. Every task
-  but ``pass`` sets it.
+  but ``pass`` sets it. Each task checks one group of properties, and
+  ``charges`` checks the charges alone.
+
+- ``cbtm_group_charge_formal`` wraps the three charge banks of the limiter
+  (``cbtm_group_charge`` for admission adds, return adds and retires) with
+  the init sweep, and nothing else. A queue owes at most one charge. A send
+  of either pipeline takes a queue that owes nothing, with a free group,
+  class and charge (any value below 2\ :sup:`38`), and a departure or
+  bounce retires the charge of a queue that owes one. Sends and retires
+  start after the init sweep, and both readers of every bank read a free
+  group in any cycle from then on. The harness keeps the sum of each bank
+  modulo 2\ :sup:`SUM_W` and the charges that the queues owe, and checks
+  that each reader shows in cycle *r* + 1, for the group it read in cycle
+  *r*, every add of each bank taken up to cycle *r* − 1. With the
+  parameter ``OWED`` it also checks that the two added sums less the
+  retired one equal the owed charges for each class and summed over the
+  classes, compared one bit wider. The admission reader is port ``first``
+  and the return reader port ``second``, as in the limiter. The task
+  ``prove`` leaves ``OWED`` off and is unbounded. To make it inductive the
+  harness also asserts that the three copies of a bank agree, that each
+  holds the shadow sum as it stood two cycles earlier, that the pipeline
+  and forward registers hold the last adds and writes, and that before the
+  sweep ends the shadows are zero and every swept group holds zero. With
+  ``OWED`` it asserts that the shadows balance the owed charges as well.
 
 The group harness is built with ``CBTM_FORMAL`` and ``CBTM_FORMAL_GROUP``,
 which gives the formal size two classes instead of four. ``now`` steps by
@@ -450,6 +484,22 @@ All results were measured by ``make formal``.
      - abc bmc3
      - 19 and 17 cycles
      - pass
+   * - The return reader shows the decided less the retired charges of
+       each class, and the return total at every send decision of a pass
+       or a walk step equals *E_p* − ``now`` from the harness's sums
+     - cbtm_group_return with its lists, charge banks and timers
+     - CBTM_FORMAL, two classes, task group_return charges
+     - abc bmc3
+     - 11 cycles
+     - pass
+   * - Each reader of the three charge banks shows, for every class of the
+       group it read, every add up to the cycle before its read, modulo
+       2\ :sup:`SUM_W`, for any charges
+     - cbtm_group_charge, three banks
+     - CBTM_FORMAL, two classes, task group_charge prove
+     - smtbmc bitwuzla
+     - unbounded (k-induction)
+     - pass
 
 The descriptor store proof is bounded. Its properties run as two tasks of
 one harness, ``bmc`` and ``second`` (the second link, its valid bits and
@@ -552,9 +602,7 @@ ran for more than eight minutes at a load average of about 30 without
 finishing, and step 19 of ``pass_events`` the same, so these depths are
 the deepest that meet the 900-second time-out on a loaded machine. The
 ``proj`` and ``pass`` depths were 16 and 22 cycles before bounces,
-commits and a free port and wheel were added. A comparison of
-the return reader's charge sums with the harness was tried in the same
-harness and left out, because step 9 alone took a minute. What
+commits and a free port and wheel were added. What
 the bound reaches was measured by one-off runs with the properties off and
 the negation of one event asserted (not part of the target):
 
@@ -589,6 +637,63 @@ and a head it may place ahead). In trial runs of ``pass`` (one-off, not
 part of the target), ``PASS_BASE`` 6 failed at step 12, and 9 held to
 step 22 with a free port and wheel, and to step 18 with bounces and
 commits. ``PASS_PER_PASS`` was not varied.
+
+The charge banks are proved unbounded in ``group_charge prove``, by
+k-induction over seven cycles with smtbmc and bitwuzla. The task took
+174 seconds alone (``make formal-group_charge``) at a load average of
+about 20. The charges, groups, classes and the order of sends, retires and
+reads are free, so the proof covers every forward of both readers, adds to
+all three banks in one cycle, and sums that wrap modulo 2\ :sup:`SUM_W`.
+The banks of the limiter are three instances of this one module, so the
+proof holds for the admission and the return reader alike. The depth of seven
+lets the base case reach a read that needs either forward, so a lost
+forward fails as a trace and not only as an induction failure. The
+comparison of the differences with the owed charges (parameter ``OWED``,
+which also turns on the balance of the shadows) is not part of the task,
+because its induction step gave no answer within five minutes with
+bitwuzla, and a bounded run of it with abc bmc3 had not finished its sixth
+step after 25 seconds, against 13 seconds for the first five. So the
+difference is compared in the bounded harnesses only. That it
+is exact in every state follows from the sizing rule of
+``doc/architecture.rst`` (a group owes at most ``NUM_QUEUES`` charges below
+2\ :sup:`38`) together with the banks being exact modulo 2\ :sup:`SUM_W`.
+
+The return-side charge comparison, ``group_return charges``, is bounded at
+11 cycles (cycles 0 to 10). It took 361 seconds alone at a load
+average of about 25, of which about 80 went to building the model. Its steps
+cost far more than those of ``proj``, because the totals are compared
+exactly, not against *R*. Step 10 alone took about 210 seconds, against 7
+for ``proj``, and in a trial run with bounces and commits turned off step
+11 took about 280 seconds, so a deeper bound does not fit the time-out on a
+loaded machine. What the bound reaches was measured by a one-off cover run of the
+same harness to 15 cycles (smtbmc with bitwuzla, not part of the target):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - First cycle
+   * - bounce
+     - 5
+   * - return reader shows a group that owes charges
+     - 6
+   * - send decision of a pass
+     - 9
+   * - send decision of a pass with a counted admission send in its
+       stage 4
+     - 9
+   * - send decision of a walk step
+     - 10
+   * - send decision on a reading with retired charges
+     - 11
+   * - send decision of a walk step that took a refresh
+     - not within 15 cycles
+
+So ``charges`` checks the reader sums, the totals of passes with the
+admission send of stage 4 subtracted, and the total of a walk's first step.
+A send decided on a reading that includes a retire is checked against *R*
+by ``proj`` alone, and no task was shown to reach a step that took a
+refresh.
 
 Concurrent forms
 ----------------
@@ -715,6 +820,18 @@ also run in the Verilator testbench, where the concurrent checker must fire.
    * - ``cbtm_group_return`` asks for no pass at a timer's release
      - group_return pass
      - ap_pass_started
+   * - ``cbtm_group_charge``: the return reader (port ``second``) drops its
+       forward of the word written in its read cycle
+     - group_charge prove
+     - ap_second_bank (base case, step 6)
+   * - ``cbtm_group_charge``: the admission reader (port ``first``) drops its
+       forward of the word written in the cycle after its read
+     - group_charge prove
+     - ap_first_bank (base case, step 5)
+   * - ``cbtm_group_return``: a walk step's total leaves out the charge of
+       the head ahead of it
+     - group_return charges
+     - ap_return_total (engine FAIL in step 10, see below)
 
 On the DEPTH 3 FIFO, abc pdr returns FAIL but the trace converter then stops
 with an error on the unreachable read port bits of the three-entry memory,
@@ -770,6 +887,7 @@ Not covered
   rate, so a head's charge changes at its send only for an entry that
   bounced while its group was disabled. Whether the bounds reach a drain, a
   recharged head or the decision of a pass that a timer started was not
-  measured. The return reader's charge sums are not compared.
+  measured. The exact comparison of the return totals (task ``charges``)
+  does not reach a send after a retire or a step that took a refresh.
 - The return-pass bound is proved for two groups, so *n* stays small, and
   ``PASS_PER_PASS`` is chosen by reasoning, not by a failing trial.

@@ -30,6 +30,9 @@ faults=(
   "return_send_over_room|rtl/cbtm_group_return.sv|&& !held_5 && (pass_5.drain|&& !held_5 && (1'b1|syn/formal/cbtm_group_return.sby|proj"
   "project_own_class_only|rtl/cbtm_group_project.sv|counted[c] = !paused[c] && class_t'(c) <= cls;|counted[c] = !paused[c] && class_t'(c) == cls;|syn/formal/cbtm_group_return.sby|proj"
   "return_timer_silent|rtl/cbtm_group_return.sv|request[timer_group] <= 1'b1;|request[timer_group] <= 1'b0;|syn/formal/cbtm_group_return.sby|pass"
+  "charge_second_forward_lost|rtl/cbtm_group_charge.sv|add_last_group == second_group_1|1'b0|syn/formal/cbtm_group_charge.sby|prove"
+  "charge_first_fresh_lost|rtl/cbtm_group_charge.sv|add_valid_2 && add_class_2 == class_t'(c) && add_group_2 == first_group_1|1'b0|syn/formal/cbtm_group_charge.sby|prove"
+  "return_step_total_short|rtl/cbtm_group_return.sv|step_total_5 <= total_5 + TOTAL_W'(charge_5);|step_total_5 <= total_5;|syn/formal/cbtm_group_return.sby|charges"
 )
 
 for entry in "${faults[@]}"; do
