@@ -695,6 +695,11 @@ A send decided on a reading that includes a retire is checked against *R*
 by ``proj`` alone, and no task was shown to reach a step that took a
 refresh.
 
+The two charge tasks add about nine minutes of run time on two cores to
+``make formal``, and each is shorter than ``group_return pass`` (494
+seconds in the same session), which runs beside them. A full ``make
+formal`` has not been timed with them.
+
 Concurrent forms
 ----------------
 
