@@ -238,7 +238,9 @@ are immediate assertions, because the Yosys flow takes no concurrent SVA.
     the harness's *E_p* − ``now`` of the projection property. This checks
     exactly, not only against *R*, the sends counted from the read through
     stage 4, the admission send of stage 4, the head ahead of a walk step
-    and the reading that a step takes from a refresh.
+    and the reading that a step takes from a refresh. As for the
+    projection, a decision within six cycles of a change of the pause mask
+    is not checked.
 
   The parameter ``EVENTS`` turns the bounces and commits on. Every task
   but ``pass`` sets it. Each task checks one group of properties, and
