@@ -694,8 +694,10 @@ same harness to 15 cycles (smtbmc with bitwuzla, not part of the target):
 So ``charges`` checks the reader sums, the totals of passes with the
 admission send of stage 4 subtracted, and the total of a walk's first step.
 A send decided on a reading that includes a retire is checked against *R*
-by ``proj`` alone, and no task was shown to reach a step that took a
-refresh.
+by ``proj`` alone. A step that takes a refresh cannot occur at this size at
+all. The refresh is read in stage 0 while a step is in stage 4 and is
+adopted three cycles later by a further step, so the walk needs at least
+five heads, and with two queues a list holds at most two.
 
 The two charge tasks add about nine minutes of run time on two cores to
 ``make formal``, and each is shorter than ``group_return pass`` (494
@@ -895,6 +897,8 @@ Not covered
   bounced while its group was disabled. Whether the bounds reach a drain, a
   recharged head or the decision of a pass that a timer started was not
   measured. The exact comparison of the return totals (task ``charges``)
-  does not reach a send after a retire or a step that took a refresh.
+  does not reach a send after a retire. A walk of five heads, which a
+  refresh needs, does not fit the two queues of the formal size, so the
+  refresh path is covered by no proof.
 - The return-pass bound is proved for two groups, so *n* stays small, and
   ``PASS_PER_PASS`` is chosen by reasoning, not by a failing trial.
