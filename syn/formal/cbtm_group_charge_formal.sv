@@ -68,16 +68,16 @@ module cbtm_group_charge_formal
   // a queue that owes one. Events start after the init sweep, as in the
   // limiter.
   logic    [NUM_QUEUES-1:0] owes;
-  group_t                   q_group [NUM_QUEUES];
-  class_t                   q_class [NUM_QUEUES];
-  charge_t                  q_charge[NUM_QUEUES];
+  group_t                   q_group       [NUM_QUEUES];
+  class_t                   q_class       [NUM_QUEUES];
+  charge_t                  q_charge      [NUM_QUEUES];
 
-  logic    admit_add;
-  logic    return_add;
-  logic    retire;
-  group_t  retire_group;
-  class_t  retire_class;
-  charge_t retire_charge;
+  logic                     admit_add;
+  logic                     return_add;
+  logic                     retire;
+  group_t                   retire_group;
+  class_t                   retire_class;
+  charge_t                  retire_charge;
 
   assign admit_add = rst_n && init_done && admit_in && !owes[admit_queue];
   assign return_add = rst_n && init_done && return_in && !owes[return_queue]
@@ -119,14 +119,14 @@ module cbtm_group_charge_formal
   // BANKS
   // Admission adds, return adds and retires, as in the limiter. Port first
   // is the admission reader and port second the return reader.
-  logic    [NUM_BANKS-1:0] add_valid;
-  group_t                  add_group [NUM_BANKS];
-  class_t                  add_class [NUM_BANKS];
-  charge_t                 add_charge[NUM_BANKS];
-  logic    first_valid;
-  logic    second_valid;
-  sum_t    [NUM_CLASSES-1:0] first_sum [NUM_BANKS];
-  sum_t    [NUM_CLASSES-1:0] second_sum[NUM_BANKS];
+  logic    [  NUM_BANKS-1:0] add_valid;
+  group_t                    add_group    [NUM_BANKS];
+  class_t                    add_class    [NUM_BANKS];
+  charge_t                   add_charge   [NUM_BANKS];
+  logic                      first_valid;
+  logic                      second_valid;
+  sum_t    [NUM_CLASSES-1:0] first_sum    [NUM_BANKS];
+  sum_t    [NUM_CLASSES-1:0] second_sum   [NUM_BANKS];
 
   assign add_valid = {retire, return_add, admit_add};
   assign add_group[ADMIT] = admit_group;
@@ -201,7 +201,7 @@ module cbtm_group_charge_formal
   // SHADOW SUMS
   // total: every add of a bank taken so far, modulo 2^SUM_W as in the bank.
   // owed: the charges that the queue tokens owe, in a wider sum.
-  sum_t  total[NUM_BANKS][NUM_GROUPS][NUM_CLASSES];
+  sum_t  total[ NUM_BANKS][ NUM_GROUPS] [NUM_CLASSES];
   owed_t owed [NUM_GROUPS][NUM_CLASSES];
 
   always_ff @(posedge clk) begin
@@ -260,12 +260,12 @@ module cbtm_group_charge_formal
   // A reader shows in cycle r + 1 the sums of the group it read in cycle r,
   // with every add taken up to cycle r - 1, so the expected values are the
   // shadows as they stand in cycle r.
-  logic  first_valid_1;
-  logic  second_valid_1;
-  sum_t  first_total_1 [NUM_BANKS][NUM_CLASSES];
-  sum_t  second_total_1[NUM_BANKS][NUM_CLASSES];
-  owed_t first_owed_1  [NUM_CLASSES];
-  owed_t second_owed_1 [NUM_CLASSES];
+  logic first_valid_1;
+  logic second_valid_1;
+  sum_t first_total_1[NUM_BANKS][NUM_CLASSES];
+  sum_t second_total_1[NUM_BANKS][NUM_CLASSES];
+  owed_t first_owed_1[NUM_CLASSES];
+  owed_t second_owed_1[NUM_CLASSES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,12 +329,16 @@ module cbtm_group_charge_formal
 
     always_comb begin
       if (OWED && rst_n && first_valid_1) begin
-        ap_first_owed : assert (difference(first_sum[ADMIT][c], first_sum[RETURN][c],
-                                           first_sum[RETIRE][c]) == first_owed_1[c]);
+        ap_first_owed :
+        assert (difference(
+            first_sum[ADMIT][c], first_sum[RETURN][c], first_sum[RETIRE][c]
+        ) == first_owed_1[c]);
       end
       if (OWED && rst_n && second_valid_1) begin
-        ap_second_owed : assert (difference(second_sum[ADMIT][c], second_sum[RETURN][c],
-                                            second_sum[RETIRE][c]) == second_owed_1[c]);
+        ap_second_owed :
+        assert (difference(
+            second_sum[ADMIT][c], second_sum[RETURN][c], second_sum[RETIRE][c]
+        ) == second_owed_1[c]);
       end
     end
   end
@@ -401,7 +405,8 @@ module cbtm_group_charge_formal
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_balance_class
       always_comb begin
         if (OWED && rst_n) begin
-          ai_balance : assert (OWED_W'(sum_t'(total[ADMIT][g][c] + total[RETURN][g][c]
+          ai_balance :
+          assert (OWED_W'(sum_t'(total[ADMIT][g][c] + total[RETURN][g][c]
               - total[RETIRE][g][c])) == owed[g][c]);
         end
       end
@@ -426,22 +431,22 @@ module cbtm_group_charge_formal
     end
   end
 
-  logic   [NUM_BANKS-1:0] bank_valid_1;
-  logic   [NUM_BANKS-1:0] bank_valid_2;
-  logic   [NUM_BANKS-1:0] bank_last_en;
-  logic   [NUM_BANKS-1:0] bank_add_last_en;
-  group_t                 bank_group_1   [NUM_BANKS];
-  class_t                 bank_class_1   [NUM_BANKS];
-  charge_t                bank_charge_1  [NUM_BANKS];
-  group_t                 bank_group_2   [NUM_BANKS];
-  class_t                 bank_class_2   [NUM_BANKS];
-  sum_t                   bank_sum_2     [NUM_BANKS];
-  group_t                 bank_last_group[NUM_BANKS];
-  logic   [NUM_CLASSES-1:0] bank_last_class[NUM_BANKS];
-  sum_t                   bank_last_sum  [NUM_BANKS];
-  group_t                 bank_add_last_group[NUM_BANKS];
-  class_t                 bank_add_last_class[NUM_BANKS];
-  sum_t                   bank_add_last_sum  [NUM_BANKS];
+  logic    [  NUM_BANKS-1:0] bank_valid_1;
+  logic    [  NUM_BANKS-1:0] bank_valid_2;
+  logic    [  NUM_BANKS-1:0] bank_last_en;
+  logic    [  NUM_BANKS-1:0] bank_add_last_en;
+  group_t                    bank_group_1       [NUM_BANKS];
+  class_t                    bank_class_1       [NUM_BANKS];
+  charge_t                   bank_charge_1      [NUM_BANKS];
+  group_t                    bank_group_2       [NUM_BANKS];
+  class_t                    bank_class_2       [NUM_BANKS];
+  sum_t                      bank_sum_2         [NUM_BANKS];
+  group_t                    bank_last_group    [NUM_BANKS];
+  logic    [NUM_CLASSES-1:0] bank_last_class    [NUM_BANKS];
+  sum_t                      bank_last_sum      [NUM_BANKS];
+  group_t                    bank_add_last_group[NUM_BANKS];
+  class_t                    bank_add_last_class[NUM_BANKS];
+  sum_t                      bank_add_last_sum  [NUM_BANKS];
 
   `define CBTM_BANK_TAP(B, U) \
     assign bank_valid_1[B] = U.add_valid_1; \
@@ -481,18 +486,21 @@ module cbtm_group_charge_formal
         ai_add_last_idle : assert (!bank_add_last_en[b]);
       end
       if (rst_n && settled && pipe_valid_1[b]) begin
-        ai_pipe_1 : assert (bank_group_1[b] == pipe_group_1[b]
+        ai_pipe_1 :
+        assert (bank_group_1[b] == pipe_group_1[b]
             && bank_class_1[b] == pipe_class_1[b] && bank_charge_1[b] == pipe_charge_1[b]);
       end
       if (rst_n && settled && pipe_valid_2[b]) begin
-        ai_pipe_2 : assert (bank_group_2[b] == pipe_group_2[b]
-            && bank_class_2[b] == pipe_class_2[b]);
+        ai_pipe_2 :
+        assert (bank_group_2[b] == pipe_group_2[b] && bank_class_2[b] == pipe_class_2[b]);
         ai_sum_2 : assert (bank_sum_2[b] == total_1[b][pipe_group_2[b]][pipe_class_2[b]]);
       end
       if (rst_n && settled && bank_last_en[b]) begin
-        ai_last_class : assert (bank_last_class[b] == NUM_CLASSES'(1) << bank_add_last_class[b]
+        ai_last_class :
+        assert (bank_last_class[b] == NUM_CLASSES'(1) << bank_add_last_class[b]
             && bank_last_group[b] == bank_add_last_group[b]);
-        ai_last_sum : assert (bank_last_sum[b] == bank_add_last_sum[b]
+        ai_last_sum :
+        assert (bank_last_sum[b] == bank_add_last_sum[b]
             && bank_add_last_sum[b]
             == mem_own[b][bank_add_last_group[b]][bank_add_last_class[b]]);
       end
@@ -502,15 +510,17 @@ module cbtm_group_charge_formal
       for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
         always_comb begin
           if (rst_n && !settled) begin
-            ai_total_idle : assert (total[b][g][c] == '0 && total_1[b][g][c] == '0
-                && total_2[b][g][c] == '0);
+            ai_total_idle :
+            assert (total[b][g][c] == '0 && total_1[b][g][c] == '0 && total_2[b][g][c] == '0);
           end
           if (rst_n && !settled && (init_done || group_t'(g) < init_group)) begin
-            ai_swept : assert (mem_own[b][g][c] == '0 && mem_first[b][g][c] == '0
+            ai_swept :
+            assert (mem_own[b][g][c] == '0 && mem_first[b][g][c] == '0
                 && mem_second[b][g][c] == '0);
           end
           if (rst_n && settled) begin
-            ai_copies : assert (mem_first[b][g][c] == mem_own[b][g][c]
+            ai_copies :
+            assert (mem_first[b][g][c] == mem_own[b][g][c]
                 && mem_second[b][g][c] == mem_own[b][g][c]);
             ai_mem : assert (mem_own[b][g][c] == total_2[b][g][c]);
             if (pipe_valid_1[b] && pipe_group_1[b] == group_t'(g) && pipe_class_1[b] == class_t'(c))
