@@ -1278,9 +1278,10 @@ rows G7 to G11 from a review of the proposal of G6 by reading.
      - Proposed: dispatch holds up to four commands whose group floor lies
        beyond the booked wire end, and a later command of another group
        passes a held one only when it ends on the wire by that floor. A copy
-       without the last condition reached 78.04 % and is not kept (the
-       eight-command limit of dispatch remains, and the choice logic has
-       not been through synthesis).
+       without the last condition reached 78.04 %, and one with it and
+       eight held commands outside the pick limit 84.84 %. Neither is kept
+       (see ``doc/known_issues.rst``), and the choice logic has not been
+       through synthesis.
      - not yet covered (``top_group_util_4x50g_peak50`` fails and stays in
        ``dv/known_failures.txt``)
    * - G7

@@ -43,8 +43,8 @@ Failing tests
      - Four enabled 50 Gb/s groups of 64-byte frames with a group peak of
        50 Gb/s keep the link 39.88 % busy, against 99.5 %. The cause is
        traced in ``doc/architecture.rst`` ("Groups at the link rate
-       (planned)"), and no fix is kept. A copy that holds commands back in
-       dispatch reached 78.04 %.
+       (planned)"), and no fix is kept. A copy that holds up to eight
+       commands back in dispatch, with the pass rule of G7, reached 84.84 %.
    * - ``top_run_line_rate``, ``top_run_pause``, ``top_run_stop``,
        ``top_run_commit``, ``top_run_reset``, ``top_run_idle``,
        ``top_run_group``
@@ -374,8 +374,13 @@ Design
   gaps, the wire runs up to 47 cycles ahead, every *E_g* follows it beyond
   *R* and admission starves. Bouncing at the load (38.65 %), sending back to
   the heap (58.9 %), the gap fill G4/G5 (37.32 %) and holding commands in
-  dispatch (78.04 %, row G6 of ``doc/design_review.rst``) were tried on
-  copies and not kept.
+  dispatch (78.04 %, and 84.84 % with the pass rule of G7, row G6 of
+  ``doc/design_review.rst``) were tried on copies and not kept.
+- A dispatch hold must keep a group's picks in flight (picked, held,
+  presented, departing or returning) at 15 or fewer, because the group
+  limiter counts them in four bits for the commit switch. A copy with eight
+  held and eight picked let the count wrap, and the ``dispatch`` bench saw a
+  commit switch under held commands and stamps below *E_g*.
 - A copy that bounced every command whose *E_g* lay beyond the wire end
   (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
   admission's claim check and then the parked-list checks. Not traced.
