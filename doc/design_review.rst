@@ -899,6 +899,23 @@ the top-level random tests, and each row names the case that shows it.
        RTL is unchanged.
      - directed case "sweep read of the merge register's group" of
        ``group``, ``top_r7_wheel_level1``
+   * - D5
+     - A copy of dispatch that bounced every command whose *E_g* lay beyond
+       the booked wire end, which the interface does not allow, stopped
+       ``top_group_util_4x50g_peak50`` (seed 283) at 33,515 ns. Bounces came
+       every second cycle, and each one that waited for the retire slot
+       still held the merge, so new entries at the head of the route FIFO
+       waited up to 14 cycles each. The claimed copy of queue 402 behind
+       them arrived 34 cycles after its push, when the queue had departed
+       and started a new early op. One claim later, a copy would have
+       passed as a second entry of its queue.
+     - high
+     - Proposed: admission starts no early op for a queue whose claimed
+       copy is still on its way, and that entry takes the merge behind the
+       copy. Not built, because its top-level runs have not been made.
+     - not yet covered. The claim assertions of
+       ``cbtm_group_admit_checker`` catch it with the copy, and the group
+       bench does not drive the early lane.
 
 Review of the run plan and the group limiter as landed
 ------------------------------------------------------

@@ -376,9 +376,11 @@ Design
   the heap (58.9 %), the gap fill G4/G5 (37.32 %) and holding commands in
   dispatch (78.04 %, row G6 of ``doc/design_review.rst``) were tried on
   copies and not kept.
-- A copy that bounced every command whose *E_g* lay beyond the wire end
-  (4,253 bounces in ``top_group_util_4x50g_peak50``) tripped the early
-  admission's claim check and then the parked-list checks. Not traced.
+- Returned picks, even one waiting for its retire slot, hold the merge
+  ahead of the route FIFO, so under a run of bounces a claimed copy can
+  arrive after its queue starts a new early op (row D5 of
+  ``doc/design_review.rst``). The parked-list stops that followed in a bounce
+  copy are not traced.
 - A walk takes a refresh of its group state only in a cycle that takes no
   pass, so while other groups keep the return take busy it still ends on
   the room of an older read. Found by reasoning, not measured.
