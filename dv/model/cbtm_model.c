@@ -1622,17 +1622,6 @@ static void note_group(int qn, uint64_t cycle) {
              (long long)cycle_at(q->entry.eligible - (i128)g_release_lead));
 }
 
-/* Dispatch may present a command ahead of an older one of another enabled
-   group whose floor, max(E, E_g) after every departure so far, lies at or
-   beyond the end of the presented frame, stamp + 64 w. */
-static int held_by_group(const queue_t *other, int group, i128 end) {
-  const group_t *g;
-  if (other->entry.group >= g_num_groups || other->entry.group == group) return 0;
-  g = &g_groups[other->entry.group];
-  if (!g->act.enable) return 0;
-  return max_time(other->entry.eligible, g->eligible) >= end;
-}
-
 /* A run packet competes with the heap roots by class and due date, a heap
    entry wins a tie, and two run packets of one class may tie in any order.
    The due date of a waiting entry is its recurrence D, never below the
@@ -1640,7 +1629,6 @@ static int held_by_group(const queue_t *other, int group, i128 end) {
 static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, int run, uint64_t cycle) {
   int64_t threshold = adjusted(cycle);
   uint64_t window = (uint64_t)order_window();
-  i128 end = g_queues[qn].stamp + (i128)64 * g_queues[qn].entry.wire;
   static heap_item_t *held;
   static int held_cap;
   int k;
@@ -1681,7 +1669,7 @@ static void check_order(int qn, int cls, int group, i128 due, int64_t earliest, 
         heap_pop(&g_due_heap[k]);
         continue;
       }
-      if (judgeable(top, cycle) && !held_by_group(other, group, end)) {
+      if (judgeable(top, cycle)) {
         if (k < cls) {
           model_error("priority: queue %d of class %d presented while queue %d of class %d had been ready for too long",
                       qn, cls, top->queue, k);

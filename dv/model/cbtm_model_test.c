@@ -610,55 +610,6 @@ static void test_group_order(void) {
   expect_u64("overtaking while a lower class of the group holds charges above R", group_order_case(5), 1);
 }
 
-/* COMMAND HELD BACK FOR ITS GROUP
-   R = 400,000 and Lambda = 480,000. Group 5 (64.0 sustained, 16 MiB burst)
-   takes its commit with a departure of queue 72 (class 2) in cycle 24, and
-   has queue 70 (class 0, D = 145,000) waiting from cycle 10 and queue 73
-   (class 0, D = 140,000, 1,500-byte frame) from cycle 9. Queue 73 departs
-   in cycle 299 at 1,495,000, so the wire is booked to 1,592,280 and E_g
-   becomes 1,495,000 + 1,520 * I_p. Queue 71 (group 6, disabled, D =
-   150,000) is presented in cycle 300 at 1,592,280 ahead of queue 70. With
-   a group peak of 128.0, E_g = 1,689,560 lies beyond the end of the frame
-   of queue 71 (1,597,656), so dispatch may have held queue 70 back. With
-   a peak of 64.0, E_g = 1,592,280 does not, and with a 9,216-byte frame of
-   queue 71 its end (2,183,384) passes E_g, and both are EDD errors. */
-static uint64_t hold_case(uint64_t group_peak, int len) {
-  uint64_t before, cycle;
-  cbtm_model_init(256, 64, 4, 4096, 0);
-  cbtm_model_set_global(CBTM_MODEL_LOOKAHEAD, 480000, 1);
-  cbtm_model_set_global(CBTM_MODEL_RELEASE_LEAD, 400000, 1);
-  cbtm_model_group_commit(5, RATE(64), group_peak, UINT32_C(1) << 24, 1, 1);
-  cbtm_model_queue_commit(70, RATE(64), RATE(64), 0, 0x50001, 16, 1);
-  cbtm_model_queue_commit(71, RATE(64), RATE(64), 0, 0x60001, 16, 1);
-  cbtm_model_queue_commit(72, RATE(64), RATE(64), 0, 0x50021, 16, 1);
-  cbtm_model_queue_commit(73, RATE(64), RATE(64), 0, 0x50001, 16, 1);
-  for (cycle = 2; cycle < 299; cycle++) {
-    if (cycle == 5) cbtm_model_enqueue(72, 64, 0x7200, 5);
-    if (cycle == 9) cbtm_model_enqueue(73, 1500, 0x7300, 9);
-    if (cycle == 10) cbtm_model_enqueue(70, 64, 0x7000, 10);
-    if (cycle == 11) cbtm_model_enqueue(71, len, 0x7100, 11);
-    if (cycle == 24) {
-      present(72, 0x7200, 64, 2, 120000, 120000, 120000, 1, 1, 5, 24);
-      cbtm_model_departure(72, 120000, 24);
-    }
-    cbtm_model_cycle(cycle, 0, 0, 0);
-  }
-  present(73, 0x7300, 1500, 0, 1495000, 140000, 140000, 1, 1, 5, 299);
-  cbtm_model_departure(73, 1495000, 299);
-  cbtm_model_cycle(299, 0, 0, 0);
-  before = cbtm_model_errors();
-  cbtm_model_quiet(1);
-  present(71, 0x7100, len, 0, 1592280, 150000, 150000, 1, 0, 6, 300);
-  cbtm_model_quiet(0);
-  return cbtm_model_errors() - before;
-}
-
-static void test_hold(void) {
-  expect_u64("command held behind the group floor", hold_case(RATE(128), 64), 0);
-  expect_u64("command held with its group floor at the stamp", hold_case(RATE(64), 64), 1);
-  expect_u64("command held with its group floor inside the frame", hold_case(RATE(128), 9216), 1);
-}
-
 /* PARKED LIST ORDER
    Group 7 has a 1 Mb/s sustained rate, so the charge of one 64-byte entry
    (84 * 12,800,000 ticks) exceeds R and its entries may park. Queue 82
@@ -1196,7 +1147,6 @@ int main(void) {
   test_fifo_ties();
   test_lead_lowered();
   test_list_order();
-  test_hold();
   test_group_status();
   test_wait_bound();
   test_runs();
