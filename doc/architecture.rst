@@ -1078,8 +1078,9 @@ registers the fourth:
 2. The pairs and the ones of the complements are summed into the owed total.
 3. The total and the room (*R* less the total) with the *E_g* offset and the
    forwarded sends.
-4. In the user: the sends of the last two cycles (``late_charge`` and
-   ``fresh_charge``) are added, and the room is compared with zero.
+4. In the user: the sends of the last two cycles (``late_charge``, and
+   ``fresh_admit`` and ``fresh_return`` apart) are added, and the room is
+   compared with zero.
 
 The readers of the charge banks forward only add writes, from flops,
 because no reader is served before the init sweep ends. The init select
@@ -1104,7 +1105,10 @@ therefore parks an entry and asks for a return pass when a returned head of
 its group whose class counts for the entry is charged in the decision cycle
 (stage 6), or when a return element of its group in stage 5 counts the
 entry's class. A return pass takes the counted admission sends of its
-stages 3 and 4 into its stage 5 room. It starts no walk step in a cycle with
+stages 3 and 4 into its stage 5 room. Admission decides its send late in
+the cycle, so stage 4 forms the room, total and slack both with and without
+the charge of that send, whose group, class and charge come from flops, and
+the decision only selects one. A pass starts no walk step in a cycle with
 a counted admission send in stage 4, because that charge comes too late for
 the step's compare. A step is in stage 4 only while the element ahead of it
 is in stage 5, so no admission send that a walk element counts is decided

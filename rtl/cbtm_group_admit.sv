@@ -415,6 +415,8 @@ module cbtm_group_admit
   logic signed [  TOTAL_W:0] room_4;
   logic        [TOTAL_W-1:0] late_charge_4;
   logic        [TOTAL_W-1:0] fresh_charge_4;
+  logic        [TOTAL_W-1:0] fresh_admit_4;
+  logic        [TOTAL_W-1:0] fresh_return_4;
   logic                      over_5;
 
   cbtm_group_project #(
@@ -442,8 +444,11 @@ module cbtm_group_admit
       .return_send_charge(return_send_charge),
       .room              (room_4),
       .late_charge       (late_charge_4),
-      .fresh_charge      (fresh_charge_4)
+      .fresh_admit       (fresh_admit_4),
+      .fresh_return      (fresh_return_4)
   );
+
+  assign fresh_charge_4 = fresh_admit_4 + fresh_return_4;
 
   // The charges of the sends decided in stage 4 arrive last, so every other
   // operand of the compare is summed ahead of them.

@@ -34,7 +34,8 @@ module cbtm_group_project
     // stages 3 and 4, and the counted charges of those sends, which come late
     output logic signed    [TOTAL_W:0]            room,  // release lead less total
     output logic           [TOTAL_W-1:0]          late_charge,  // sends of stage 3
-    output logic           [TOTAL_W-1:0]          fresh_charge  // sends of stage 4
+    output logic           [TOTAL_W-1:0]          fresh_admit,  // admission send of stage 4
+    output logic           [TOTAL_W-1:0]          fresh_return  // return send of stage 4
 );
 
   localparam int HALF = (NUM_CLASSES + 1) / 2;
@@ -112,15 +113,12 @@ module cbtm_group_project
   endfunction
 
   total_t [STAGES:1] late;  // counted sends of the previous cycle, per stage
-  total_t            fresh;  // counted sends of this cycle, for the last stage
 
   always_comb begin
     for (int s = 1; s <= STAGES; s++) begin
       late[s] = TOTAL_W'(counted_charge(last_send[0], group_at[s], cls_at[s], paused))
           + TOTAL_W'(counted_charge(last_send[1], group_at[s], cls_at[s], paused));
     end
-    fresh = TOTAL_W'(counted_charge(now_send[0], group_at[STAGES], cls_at[STAGES], paused))
-        + TOTAL_W'(counted_charge(now_send[1], group_at[STAGES], cls_at[STAGES], paused));
   end
 
   // OWED CHARGES
@@ -228,8 +226,12 @@ module cbtm_group_project
   end
 
   // The sends of the last two cycles arrive late, after the decisions that
-  // make them.
+  // make them. The two sends of the last cycle stay apart, because the
+  // admission send is decided late in it.
   assign late_charge  = late[STAGES];
-  assign fresh_charge = fresh;
+  assign fresh_admit = TOTAL_W'(counted_charge(now_send[0], group_at[STAGES], cls_at[STAGES],
+                                                paused));
+  assign fresh_return = TOTAL_W'(counted_charge(now_send[1], group_at[STAGES], cls_at[STAGES],
+                                                 paused));
 
 endmodule

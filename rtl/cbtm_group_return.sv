@@ -886,15 +886,12 @@ module cbtm_group_return
   // PROJECTION
   // A pass takes the projection of its chosen class and those above it, as
   // at admission. A step adds the charge of the head ahead of it.
-  total_t  total_4;
   logic    [LEAD_W-1:0] lead_4;  // the release lead that room_4 was formed with
   room_t   room_4;
   total_t  late_charge_4;
-  total_t  fresh_charge_4;
+  total_t  fresh_admit_4;
+  total_t  fresh_return_4;
   room_t   room_late_4;  // room less the sends of stage 3
-  room_t   room_sent_4;  // room less the sends of stages 3 and 4
-  total_t  sent_taken_4;
-  room_t   sent_base_4;
   total_t  pass_total_5;
   room_t   pass_room_5;
   logic    pass_over_5;
@@ -938,7 +935,8 @@ module cbtm_group_return
       .return_send_charge(return_send_charge),
       .room              (room_4),
       .late_charge       (late_charge_4),
-      .fresh_charge      (fresh_charge_4)
+      .fresh_admit       (fresh_admit_4),
+      .fresh_return      (fresh_return_4)
   );
 
   // The projection gives the room under the lead, and the total is taken
@@ -948,13 +946,33 @@ module cbtm_group_return
     lead_4 <= release_lead;
   end
 
-  // The late and fresh charges are summed beside the projection, so that
-  // the room, the total and the slack each take one adder after it.
+  // SENDS OF STAGES 3 AND 4
+  // Admission decides its send late in the cycle, while the send's group,
+  // class and charge come from flops. The pass results are therefore formed
+  // both with and without its charge, and the decision only selects one, so
+  // no carry chain waits for it.
+  logic   admit_counts_4;
+  logic   admit_hit_4;
+  total_t admit_charge_4;
+  total_t taken_4;  // counted sends of stage 3 and the return send of stage 4
+  total_t taken_admit_4;
+  room_t  lead_room_4;
+  room_t  room_base_4;
+  room_t  room_sent_4;
+  room_t  room_admit_4;
+
+  assign admit_counts_4 = admit_send_group == pass_4.group && admit_send_class <= pass_4.cls
+      && !class_paused[admit_send_class];
+  assign admit_hit_4 = admit_send_valid && admit_counts_4;
+  assign admit_charge_4 = admit_counts_4 ? TOTAL_W'(admit_send_charge) : '0;
+
   assign room_late_4 = room_4 - room_t'(late_charge_4);
-  assign sent_taken_4 = late_charge_4 + fresh_charge_4;
-  assign sent_base_4 = room_t'(base_4) - room_t'(sent_taken_4);
-  assign room_sent_4 = room_4 - room_t'(sent_taken_4);
-  assign total_4 = total_t'(room_t'(TOTAL_W'(lead_4) + sent_taken_4) - room_4);
+  assign taken_4 = late_charge_4 + fresh_return_4;
+  assign taken_admit_4 = taken_4 + admit_charge_4;
+  assign lead_room_4 = room_t'(lead_4) - room_4;
+  assign room_base_4 = room_4 + room_t'(base_4);
+  assign room_sent_4 = room_4 - room_t'(taken_4);
+  assign room_admit_4 = room_4 - room_t'(taken_admit_4);
 
   assign charge_5 = pass_5.drain ? '0 : list_item.charge;
   assign after_over_5 = room_t'(charge_5) > room_5;
@@ -986,10 +1004,9 @@ module cbtm_group_return
   // two cycles and the head in stage 5. A counted admission send of its
   // stage 4 is held as over.
   logic   adopt_4;
-  total_t fresh_return_4;
+  total_t step_return_4;
   total_t adopt_taken_4;
   room_t  adopt_room_4;
-  logic   admit_hit_4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -999,12 +1016,10 @@ module cbtm_group_return
     end
   end
 
-  assign fresh_return_4 = (return_send_valid && return_send_group == pass_4.group
+  assign step_return_4 = (return_send_valid && return_send_group == pass_4.group
       && return_send_class <= pass_4.cls && !class_paused[return_send_class])
       ? TOTAL_W'(return_send_charge) : '0;
-  assign admit_hit_4 = admit_send_valid && admit_send_group == pass_4.group
-      && admit_send_class <= pass_4.cls && !class_paused[admit_send_class];
-  assign adopt_taken_4 = late_charge_4 + fresh_return_4 + TOTAL_W'(charge_5);
+  assign adopt_taken_4 = late_charge_4 + step_return_4 + TOTAL_W'(charge_5);
   assign adopt_room_4 = room_4 - room_t'(adopt_taken_4);
 
   // The room arrives late from the projection, so the taken charges are
@@ -1017,10 +1032,17 @@ module cbtm_group_return
   assign adopt_base_4 = room_t'(base_4) - room_t'(adopt_taken_4);
 
   always_ff @(posedge clk) begin
-    pass_total_5 <= total_4;
-    pass_room_5  <= room_sent_4;
-    pass_over_5  <= room_sent_4 < 0;
-    pass_slack_5 <= room_4 + sent_base_4;
+    if (admit_hit_4) begin
+      pass_total_5 <= total_t'(lead_room_4 + room_t'(taken_admit_4));
+      pass_room_5  <= room_admit_4;
+      pass_over_5  <= room_admit_4 < 0;
+      pass_slack_5 <= room_base_4 - room_t'(taken_admit_4);
+    end else begin
+      pass_total_5 <= total_t'(lead_room_4 + room_t'(taken_4));
+      pass_room_5  <= room_sent_4;
+      pass_over_5  <= room_sent_4 < 0;
+      pass_slack_5 <= room_base_4 - room_t'(taken_4);
+    end
     if (adopt_4) begin
       step_total_5 <= total_t'(room_t'(adopt_lead_4) - room_4);
       step_room_5  <= adopt_room_4;
@@ -1070,7 +1092,7 @@ module cbtm_group_return
   assign room_left_4 = !(room_t'(list_charge) > room_next);
   assign spawn = stage_valid[4] && pass_4.found && list_more && !pending[pass_4.group]
       && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4
-      && (pass_4.step || fresh_charge_4 == '0)))
+      && (pass_4.step || (fresh_admit_4 == '0 && fresh_return_4 == '0))))
       && (!pass_4.step || send_5) && spawn_room;
 
   assign admit_counted = stage_valid[STAGES] && pass_5.found && pass_5.group == decide_group
