@@ -838,6 +838,25 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``group_lead_raise``, ``group_late_timer``,
        ``group_recharge_timer``, which fail on the RTL before the fix, and
        ``top_group_random_lead``, ``top_group_random_lead_wrap``
+   * - L32
+     - The full-size design misses timing by 1,113.7 ps at 1,370 endpoints
+       of the group limiter (``4b5b9b8``). Admission decides its send late,
+       from the return side's stage 6 flags, and a return pass subtracted
+       that charge in ripple adders ahead of ``pass_slack_5``. The walk
+       step tested the sum of both sends of the cycle for zero, and the step
+       selects the parked list reads (-774.2 ps) and the return copy of
+       *I_s* (-391.1 ps). With the paths through admission's send cut, the
+       same netlist still misses by 351.3 ps, on the return send behind the
+       buffer tree of ``send_6``.
+     - high
+     - Stage 4 forms the pass results with and without the charge of
+       admission's send, whose group, class and charge come from flops, and
+       the send only selects one. The step tests the two sends of the cycle
+       apart. The decisions are unchanged. The return send behind
+       ``send_6`` is not fixed yet (``doc/known_issues.rst``).
+     - ``group``, ``group_seeds`` (logs equal to those before the change),
+       ``make formal-group formal-group_return``. Timing not yet measured
+       (``make synth``)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------

@@ -124,8 +124,9 @@ Missed targets
      - ``make test-top_group_util_4x50g_peak50``
    * - Worst setup slack at 320 MHz, slow corner, full size
      - 0 ps or more
-     - −1,113.7 ps at 1,370 endpoints of the group limiter (``0f81286``
-       met it by +38.4 ps)
+     - −1,113.7 ps at 1,370 endpoints of the group limiter on
+       ``4b5b9b8`` (``0f81286`` met it by +38.4 ps). The fix of row L32 of
+       ``doc/design_review.rst`` is not timed yet
      - ``make synth``
    * - Line and branch coverage
      - 90 %
@@ -823,12 +824,11 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
-- The full-size design misses timing by 1,113.7 ps at 1,370 endpoints of
-  the group limiter (``make synth`` on ``4b5b9b8``). A return pass subtracts
-  the charge of admission's send of its stage 4 cycle, which admission
-  decides late from the return side's stage 6 flags, and the parked lists
-  miss by 774.2 ps. The fix (register that send, or hold such a pass as over
-  as before) is not built. ``0f81286`` met timing by +38.4 ps.
+- The full-size design misses timing by 1,113.7 ps in the group limiter
+  (``make synth`` on ``4b5b9b8``). Admission's late send is off the carry
+  chains (design review row L32), but the return send of stage 6 still
+  reaches them behind ``send_6`` (-351.3 ps by hand with OpenSTA), and the
+  tree is not timed.
 - The run slot unit of the reduced build with four slots (``make
   synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
   UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but

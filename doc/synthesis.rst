@@ -266,6 +266,19 @@ wire           2,022      198      0             425.2       0
 total          1,959,294  220,126  41,409,126    -1,113.7    1,370
 =============  =========  =======  ============  ==========  =======
 
+Every failing endpoint of that run lies behind two late signals. We timed
+the group limiter part of its netlist alone with OpenSTA by hand, with the
+SDC of ``make synth-unit``, and found the same -1,113.7 ps. The parked
+list endpoints and the nine of the remainder (the read address of the
+return copy of *I_s*) are reached through the walk step, which tested the
+sum of both sends of the cycle for zero. With the paths through admission's
+send cut, the part still missed by 351.3 ps, on the return send of stage 6
+behind the buffer tree of ``send_6``. The return pass now forms its stage 4
+results with and without the charge of admission's send, and the step
+tests the two sends apart (row L32 of ``doc/design_review.rst``). The
+return send path is unchanged. Neither ``make synth`` nor ``make synth-unit
+UNIT=cbtm_group UNIT_FILELIST=rtl/cbtm.f`` has timed that tree yet.
+
 The return walk makes its take twice, with the group of admission's send of
 the cycle left in the ready set and with it masked, and reads the class row,
 drain flag and start class of both groups found. The send, which admission
