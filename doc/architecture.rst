@@ -502,7 +502,14 @@ back to its heap, leave the merge register straight for the scheduler, so
 their path is as short as before parking. The choice is taken from the live
 enable and pending flags, and once such an entry is offered it stays on
 that path until the insert takes it, even when a commit of its group is
-recorded meanwhile, because a valid offer must not be withdrawn. Every other
+recorded meanwhile, because a valid offer must not be withdrawn. A new entry
+of a disabled group waits in the merge register instead while its group has
+a parked entry, a head in return stage 6 or the return FIFO, or an op in the
+admission pipeline, so it never reaches its heap ahead of them. The
+admission FIFO goes to the scheduler ahead of the merge register and needs
+no check. The wait holds every source of the merge, so the return take
+serves the waiting group ahead of the round, and a bounce held at the merge
+input is not locked while the merge waits. Every other
 entry takes the
 admission pipeline of the group parking section. An activation of an enabled
 group enters that pipeline from the activation lane instead, while its
@@ -1134,16 +1141,17 @@ M      merge register, read admission copies of *E_g*, *I_s* and the three charg
 5      decide with the live enable, pending, non-empty and armed flags, then append, push or send and add the charge
 =====  ==============================================================================
 
-A new entry of a disabled group goes to its heap with charge 0. An entry of an
-enabled group is appended to its list while a commit is pending, while the
-list is not empty, while heads returned from the list are in return stage 6
-or the return FIFO, while *E_p* lies beyond ``now`` + *R*, while the return
+A new entry of a disabled group goes to its heap with charge 0. An entry is
+appended to its list while a commit of its group is pending, while the list
+is not empty, or while heads returned from the list are in return stage 6 or
+the return FIFO. An entry of an enabled group is also appended while *E_p*
+lies beyond ``now`` + *R*, while the return
 pipeline charges a counted head of its group in the same cycle or has an
 element of the group in stage 5 that counts the entry's class, or when a
 commit of its group was switched after its reads. Otherwise it goes to its
 heap with its charge. A parked entry leaves a request behind unless its group
 has a commit pending, or a timer armed and *E_p* beyond ``now`` + *R*. An
-entry parked by a switch always asks, because the commit's own pass may have
+entry of a disabled group and an entry parked by a switch always ask, because the commit's own pass may have
 ended before the entry reached its list. The pending commit requests a return
 when it is applied. Admission arms no timer itself, because a timer set from
 its projection could lie after the time at which a later departure lets the
@@ -1242,7 +1250,7 @@ A group is put on the return request set by:
 Stage  Return
 =====  ==============================================================================
 0      round-robin find-first-set over requests of groups that are not in the pipeline, pending or locked, a held group that may go ahead first, made with and without the group of admission's send of the cycle, each with its non-empty row and start class, the send selecting one, or else a refresh of the walk in stage 4, read the return copies of *E_g* and both charge sums
-1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one (a refresh keeps the walk's class), read its head, head select and tail, class differences
+1      choose the first unpaused class with a non-empty list (any class when draining) at or below the start class, or the highest one (a refresh keeps the walk's class, a drain refresh takes the first class after it), read its head, head select and tail, class differences
 2      partial sums, forward the tail writes, the offset of *E_g* ahead of ``now``
 3      total, read link and payload of the head, or of the successor of the stage 4 head for a walk step, read the return copy of *I_s*
 4      compare with *R* (a step adds the charge of the head ahead of it), forward the link writes, start a step, start ⌈\ *w* · *I_s*\ ⌉
@@ -1257,7 +1265,7 @@ starts a step on the successor of its head when all of these hold:
 
 - the head is not the tail that the walk's last read saw in stage 4, so a
   walk never sends an entry that reached the limiter after it read its
-  group state
+  group state (a draining walk follows the tail as it stands in stage 4)
 - the element in stage 4 passes its own test, its class is not paused and no
   commit of the group is pending
 - the charge of its head, read from the payload RAM, fits in the room left
@@ -1294,6 +1302,13 @@ reads its group state again while it runs:
   refresh asks for nothing, reserves no room in the output FIFO and leaves
   the round-robin pointer where it is. It is not a pass for the return-pass
   bound.
+- A draining walk takes a refresh from every element in stage 4, for the
+  first non-empty class after the element's own. A refresh that reaches
+  stage 3 while the element in stage 4 holds the last head of its list, for
+  a class after that element's, follows it into stage 4 as a step on its
+  own list when the output FIFO has space. The drain thus moves from class
+  to class with no gap. A class after every class the walk has served is
+  one whose head no element ahead of the refresh can remove.
 
 A head is charged in stage 6 under the group contract in force at its send,
 from its wire length and the interval read in stage 3 (a third copy of *I_s*
@@ -1308,8 +1323,8 @@ The last element of a walk decides what follows:
 
 - sent with *E_p* plus its charge still within *R*, or draining: a return
   request, and the start class moves to the class after the walk's own. A
-  drain walk that stops with entries left in its list keeps its class, so a
-  disabled group drains its lists in class order.
+  drain pass starts from class 0, so a disabled group drains its lists in
+  class order.
 - sent without room, or not sent because *E_p* lies beyond *R*: a return
   request when a class above the walk's own had a non-empty unpaused list
   at stage 1, otherwise a timer, when none is armed, by the rule below, or

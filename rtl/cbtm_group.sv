@@ -601,6 +601,7 @@ module cbtm_group
   logic                return_list_step;
   logic                return_list_adopt;
   logic                return_list_more;
+  logic                return_list_next;
   charge_t             return_list_charge;
   len_t                return_list_wire_len;
   logic                return_list_remove;
@@ -620,6 +621,7 @@ module cbtm_group
       .return_step      (return_list_step),
       .return_adopt     (return_list_adopt),
       .return_more      (return_list_more),
+      .return_next      (return_list_next),
       .return_charge    (return_list_charge),
       .return_wire_len  (return_list_wire_len),
       .return_remove    (return_list_remove),
@@ -665,6 +667,9 @@ module cbtm_group
   logic         admit_counted;
   logic         admit_request_valid;
   group_t       admit_request_group;
+  logic         admit_waiting_valid;
+  group_t       admit_waiting_group;
+  logic         admit_waiting_behind;
   logic         fast_valid;
   sched_entry_t fast_data;
   logic         fast_ready;
@@ -719,6 +724,9 @@ module cbtm_group
       .in_return      (in_return),
       .nonempty       (admit_nonempty),
       .locked         (locked),
+      .waiting_valid  (admit_waiting_valid),
+      .waiting_group  (admit_waiting_group),
+      .waiting_behind (admit_waiting_behind),
       .read_group     (admit_rd_group),
       .read_sustain   (admit_sustain_rd),
       .read_eligible  (admit_state_rd.eligible),
@@ -798,6 +806,9 @@ module cbtm_group
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
+      .waiting_valid      (admit_waiting_valid),
+      .waiting_group      (admit_waiting_group),
+      .waiting_behind     (admit_waiting_behind),
       .armed              (armed),
       .live               (timer_live),
       .nonempty           (nonempty),
@@ -830,6 +841,7 @@ module cbtm_group
       .list_step          (return_list_step),
       .list_adopt         (return_list_adopt),
       .list_more          (return_list_more),
+      .list_next          (return_list_next),
       .list_charge        (return_list_charge),
       .list_wire_len      (return_list_wire_len),
       .list_remove        (return_list_remove),

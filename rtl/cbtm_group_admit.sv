@@ -45,6 +45,9 @@ module cbtm_group_admit
     input  logic         [NUM_GROUPS-1:0]             in_return,
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
     output logic         [NUM_GROUPS-1:0]             locked,  // a bounce push is on its way
+    output logic                                      waiting_valid,  // the merge waited for a drain last cycle
+    output group_t                                    waiting_group,  // of the merge register
+    input  logic                                      waiting_behind,  // its heads are on their way out
     input  logic                                      applied_valid,  // a commit switch is written
     input  group_t                                    applied_group,
 
@@ -146,6 +149,9 @@ module cbtm_group_admit
   logic     direct_claimed;  // the direct entry is a copy of one the early lane has claimed
   logic     inject;
   logic     fast_held;  // a fast offer not taken last cycle
+  logic     drain_held;  // the merge group has entries parked, returning or in the pipeline
+  logic     merge_wait;
+  logic     waited;
 
   logic     retire_pending;
   group_t   retire_group_q;
@@ -157,11 +163,22 @@ module cbtm_group_admit
   assign merge_group = merge_op.item.entry.group;
   // A fast offer stays fast until taken, because a commit recorded while it
   // waits would otherwise withdraw it from the scheduler insert.
+  //
+  // A new entry of a disabled group waits in the merge register while older
+  // entries of its group are parked, on their way from the return side or in
+  // the pipeline, so that it never reaches its heap ahead of them. Parking
+  // it behind them instead would keep the lists filled while the group's
+  // traffic lasts.
   assign merge_fast = (merge_op.kind == OP_PAUSED) || (merge_op.kind == OP_NEW
-      && ((!enabled[merge_group] && !pending[merge_group]) || fast_held));
-  assign merge_advance = merge_valid && (merge_fast ? fast_ready : pipe_room && !inject);
+      && ((!enabled[merge_group] && !pending[merge_group] && !drain_held) || fast_held));
+  assign merge_wait = merge_op.kind == OP_NEW && !fast_held && !enabled[merge_group]
+      && !pending[merge_group] && drain_held;
+  assign waiting_valid = waited;
+  assign waiting_group = merge_group;
+  assign merge_advance = merge_valid && !merge_wait
+      && (merge_fast ? fast_ready : pipe_room && !inject);
   assign merge_take = init_done && (!merge_valid || merge_advance);
-  assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending);
+  assign bounce_blocked = returned_bounce && (in_return[returned_group] || retire_pending || waited);
   assign take_released = released.valid && (!direct_live || prefer_released);
   assign returned.ready = merge_take && !bounce_blocked;
   assign direct.ready = direct_claimed || (merge_take && !returned.valid && !take_released);
@@ -209,6 +226,17 @@ module cbtm_group_admit
       fast_held <= 1'b0;
     end else begin
       fast_held <= fast_valid && !fast_ready;
+    end
+  end
+
+  // A bounce is kept out of the merge in the cycle after a wait, because
+  // the return side may take its group in that cycle, and it is not locked
+  // while the merge waits, because the wait may be for its own group.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waited <= 1'b0;
+    end else begin
+      waited <= merge_valid && merge_wait;
     end
   end
 
@@ -379,7 +407,7 @@ module cbtm_group_admit
   // Bounce lock: from the merge to the push
   always_comb begin
     locked = '0;
-    if (returned.valid && returned_bounce) begin
+    if (returned.valid && returned_bounce && !waited) begin
       locked[returned_group] = 1'b1;
     end
     if (merge_valid && merge_op.kind == OP_BOUNCE) begin
@@ -585,14 +613,14 @@ module cbtm_group_admit
   assign list_read_list  = {stage_op[3].item.entry.group, stage_op[3].item.entry.cls};
 
   // DECISION
-  // A disabled group sends with no charge. An enabled group parks while a
-  // commit is pending, while the list holds older entries or returned heads
-  // of the list are on their way out, or while the projection is beyond the
-  // release lead. An entry whose group was switched after its reads parks as
-  // well, because its charge and projection are of the old contract. A
-  // parked entry leaves a return request behind unless its group has a
-  // pending commit, or a timer and a projection beyond the lead, so it is
-  // never forgotten.
+  // A disabled group sends with no charge. An entry parks while a commit of
+  // its group is pending, while its list holds older entries or returned
+  // heads of the list are on their way out, and in an enabled group while
+  // the projection is beyond the release lead. An entry whose group was
+  // switched after its reads parks as well, because its charge and
+  // projection are of the old contract. A parked entry leaves a return
+  // request behind unless its group has a pending commit, or a timer and a
+  // projection beyond the lead, so it is never forgotten.
   op_t          op_5;
   sched_entry_t item_5;
   group_t       group_5;
@@ -646,8 +674,8 @@ module cbtm_group_admit
   assign decide_class = class_5;
   assign yield_5 = (return_send_valid && return_send_group == group_5
       && return_send_class <= class_5 && !class_paused[return_send_class]) || return_counted;
-  assign park_5 = fresh_5 && (pending_5 || switched[STAGES]
-      || (enabled_5 && (filled_5 || return_behind || over_d || yield_5)));
+  assign park_5 = fresh_5 && (pending_5 || switched[STAGES] || filled_5 || return_behind
+      || (enabled_5 && (over_d || yield_5)));
   assign send_5 = live_5 && !push_5 && !park_5;
 
   // The charge of a send is added here, so the next decision of the group
@@ -666,9 +694,26 @@ module cbtm_group_admit
   // for a pass instead. An entry parked by a switch asks all the same,
   // because the commit's own pass may have ended before the entry reached
   // its list, and a timer armed under the old contract can lie far ahead.
+  // A disabled group has no use for its timer and always asks.
   assign request_valid = !pending_5 && (park_5 || push_5)
-      && (!armed_5 || (park_5 && (!over_d || switched[STAGES])));
+      && (!armed_5 || !enabled_5 || (park_5 && (!over_d || switched[STAGES])));
   assign request_group = group_5;
+
+  // DISABLED GROUP HOLD
+  // The admission FIFO goes to the scheduler ahead of the merge register, so
+  // only the pipeline is searched here.
+  logic merge_in_pipe;
+
+  always_comb begin
+    merge_in_pipe = 1'b0;
+    for (int s = 1; s <= STAGES; s++) begin
+      if (stage_valid[s] && stage_op[s].item.entry.group == merge_group) begin
+        merge_in_pipe = 1'b1;
+      end
+    end
+  end
+
+  assign drain_held = (nonempty[merge_group] != '0) || merge_in_pipe || waiting_behind;
 
   // CLAIMED ENTRIES
   // The route still hands a claimed entry to the limiter, at the earliest in

@@ -22,6 +22,7 @@ module cbtm_group_park
     input  logic                                      return_step,
     input  logic                                      return_adopt,  // the step takes the stage 3 tail
     output logic                                      return_more,
+    output logic                                      return_next,  // the stage 4 head has a successor now
     output charge_t                                   return_charge,  // of the stage 4 head
     output len_t                                      return_wire_len,  // of the stage 4 head
     input  logic                                      return_remove,
@@ -290,6 +291,10 @@ module cbtm_group_park
   end
 
   assign return_more = return_valid_4 && return_head_4 != walk_tail_4;
+
+  // A drain sends with no charge, so its walk may follow appends past that
+  // tail. The stage 4 tail holds every append up to the previous cycle.
+  assign return_next = return_valid_4 && return_head_4 != return_tail_4;
   assign return_charge = payload_rd.charge;
   assign return_wire_len = payload_rd.entry.wire_len;
 

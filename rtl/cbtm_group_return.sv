@@ -33,6 +33,9 @@ module cbtm_group_return
     input  logic         [NUM_GROUPS-1:0]             enabled,
     input  logic         [NUM_GROUPS-1:0]             pending,
     input  logic         [NUM_GROUPS-1:0]             locked,
+    input  logic                                      waiting_valid,  // the merge waited for this group's drain
+    input  group_t                                    waiting_group,
+    output logic                                      waiting_behind,  // its heads are on their way out
     input  logic         [NUM_GROUPS-1:0]             armed,
     output logic         [NUM_GROUPS-1:0]             live,  // armed and not stale
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
@@ -78,6 +81,7 @@ module cbtm_group_return
     output logic                                      list_step,
     output logic                                      list_adopt,  // the step takes the tail of a refresh
     input  logic                                      list_more,
+    input  logic                                      list_next,  // the stage 4 head has a successor now
     input  charge_t                                   list_charge,
     input  len_t                                      list_wire_len,
     output logic                                      list_remove,
@@ -412,6 +416,15 @@ module cbtm_group_return
 
   assign admit_behind = flight_hit != '0;
 
+  always_comb begin
+    waiting_behind = 1'b0;
+    for (int f = 0; f < OUT_DEPTH; f++) begin
+      if (flight_valid[f] && flight_group[f] == waiting_group) begin
+        waiting_behind = 1'b1;
+      end
+    end
+  end
+
   // ADMISSION SENDS IN FLIGHT
   // A group is not taken while admission holds a charged send of it in its
   // output FIFO, so that no later entry of the same list, parked and
@@ -614,8 +627,13 @@ module cbtm_group_return
   // spawns a later step, which then takes its projection and tail, so
   // departures retired during the walk extend it. A refresh that meets no
   // step of its walk in stage 3 is dropped there.
-  assign refresh_take = init_done && !pass_take && stage_valid[4] && stage_pass[4].step
-      && stage_pass[4].found && !stage_pass[4].drain;
+  //
+  // A drain reads the next list of its group instead, from every element in
+  // stage 4, and the refresh takes over in the cycle after the last head of
+  // the walk's list, so the drain moves from class to class without a pass
+  // gap.
+  assign refresh_take = init_done && !pass_take && stage_valid[4] && stage_pass[4].found
+      && (stage_pass[4].step || stage_pass[4].drain);
 
   assign take = pass_take || refresh_take;
   assign take_group = refresh_take ? stage_pass[4].group : pass_group;
@@ -688,12 +706,21 @@ module cbtm_group_return
     sent_light        <= admit_send_charge <= CHARGE_W'(release_lead);
   end
 
-  assign ahead = passed_over | (admit_hold & light);
+  // A disabled group that admission waits for goes ahead as well, because
+  // the merge holds every source until its lists are empty.
+  logic [NUM_GROUPS-1:0] waiting_hit;
+
+  always_comb begin
+    waiting_hit = '0;
+    waiting_hit[waiting_group] = waiting_valid;
+  end
+
+  assign ahead = passed_over | (admit_hold & light) | waiting_hit;
 
   // STAGE 1: CLASS CHOICE
   // A pass serves the first candidate class at or below its group's start
   // class, or the highest candidate when there is none. A paused class is
-  // skipped unless the group drains.
+  // skipped unless the group drains, and a drain starts from class 0.
   logic [NUM_CLASSES-1:0] row_1;
   logic [NUM_CLASSES-1:0] candidates;
   logic [NUM_CLASSES-1:0] from_start;  // classes at or below the start class
@@ -704,7 +731,10 @@ module cbtm_group_return
   class_t                 class_from;
   logic                   higher_1;
   class_t                 start_1;
+  logic                   found_after;  // a candidate after the class of a drain refresh
+  class_t                 class_after;
   logic                   spawn;
+  logic                   take_over;  // a drain refresh in stage 3 follows the last head of its walk
   logic                   absorb;  // the step spawned now takes the refresh in stage 3
 
   // The start class of a group moves to the class after the one served when
@@ -733,7 +763,7 @@ module cbtm_group_return
       stage_refresh  <= {stage_refresh[2:1], refresh_take};
       stage_valid[2] <= stage_valid[1];
       stage_valid[3] <= stage_valid[2];
-      stage_valid[4] <= (stage_valid[3] && !stage_refresh[3]) || spawn;
+      stage_valid[4] <= (stage_valid[3] && !stage_refresh[3]) || spawn || take_over;
       stage_valid[5] <= stage_valid[4];
     end
   end
@@ -743,7 +773,7 @@ module cbtm_group_return
   always_ff @(posedge clk) begin
     if (refresh_take) begin
       row_1   <= nonempty[stage_pass[4].group];
-      drain_1 <= 1'b0;
+      drain_1 <= stage_pass[4].drain;
       start_1 <= stage_pass[4].cls;
     end else begin
       row_1   <= admit_send_valid ? choice_row[1] : choice_row[0];
@@ -756,7 +786,7 @@ module cbtm_group_return
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      from_start[c] = class_t'(c) >= start_1;
+      from_start[c] = drain_1 || class_t'(c) >= start_1;
     end
   end
 
@@ -765,6 +795,8 @@ module cbtm_group_return
     class_1 = '0;
     found_from = 1'b0;
     class_from = '0;
+    found_after = 1'b0;
+    class_after = '0;
     for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
       if (candidates[c]) begin
         found_1 = 1'b1;
@@ -774,6 +806,10 @@ module cbtm_group_return
         found_from = 1'b1;
         class_from = class_t'(c);
       end
+      if (candidates[c] && class_t'(c) > stage_pass[1].cls) begin
+        found_after = 1'b1;
+        class_after = class_t'(c);
+      end
     end
     if (found_from) begin
       class_1 = class_from;
@@ -781,7 +817,10 @@ module cbtm_group_return
 
     // A refresh is of use only while its class is the highest waiting one,
     // so that a walk never holds back a higher class of its group.
-    if (stage_refresh[1]) begin
+    if (stage_refresh[1] && drain_1) begin
+      class_1 = class_after;
+      found_1 = found_after;
+    end else if (stage_refresh[1]) begin
       class_1 = stage_pass[1].cls;
       found_1 = candidates[stage_pass[1].cls] && (candidates & ~from_start) == '0;
     end
@@ -835,6 +874,7 @@ module cbtm_group_return
   // its group back to the request set.
   pass_t pass_4;
   logic  spawn_room;
+  logic  walk_more;
   logic  live_3;  // stage 3 holds a pass, not a refresh
   logic  own_refresh_3;  // stage 3 holds a refresh of the walk in stage 4
 
@@ -876,6 +916,15 @@ module cbtm_group_return
           found: 1'b1,
           step: 1'b1,
           higher: pass_4.higher || (own_refresh_3 && stage_pass[3].higher)
+      };
+    end else if (take_over) begin
+      stage_pass[4] <= '{
+          group: pass_4.group,
+          cls: stage_pass[3].cls,
+          drain: 1'b1,
+          found: 1'b1,
+          step: 1'b1,
+          higher: 1'b0
       };
     end else begin
       stage_pass[4] <= stage_pass[3];
@@ -1068,10 +1117,20 @@ module cbtm_group_return
   // with a counted admission send, whose charge arrives too late for the
   // compare.
   assign room_left_4 = !(room_t'(list_charge) > room_next);
-  assign spawn = stage_valid[4] && pass_4.found && list_more && !pending[pass_4.group]
+  assign walk_more = pass_4.drain ? list_next : list_more;
+  assign spawn = stage_valid[4] && pass_4.found && walk_more && !pending[pass_4.group]
       && (pass_4.drain || (!class_paused[pass_4.cls] && !over_next && room_left_4
       && (pass_4.step || fresh_charge_4 == '0)))
       && (!pass_4.step || send_5) && spawn_room;
+
+  // The refresh takes over only for a class below every class that has
+  // entered stage 4 in this walk, so no element ahead of it removes a head
+  // of the list it read. It counts as a step, which keeps the pass going
+  // and is cancelled when the head ahead of it does not go out.
+  assign take_over = stage_valid[3] && stage_refresh[3] && stage_pass[3].drain
+      && stage_pass[3].found && stage_valid[4] && pass_4.found && pass_4.drain
+      && stage_pass[3].group == pass_4.group && stage_pass[3].cls > pass_4.cls && !walk_more
+      && !pending[pass_4.group] && (!pass_4.step || send_5) && spawn_room;
 
   assign admit_counted = stage_valid[STAGES] && pass_5.found && pass_5.group == decide_group
       && decide_class <= pass_5.cls && !class_paused[decide_class];

@@ -167,6 +167,7 @@ module cbtm_group_return_formal
   logic                                   list_step;
   logic                                   list_adopt;
   logic                                   list_more;
+  logic                                   list_next;
   charge_t                                list_charge;
   len_t                                   list_wire_len;
   logic                                   list_remove;
@@ -249,6 +250,9 @@ module cbtm_group_return_formal
       .enabled            (enabled),
       .pending            (pending),
       .locked             (locked),
+      .waiting_valid      (1'b0),  // the admission model here never waits at its merge
+      .waiting_group      ('0),
+      .waiting_behind     (),
       .armed              (armed),
       .live               (live),
       .nonempty           (nonempty),
@@ -281,6 +285,7 @@ module cbtm_group_return_formal
       .list_step          (list_step),
       .list_adopt         (list_adopt),
       .list_more          (list_more),
+      .list_next          (list_next),
       .list_charge        (list_charge),
       .list_wire_len      (list_wire_len),
       .list_remove        (list_remove),
@@ -314,6 +319,7 @@ module cbtm_group_return_formal
       .return_step      (list_step),
       .return_adopt     (list_adopt),
       .return_more      (list_more),
+      .return_next      (list_next),
       .return_charge    (list_charge),
       .return_wire_len  (list_wire_len),
       .return_remove    (list_remove),
