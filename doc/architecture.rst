@@ -503,7 +503,7 @@ their path is as short as before parking. The choice is taken from the live
 enable and pending flags, and once such an entry is offered it stays on
 that path until the insert takes it, even when a commit of its group is
 recorded meanwhile, because a valid offer must not be withdrawn. A new entry
-of a disabled group waits in the merge register instead while its group has
+of a disabled group waits in the merge register instead while its list has
 a parked entry, a head in return stage 6 or the return FIFO, or an op in the
 admission pipeline, so it never reaches its heap ahead of them. The
 admission FIFO goes to the scheduler ahead of the merge register and needs

@@ -765,26 +765,20 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        while the drain was slow and passes since the return take stopped
        waiting for the return FIFO, which only hides it.
      - high
-     - Not built. A new entry of a disabled group must park behind its list
-       while the list holds entries, has heads in the return FIFO, or has an
-       op in the merge register or the admission pipeline. Built that way,
-       the order held, but under a backlog the drain cannot keep up with the
-       appended entries, and ``top_group_commit_traffic`` showed class 1
-       entries parked for about 430 cycles after the switch while classes 2
-       and 3 were presented (model priority errors). Parking on flags of
-       the whole group also held the group to 78.27 % of its rate there.
-       The return drain must get faster before the rule can be built.
-       Parking at all keeps the lists filled while the group's traffic
-       lasts, because each later entry parks behind the last one. Holding
-       the new entry in the merge register until the drain is done, with
-       the waiting group taken first and a draining walk that follows the
-       live tail, passes ``group_disable_drain`` (drained 57 cycles after
-       the switch) and ``group_seeds``. But ``top_group_commit_traffic``
-       then delivers 97.65 % across the disabling step against 99.16 % on
-       main, probably from the pass gap of about 7 cycles at each class
-       change of the drain, which the wait leaves with nothing to send.
-     - ``group_disable_drain`` (217 order errors, in
-       ``doc/known_issues.rst``)
+     - A new entry of a disabled group waits in the merge register while
+       its list has a parked entry, a head in return stage 6 or the return
+       FIFO, or an op in the admission pipeline, and the return take serves
+       the waiting group ahead of the round. A drain pass starts from class
+       0 and its walk follows the live tail. Each drain element in stage 4
+       takes a refresh of the next non-empty class, which follows the last
+       head of the walk's list into stage 4 as a step, so the drain changes
+       class without a pass gap. A wait on the whole group instead of the
+       list left the link idle for about 21 cycles after the drain (98.95 %
+       across the disabling step).
+     - ``group_disable_drain`` (48 parked entries gone 69 cycles after the
+       switch, no order error, against 217 order errors before),
+       ``top_group_commit_traffic`` (99.17 % across the disabling step, as
+       before), ``group``, ``group_seeds``
    * - L29
      - One 200 Gb/s group of 64 queues of 64-byte frames. Each return walk
        counts down the room of its first read and stops after 21 heads,

@@ -82,11 +82,6 @@ Failing tests
        64-byte frames miss their rates by −4.00 % (14 Gb/s) to −93.28 % (the
        burst at its peak). The limit, ``DESC_IN_USE``, order and due-date
        checks pass.
-   * - ``group_disable_drain``
-     - New entries of a disabled group pass entries parked in their lists
-       before the disabling commit (217 order errors, seed 1). The bench
-       checks this rule in this case alone. The fix is not built (row L28 of
-       ``doc/design_review.rst``).
 
 Missed targets
 --------------
@@ -451,6 +446,11 @@ Design
   group burst.
 - A burst of picks returned by a pause takes the group merge ahead of the
   direct and wheel inputs for up to about nine cycles per pause.
+- A new entry of a disabled group that waits in the merge register for the
+  drain of its list holds every other input of the merge as well, so
+  entries of other groups wait about one cycle per entry drained. The wait
+  adds a non-empty flag and thirteen list compares to the merge's fast
+  select, which has not been synthesized. Found by reasoning.
 - When the next command belongs to the enabled group of the command that
   departs in the same cycle, the stamp of the departure outcome is taken from
   the group's peak end and bucket terms and *E_q*, without one cycle from
@@ -545,8 +545,7 @@ Verification
 
 - ``group_disable_drain`` also bounds the drain after the switch by a tenth
   of the old contract's time plus 64 cycles. The specification states no
-  drain time, so that bound is the bench's own. The case fails today on its
-  order check.
+  drain time, so that bound is the bench's own.
 
 - In the dispatch bench, placing the flagged-pop phase ahead of "Commit
   while traffic runs" shifts the random stream, and that phase then reports
@@ -559,9 +558,8 @@ Verification
   present RTL, not traced.
 - In ``top_group_commit_traffic`` class 0 takes the whole rate of group 9,
   so its class 1 entries stay parked for about 11,000 cycles before the
-  disabling commit. The model's EDD check then passes only because the
-  drain serves class 1 first and ends within the check's window, while new
-  class 1 entries pass the parked ones (row L28 of ``doc/design_review.rst``).
+  disabling commit. The model's EDD check passes because the drain serves
+  class 1 first and new entries of the group wait until it ends.
 
 - ``top_group_class_share`` opens its window at once, so the departures of
   its first cycles that were handshaken before it opened, up to Λ ahead,

@@ -669,6 +669,7 @@ module cbtm_group
   group_t       admit_request_group;
   logic         admit_waiting_valid;
   group_t       admit_waiting_group;
+  class_t       admit_waiting_class;
   logic         admit_waiting_behind;
   logic         fast_valid;
   sched_entry_t fast_data;
@@ -726,6 +727,7 @@ module cbtm_group
       .locked         (locked),
       .waiting_valid  (admit_waiting_valid),
       .waiting_group  (admit_waiting_group),
+      .waiting_class  (admit_waiting_class),
       .waiting_behind (admit_waiting_behind),
       .read_group     (admit_rd_group),
       .read_sustain   (admit_sustain_rd),
@@ -808,6 +810,7 @@ module cbtm_group
       .locked             (locked),
       .waiting_valid      (admit_waiting_valid),
       .waiting_group      (admit_waiting_group),
+      .waiting_class      (admit_waiting_class),
       .waiting_behind     (admit_waiting_behind),
       .armed              (armed),
       .live               (timer_live),

@@ -47,7 +47,8 @@ module cbtm_group_admit
     output logic         [NUM_GROUPS-1:0]             locked,  // a bounce push is on its way
     output logic                                      waiting_valid,  // the merge waited for a drain last cycle
     output group_t                                    waiting_group,  // of the merge register
-    input  logic                                      waiting_behind,  // its heads are on their way out
+    output class_t                                    waiting_class,
+    input  logic                                      waiting_behind,  // heads of that list on their way out
     input  logic                                      applied_valid,  // a commit switch is written
     input  group_t                                    applied_group,
 
@@ -149,7 +150,7 @@ module cbtm_group_admit
   logic     direct_claimed;  // the direct entry is a copy of one the early lane has claimed
   logic     inject;
   logic     fast_held;  // a fast offer not taken last cycle
-  logic     drain_held;  // the merge group has entries parked, returning or in the pipeline
+  logic     drain_held;  // the merge entry's list has entries parked, returning or in the pipeline
   logic     merge_wait;
   logic     waited;
 
@@ -165,7 +166,7 @@ module cbtm_group_admit
   // waits would otherwise withdraw it from the scheduler insert.
   //
   // A new entry of a disabled group waits in the merge register while older
-  // entries of its group are parked, on their way from the return side or in
+  // entries of its list are parked, on their way from the return side or in
   // the pipeline, so that it never reaches its heap ahead of them. Parking
   // it behind them instead would keep the lists filled while the group's
   // traffic lasts.
@@ -175,6 +176,7 @@ module cbtm_group_admit
       && !pending[merge_group] && drain_held;
   assign waiting_valid = waited;
   assign waiting_group = merge_group;
+  assign waiting_class = merge_op.item.entry.cls;
   assign merge_advance = merge_valid && !merge_wait
       && (merge_fast ? fast_ready : pipe_room && !inject);
   assign merge_take = init_done && (!merge_valid || merge_advance);
@@ -707,13 +709,14 @@ module cbtm_group_admit
   always_comb begin
     merge_in_pipe = 1'b0;
     for (int s = 1; s <= STAGES; s++) begin
-      if (stage_valid[s] && stage_op[s].item.entry.group == merge_group) begin
+      if (stage_valid[s] && stage_op[s].item.entry.group == merge_group
+          && stage_op[s].item.entry.cls == waiting_class) begin
         merge_in_pipe = 1'b1;
       end
     end
   end
 
-  assign drain_held = (nonempty[merge_group] != '0) || merge_in_pipe || waiting_behind;
+  assign drain_held = nonempty[merge_group][waiting_class] || merge_in_pipe || waiting_behind;
 
   // CLAIMED ENTRIES
   // The route still hands a claimed entry to the limiter, at the earliest in

@@ -35,7 +35,8 @@ module cbtm_group_return
     input  logic         [NUM_GROUPS-1:0]             locked,
     input  logic                                      waiting_valid,  // the merge waited for this group's drain
     input  group_t                                    waiting_group,
-    output logic                                      waiting_behind,  // its heads are on their way out
+    input  class_t                                    waiting_class,
+    output logic                                      waiting_behind,  // heads of that list are on their way out
     input  logic         [NUM_GROUPS-1:0]             armed,
     output logic         [NUM_GROUPS-1:0]             live,  // armed and not stale
     input  logic         [NUM_GROUPS-1:0][NUM_CLASSES-1:0] nonempty,
@@ -419,7 +420,8 @@ module cbtm_group_return
   always_comb begin
     waiting_behind = 1'b0;
     for (int f = 0; f < OUT_DEPTH; f++) begin
-      if (flight_valid[f] && flight_group[f] == waiting_group) begin
+      if (flight_valid[f] && flight_group[f] == waiting_group
+          && flight_class[f] == waiting_class) begin
         waiting_behind = 1'b1;
       end
     end
@@ -707,7 +709,7 @@ module cbtm_group_return
   end
 
   // A disabled group that admission waits for goes ahead as well, because
-  // the merge holds every source until its lists are empty.
+  // the merge holds every source until the waiting entry's list is empty.
   logic [NUM_GROUPS-1:0] waiting_hit;
 
   always_comb begin

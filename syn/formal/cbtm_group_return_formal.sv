@@ -252,6 +252,7 @@ module cbtm_group_return_formal
       .locked             (locked),
       .waiting_valid      (1'b0),  // the admission model here never waits at its merge
       .waiting_group      ('0),
+      .waiting_class      ('0),
       .waiting_behind     (),
       .armed              (armed),
       .live               (live),
