@@ -846,8 +846,8 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - Stage 4 forms the pass results with and without the charge of
        admission's send, whose group, class and charge come from flops, and
        the send only selects one. The step tests the two sends of the cycle
-       apart. The decisions are unchanged. The return send behind
-       ``send_6`` is not fixed yet (``doc/known_issues.rst``).
+       apart. The return send is broadcast from a flop of its own beside
+       ``send_6``. The decisions are unchanged.
      - ``group``, ``group_seeds`` (logs equal to those before the change),
        ``make formal-group formal-group_return``. Timing not yet measured
        (``make synth``)

@@ -865,10 +865,8 @@ Timing
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
 - The full-size design misses timing by 1,113.7 ps in the group limiter
-  (``make synth`` on ``4b5b9b8``). Admission's late send is off the carry
-  chains (design review row L32), but the return send of stage 6 still
-  reaches them behind ``send_6`` (-351.3 ps by hand with OpenSTA), and the
-  tree is not timed.
+  (``make synth`` on ``4b5b9b8``). The fix (design review row L32) is not
+  timed yet.
 - The run slot unit of the reduced build with four slots (``make
   synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
   UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but

@@ -275,8 +275,8 @@ sum of both sends of the cycle for zero. With the paths through admission's
 send cut, the part still missed by 351.3 ps, on the return send of stage 6
 behind the buffer tree of ``send_6``. The return pass now forms its stage 4
 results with and without the charge of admission's send, and the step
-tests the two sends apart (row L32 of ``doc/design_review.rst``). The
-return send path is unchanged. Neither ``make synth`` nor ``make synth-unit
+tests the two sends apart, and the return send comes from a flop of its
+own (row L32 of ``doc/design_review.rst``). Neither ``make synth`` nor ``make synth-unit
 UNIT=cbtm_group UNIT_FILELIST=rtl/cbtm.f`` has timed that tree yet.
 
 The return walk makes its take twice, with the group of admission's send of

@@ -1298,6 +1298,7 @@ module cbtm_group_return
   charge_t      charge_6;
   charge_t      stored_6;
   logic         drain_6;
+  logic         charged_6;  // send_6 of a head that is not drained
   sched_entry_t item_6;
   sched_entry_t fifo_item;
 
@@ -1312,11 +1313,16 @@ module cbtm_group_return
       .product (charge_product)
   );
 
+  // The charged send has a flop of its own beside send_6, which drives the
+  // whole return pipeline. Behind send_6's buffer tree the broadcast reached
+  // admission's decision and the projections too late.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      send_6 <= 1'b0;
+      send_6    <= 1'b0;
+      charged_6 <= 1'b0;
     end else begin
-      send_6 <= send_5;
+      send_6    <= send_5;
+      charged_6 <= send_5 && !pass_5.drain;
     end
   end
 
@@ -1327,7 +1333,7 @@ module cbtm_group_return
   end
 
   assign charge_6 = drain_6 ? '0 : CHARGE_W'(charge_product >> FRAC_W);
-  assign recharged_6 = send_6 && !drain_6 && charge_6 != stored_6;
+  assign recharged_6 = charged_6 && charge_6 != stored_6;
   assign recharged_valid = recharged_6;
   assign recharged_group = item_6.entry.group;
 
@@ -1336,7 +1342,7 @@ module cbtm_group_return
     fifo_item.charge = charge_6;
   end
 
-  assign sent_valid  = send_6 && !drain_6;
+  assign sent_valid  = charged_6;
   assign sent_group  = item_6.entry.group;
   assign sent_class  = item_6.entry.cls;
   assign sent_charge = charge_6;
