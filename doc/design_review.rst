@@ -851,6 +851,20 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - ``group``, ``group_seeds`` (logs equal to those before the change),
        ``make formal-group formal-group_return``. Timing not yet measured
        (``make synth``)
+   * - L33
+     - 64 over-rate groups of 64-byte frames (``top_park_s3_burst64_small``,
+       98.39 %). A group charge exceeds *R*, so no walk takes a second head
+       and nearly every send needs a pass of its own. The take reserves a
+       second place in the return FIFO in every cycle, so with stages 1 to 6
+       full and one head in the FIFO it waits, and the side starts about six
+       passes in seven. In the 15,000 cycles of the window 2,314 takes were
+       refused this way with a group ready, 12,686 were made (98 % sent), no
+       pass lost its slot to a walk step, and about 48 groups waited.
+     - high
+     - Not built. Reserving the second place only while a walk step could
+       fill an empty stage 3 slot reached 100.00 % and 298.13 Mpps there,
+       but ``top_park_s3`` fell from 98.39 % to 98.05 %, so it is not kept.
+     - ``top_park_s3_burst64_small`` (in ``dv/known_failures.txt``)
 
 Group limiter faults found by the directed cases
 ------------------------------------------------
