@@ -86,7 +86,9 @@ bind cbtm_group cbtm_group_checker u_group_checker (
     .port_valid           (to_sched.valid),
     .port_ready           (to_sched.ready),
     .head_valid           (head_valid),
-    .head_ready           (head_ready)
+    .head_ready           (head_ready),
+    .out_push             (u_return.send_6),
+    .out_room             (u_return.fifo_in_ready)
 );
 
 bind cbtm_group cbtm_handshake_checker #(

@@ -92,7 +92,9 @@ module cbtm_group_checker
     input logic                                      port_valid,
     input logic                                      port_ready,
     input logic                                      head_valid,  // a returned head is offered
-    input logic                                      head_ready
+    input logic                                      head_ready,
+    input logic                                      out_push,  // a sent head enters the return FIFO
+    input logic                                      out_room
 );
 
   localparam int NUM_LISTS = NUM_GROUPS * NUM_CLASSES;
@@ -107,6 +109,10 @@ module cbtm_group_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) commit_write |-> !depart_write)
   else $error("group commit written over a departure write");
+
+  // The take reserves the FIFO places, and the push has no ready of its own
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_room)
+  else $error("sent head pushed into a full return FIFO");
 
   assert property (@(posedge clk) disable iff (!rst_n) applied_valid |-> applied_idle)
   else $error("group commit applied with a pick of the group in flight");
