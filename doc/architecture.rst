@@ -1201,11 +1201,12 @@ holds an op that already waited a cycle for the previous early op, and its
 entry then takes the merge as before. The route still hands every claimed
 entry to the limiter one cycle or more after its claim. A flag per queue
 (``NUM_QUEUES`` flops) marks such a copy, which is taken off the route FIFO
-without a merge slot and dropped. A queue has one entry at a time, but a
-copy waits behind new entries at the head of the route FIFO for as long as
-returned picks hold the merge, so under a run of bounces it can arrive after
-its queue has departed and started a new early op (see
-``doc/known_issues.rst``).
+without a merge slot and dropped. A copy waits behind new entries at the
+head of the route FIFO for as long as returned picks hold the merge, so
+under a run of bounces it can arrive after its queue has departed and been
+activated again. An early op is therefore not started either for a queue
+whose flag is set a cycle before the op would start, and that entry takes
+the merge behind its old copy. A queue never has two claims on their way.
 
 Return
 ~~~~~~

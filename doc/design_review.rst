@@ -910,9 +910,8 @@ the top-level random tests, and each row names the case that shows it.
        and started a new early op. One claim later, a copy would have
        passed as a second entry of its queue.
      - high
-     - Proposed: admission starts no early op for a queue whose claimed
-       copy is still on its way, and that entry takes the merge behind the
-       copy. Not built, because its top-level runs have not been made.
+     - Admission starts no early op for a queue whose claimed copy is
+       still on its way, and that entry takes the merge behind the copy.
      - not yet covered. The claim assertions of
        ``cbtm_group_admit_checker`` catch it with the copy, and the group
        bench does not drive the early lane.

@@ -377,10 +377,9 @@ Design
   dispatch (78.04 %, row G6 of ``doc/design_review.rst``) were tried on
   copies and not kept.
 - Returned picks, even one waiting for its retire slot, hold the merge
-  ahead of the route FIFO, so under a run of bounces a claimed copy can
-  arrive after its queue starts a new early op (row D5 of
-  ``doc/design_review.rst``). The parked-list stops that followed in a bounce
-  copy are not traced.
+  ahead of the route FIFO, so a run of bounces delays new entries without
+  bound (row D5 of ``doc/design_review.rst``). The parked-list stops that
+  followed in a bounce copy are not traced.
 - A walk takes a refresh of its group state only in a cycle that takes no
   pass, so while other groups keep the return take busy it still ends on
   the room of an older read. Found by reasoning, not measured.

@@ -224,6 +224,7 @@ module cbtm_group_admit
   class_t                      announce_class_q[ANNOUNCE_DELAY];
   len_t                        announce_wire_q [ANNOUNCE_DELAY];
   logic                        early_want;
+  logic                        copy_waiting;  // a copy of the queue's last claim is still on its way
   logic                        injected;
   op_t                         early_op;
   group_t                      early_group;
@@ -255,7 +256,7 @@ module cbtm_group_admit
   end
 
   assign early_group = announce_group_q[ANNOUNCE_DELAY-1];
-  assign early_want = init_done && announce_pipe[ANNOUNCE_DELAY-1]
+  assign early_want = init_done && announce_pipe[ANNOUNCE_DELAY-1] && !copy_waiting
       && (enabled[early_group] || pending[early_group]);
   assign inject = early_want && pipe_room
       && !(injected && merge_valid && !merge_fast);
@@ -691,6 +692,20 @@ module cbtm_group_admit
       if (direct_claimed) begin
         claimed[direct.data.queue] <= 1'b0;
       end
+    end
+  end
+
+  // The route FIFO can hold a copy for longer than the queue takes to depart
+  // and activate again, because the merge serves returned picks first. Such
+  // an activation is left to the merge, behind its old copy, so that a queue
+  // never has two claims on their way. The flag is taken a cycle ahead and
+  // misses only clears, which just leave one more entry to the merge.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_waiting <= 1'b0;
+    end else begin
+      copy_waiting <= claimed[announce_queue_q[ANNOUNCE_DELAY-2]]
+          || (claim_5 && result_q.queue == announce_queue_q[ANNOUNCE_DELAY-2]);
     end
   end
 
