@@ -912,9 +912,11 @@ the top-level random tests, and each row names the case that shows it.
      - high
      - Admission starts no early op for a queue whose claimed copy is
        still on its way, and that entry takes the merge behind the copy.
-     - not yet covered. The claim assertions of
-       ``cbtm_group_admit_checker`` catch it with the copy, and the group
-       bench does not drive the early lane.
+     - No test drives a late copy on the product, so only the claim
+       assertions of ``cbtm_group_admit_checker`` guard it. ``group``,
+       ``group_seeds``, ``make formal-group``, ``make formal-group_return``
+       and the top-level group tests pass with their figures unchanged, and
+       ``top_latency_group`` starts every early op (19 cycles).
 
 Review of the run plan and the group limiter as landed
 ------------------------------------------------------

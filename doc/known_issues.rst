@@ -385,6 +385,9 @@ Design
   ahead of the route FIFO, so a run of bounces delays new entries without
   bound (row D5 of ``doc/design_review.rst``). The parked-list stops that
   followed in a bounce copy are not traced.
+- No test delays a claimed copy past its queue's next activation on the
+  product, so the hold of that early op is checked only by the claim
+  assertions of ``cbtm_group_admit_checker``.
 - A walk takes a refresh of its group state only in a cycle that takes no
   pass, so while other groups keep the return take busy it still ends on
   the room of an older read. Found by reasoning, not measured.

@@ -674,8 +674,7 @@ module cbtm_group_admit
   // CLAIMED ENTRIES
   // The route still hands a claimed entry to the limiter, at the earliest in
   // the cycle of its claim. One flag per queue marks the copy, which is
-  // dropped on arrival. A queue has one entry at a time, so its copy always
-  // arrives before the queue forms another.
+  // dropped on arrival.
   logic [NUM_QUEUES-1:0] claimed;
 
   assign direct_claimed = direct.valid && (claimed[direct.data.queue]
