@@ -937,12 +937,13 @@ the top-level random tests, and each row names the case that shows it.
        and started a new early op. One claim later, a copy would have
        passed as a second entry of its queue.
      - high
-     - Proposed: admission starts no early op for a queue whose claimed
-       copy is still on its way, and that entry takes the merge behind the
-       copy. Not built, because its top-level runs have not been made.
-     - not yet covered. The claim assertions of
-       ``cbtm_group_admit_checker`` catch it with the copy, and the group
-       bench does not drive the early lane.
+     - Admission starts no early op for a queue whose claimed copy is
+       still on its way, and that entry takes the merge behind the copy.
+     - No test drives a late copy on the product, so only the claim
+       assertions of ``cbtm_group_admit_checker`` guard it. ``group``,
+       ``group_seeds``, ``make formal-group``, ``make formal-group_return``
+       and the top-level group tests pass with their figures unchanged, and
+       ``top_latency_group`` starts every early op (19 cycles).
 
 Review of the run plan and the group limiter as landed
 ------------------------------------------------------

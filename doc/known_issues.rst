@@ -415,10 +415,12 @@ Design
   held and eight picked let the count wrap, and the ``dispatch`` bench saw a
   commit switch under held commands and stamps below *E_g*.
 - Returned picks, even one waiting for its retire slot, hold the merge
-  ahead of the route FIFO, so under a run of bounces a claimed copy can
-  arrive after its queue starts a new early op (row D5 of
-  ``doc/design_review.rst``). The parked-list stops that followed in a bounce
-  copy are not traced.
+  ahead of the route FIFO, so a run of bounces delays new entries without
+  bound (row D5 of ``doc/design_review.rst``). The parked-list stops that
+  followed in a bounce copy are not traced.
+- No test delays a claimed copy past its queue's next activation on the
+  product, so the hold of that early op is checked only by the claim
+  assertions of ``cbtm_group_admit_checker``.
 - A walk takes a refresh of its group state only in a cycle that takes no
   pass, so while other groups keep the return take busy it still ends on
   the room of an older read. Found by reasoning, not measured.
