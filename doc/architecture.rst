@@ -2831,7 +2831,7 @@ stamp maximum with the queue lane             two more terms, the wire end dropp
 TUSER *E* of a run packet                     a three-term maximum from registers beside the stamp
 ring-hit test in front of ``pop.req_valid``   16 13-bit compares against flops, for held slots only
 ``more`` in the pop response                  a subtraction already in pop stage 1, registered
-second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register, all outside the run slot blocks. The slot, the valid bits and the arbiter's choice come from registers
+second link to the next read request          second link RAM output, the store's forwarding mux, the slot's select and the 16-way read arbiter mux into the store's read register, all outside the run slot blocks. The valid bits come from the rings' registers, and the arbiter keeps its rotating start as a mask, so its choice is two prefix ORs and the request fields pass one AND-OR mux
 window refill after a pick                    read address registered in the cycle after the pick, RAM word loaded into the window one cycle later
 pick into the slot's step issue               the pick enters the five-bit key count compare of the issue test in its own cycle, into the issue pointer and pipe enables, not synthesized
 run start test                                two cycles behind the seed RAM, *S* − bound in the first, the window and τ selects against the limit less *P_s* in the second, +1,172.2 ps alone (``make synth-unit UNIT=cbtm_run_start UNIT_FILELIST=rtl/cbtm_runs.f``)

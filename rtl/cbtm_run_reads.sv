@@ -136,46 +136,59 @@ module cbtm_run_reads
 
   // READ ARBITER
   // Fixed priority from a rotating start, one read per cycle, with the slots
-  // short of entries first. The request valid bits and the short marks come
-  // from registers, and only the descriptor of a direct read comes from the
-  // store's response.
-  run_slot_t read_turn;
+  // short of entries first. Only the descriptor of a direct read comes from
+  // the store's response. The start is kept as a mask, and the choice is
+  // made by prefix ORs rather than a scan from the start, because the
+  // request goes out to the store in the cycle it is chosen.
+  typedef logic [RUN_SLOTS-1:0] slot_mask_t;
+
+  function automatic slot_mask_t first_set(slot_mask_t x);
+    slot_mask_t below;
+    below = '0;
+    for (int s = 1; s < RUN_SLOTS; s++) begin
+      below[s] = below[s-1] | x[s-1];
+    end
+    return x & ~below;
+  endfunction
+
+  slot_mask_t turn_mask;  // slots at or after the rotating start
+  slot_mask_t urgent_request;
+  slot_mask_t read_request;
+  slot_mask_t turn_request;
+  slot_mask_t read_chosen;
+  slot_mask_t read_after;  // slots above the one chosen
 
   always_comb begin
-    logic found;
-    found       = 1'b0;
-    read_urgent = 1'b0;
-    read_grant  = '0;
-    read_slot   = '0;
-    for (int i = 0; i < RUN_SLOTS; i++) begin
-      run_slot_t s;
-      s = read_turn + run_slot_t'(i);
-      if (!found && ring_read_valid[s] && ring_read_short[s]) begin
-        found       = 1'b1;
-        read_urgent = 1'b1;
-        read_slot   = s;
-      end
+    urgent_request = ring_read_valid & ring_read_short;
+    read_urgent = |urgent_request;
+    read_request = read_urgent ? urgent_request : ring_read_valid;
+    turn_request = read_request & turn_mask;
+    read_chosen = (|turn_request) ? first_set(turn_request) : first_set(read_request);
+    read_valid = |read_request;
+    read_after = '0;
+    for (int s = 1; s < RUN_SLOTS; s++) begin
+      read_after[s] = read_after[s-1] | read_chosen[s-1];
     end
-    for (int i = 0; i < RUN_SLOTS; i++) begin
-      run_slot_t s;
-      s = read_turn + run_slot_t'(i);
-      if (!found && ring_read_valid[s]) begin
-        found     = 1'b1;
-        read_slot = s;
-      end
+    read_grant = read_chosen;
+    read_slot = '0;
+    read_desc = '0;
+    read_run = '0;
+    read_behind = '0;
+    for (int s = 0; s < RUN_SLOTS; s++) begin
+      read_slot   = read_slot | (read_chosen[s] ? run_slot_t'(s) : '0);
+      read_desc   = read_desc | (read_chosen[s] ? ring_read_desc[s] : '0);
+      read_run    = read_run | (read_chosen[s] ? ring_read_run[s] : '0);
+      read_behind = read_behind | (read_chosen[s] ? ring_read_behind[s] : '0);
     end
-    read_grant[read_slot] = found;
-    read_valid  = found;
-    read_desc   = ring_read_desc[read_slot];
-    read_run    = ring_read_run[read_slot];
-    read_behind = ring_read_behind[read_slot];
   end
 
+  // The next start is the slot after the one read, so the mask keeps the
+  // slots above it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_turn <= '0;
+      turn_mask <= '1;
     end else if (read_valid && read_ready) begin
-      read_turn <= read_slot + 1'b1;
+      turn_mask <= read_after;
     end
   end
 
