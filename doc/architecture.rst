@@ -2380,7 +2380,7 @@ a chain step of 16 cycles or more               ends, the queue no longer comes 
 queue commit of the slot's queue offered        ends at once, see below
 group test fails                                ends, the next entry is admitted and parks
 bounce at the load, or a pending group commit   the packet is sent back, and the run ends
-no run pick for 16 cycles                       ends, unless the slot holds packets sent back by a pause
+16 cycles ready and not picked                  ends, unless the slot holds packets sent back by a pause
 ==============================================  ==========================================================
 
 Pause, stop and rewind
@@ -2734,6 +2734,26 @@ leave dispatch, but commands leave in pick order, so when a command older
 than 15 cycles is still there, every later pick is too, and at most nine
 slots are held. One of the 16 slots is therefore always free for it, whatever
 the rates, including queues in a burst at a fast peak.
+
+The idle count does not count cycles in which the head key is valid and its
+*Ẽ* lies beyond ``now`` + *R*, because a queue whose packets are just under
+16 cycles apart is picked one interval after the last pick plus the wait for
+the pick, and ended its run whenever that wait passed a cycle or two. Its
+next packet then went through the run-end op, the queue state table and the
+heap, about 22 cycles, and with a burst of one frame the lag beyond τ was
+lost (``top_run_slots``, −25.92 % for the fourteen 14 Gb/s queues and
+−17.90 % for the 15 Gb/s class-3 queues before this rule). The next key is
+ready less than 16 cycles after the pick: the pick was made with *Ẽ* at
+most *R* ahead, and the close test ends the run at a step of 16 cycles or
+more, so the next *Ẽ* lies less than *R* + 16 cycles ahead of the pick. The
+same holds from the starting pick by the start test. A group bound beyond
+*R* ends the run by the group test, and a pause of the slot's class leaves
+the key ready, so the count runs as before. A run therefore ends at most
+about 31 cycles after its last pick, and the argument above no longer shows
+that a slot is always free. When more than 15 runs whose next packet is
+not yet within *R* start within 31 cycles and lose their picks, a queue can
+find every slot held and take the normal path, which caps it at one packet
+per turnaround. No test covers that case.
 
 Three cases still miss the rate target. In the first two, slots are held by
 packets that cannot be given back to the descriptor store:

@@ -1188,6 +1188,33 @@ later rows.
      - runs-on ``top_park_classes`` (group share 1.0000, passes). The same
        cause is likely behind the runs-on ``top_park_r2`` and
        ``top_r8_one_class`` figures, which were not run on the fix
+   * - W14
+     - Runs-on ``top_run_slots`` (seed 347). Queues whose packets are just
+       under 16 cycles apart (fourteen 14 Gb/s queues of class 0, four
+       15 Gb/s queues of class 3, each with a burst of one frame) are picked
+       as soon as the next key comes within *R*, one interval after the last
+       pick. A pick that waits 0.64 or 1.7 cycles behind other picks passes
+       the 16 cycles without a pick, and the run ends. The next packet then
+       goes through the run-end op, the queue state table and the heap and
+       is presented about 22 cycles after its *E* (queue 56, cycles 200,018
+       to 200,059), and the lag beyond τ is lost (−25.92 %, −17.90 % and
+       −19.15 %). Restarts were not the cause: keeping the chain at a late
+       departure whose exact step kept the bucket point halved the restarts
+       and left the 14 Gb/s queues at −25 % (class 3 −21 %), and was not
+       kept.
+     - high
+     - The idle count does not count cycles in which the head key is valid
+       and not within *R*, and the run end rule of ``doc/interface.rst``
+       says so. The close test keeps such a key ready within 16 cycles of
+       the pick, so a run ends at most about 31 cycles after its last pick,
+       and one slot is no longer always free (``doc/architecture.rst``,
+       "Throughput").
+     - runs-on ``top_run_slots`` (passes, every queue within 0.0062 %),
+       ``top_run_line_rate`` and ``top_park_classes`` (pass), and
+       ``top_run_idle``, ``top_run_pause``, ``top_run_group``,
+       ``top_run_burst`` and ``top_run_due_date`` (within half a point of
+       their figures before). The slot-count cost is not measured
+       (``top_r8_one_class`` was not run)
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -627,9 +627,11 @@ queue and its group, the late rule and the counters are unchanged.
   cutoff does not go back to the class heap. It stays with its run, ahead of
   the queue's later packets, keeps its popped descriptor (which still counts
   toward the limits), and competes again with its due date when the pause ends.
-- A run that makes no pick for 16 cycles ends, unless it holds packets sent
-  back by a pause, and the queue's next entry then waits in its heap or in the
-  wheel like any other.
+- A run ends after 16 cycles in which its next packet was eligible within
+  *R* and was not picked, unless it holds packets sent back by a pause, and
+  the queue's next entry then waits in its heap or in the wheel like any
+  other. Cycles in which the next packet is not yet within *R* are not
+  counted.
 - A global stop holds run packets as it holds other picks.
 - A run ends when its group could not send the next packet within *R*, and
   when a run packet fails the group check at the output stage. The next entry

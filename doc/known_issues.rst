@@ -154,11 +154,16 @@ Not built yet
   on ``8a05bb8`` and on ``0f81286``. ``top_run_line_rate``,
   ``top_r1_rate``, ``top_rate_fast_short``, ``top_park_classes``,
   ``top_run_slots`` and ``top_smoke`` were run once more on the chain shift
-  and the urgent-read rule of rows W12 and W13 (the present column), and the
-  other figures of that column are from ``0f81286``. None of them shows a
+  and the urgent-read rule of rows W12 and W13 (the present column), and
+  again on the idle count of row W14 beside ``top_run_idle``,
+  ``top_run_pause``, ``top_run_group``, ``top_run_burst`` and
+  ``top_run_due_date``. Only ``top_run_slots`` changed by more than half a
+  point (the ``top_run_due_date`` pair went from −32.54 % and −31.62 % to
+  −32.08 % and −31.85 %, the others read the same before and after).
+  The other figures of that column are from ``0f81286``. None of them shows a
   model error other than the one given, a policer violation or a checker
-  stop, and the only bench errors are the packet counts of the 14 Gb/s
-  queues of ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
+  stop, and before row W14 the only bench errors were the packet counts of
+  the 14 Gb/s queues of ``top_run_slots``. The nine reduced-build tests ``top_smoke``,
   ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
   ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
   ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` and
@@ -212,7 +217,7 @@ Not built yet
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
-       - −25.92 %, −17.90 %, −19.15 %
+       - passes with the idle count of row W14 (before it −25.92 %, −17.90 %, −19.15 %)
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
@@ -482,24 +487,25 @@ Design
   ungrouped slot whose chain step of that packet restarted the bucket. A
   queue held at its sustained rate with a burst of one frame or more keeps a
   point in its bucket at every step, so each of its late departures still
-  restarts the chain with the gap of row W12. The class-3 15 Gb/s queues of
-  ``top_run_slots`` (seed 347) reach −17.90 % before the pause and −19.15 %
-  after it with the slots in use, against −0.54 % and −2.75 % on the tree
-  before the shift.
-- Fourteen 14 Gb/s queues of class 0 reach −25.05 % to −25.92 % with the
-  slots in use (``top_run_slots``, seed 347), against −51.52 % before the
-  shift and −4.00 % with the slots at zero. With the shift alone (no floor
-  at ``now`` in any step, and every short ring's read urgent) they reached
-  −0.26 % to −0.41 %. Which of the two later changes, the floor around a
-  restart or the urgent-read rule of row W13, costs the difference is not
-  traced.
+  restarts the chain. In ``top_run_slots`` these restarts were not what cost
+  the rate (row W14).
+- The idle count of row W14 lets a slot stay up to about 31 cycles after
+  its last pick, so more than 15 runs started within 31 cycles by queues
+  whose next packet is not yet within *R* can hold every slot, and a fast
+  queue beside them then takes the normal path. No test covers it, and
+  ``top_r8_one_class`` and ``top_park_r2`` were not run on the rule.
 - ``top_r1_rate`` and ``top_rate_fast_short`` keep at most six and eight
   descriptors of their fast queue in the block. With the slots in use the
   100 Gb/s queue of ``top_r1_rate`` reaches −46.23 %, and the 200 and
   100 Gb/s queues of 64-byte frames of ``top_rate_fast_short`` −62.93 % and
-  −34.24 %. A trace of the latter shows its run picked every two to five
-  cycles with every stamp at ``now``. Whether the read-ahead latency with so
-  few descriptors is the whole cause is not traced.
+  −34.24 %. In ``top_rate_fast_short`` the run never ends. At 200 Gb/s it
+  makes one pick per three cycles and its slot has no head key in a third of
+  the cycles, and eight descriptors cover only 8.6 cycles from enqueue to
+  departure, against five from pick to TVALID alone, so the queue is empty
+  in the block much of the time. At 100 Gb/s most departures are late and
+  restart the chain (counted by a debug bind that is not in the project).
+  Whether the bench's depth is a fair backlog under the
+  specification is not decided.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use

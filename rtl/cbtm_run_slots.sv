@@ -597,9 +597,10 @@ module cbtm_run_slots
 
   // RUN ENDS
   // A slot stops on an empty queue, a commit of its queue or group, a lost
-  // chain step, a failed group test or 16 cycles without a pick. It is freed
-  // at the departure of its last picked packet, whose feedback is then the
-  // final one, or by a run-end op when nothing of it is left in dispatch.
+  // chain step, a failed group test or 16 cycles in which its next packet
+  // could compete and was not picked. It is freed at the departure of its
+  // last picked packet, whose feedback is then the final one, or by a run-end
+  // op when nothing of it is left in dispatch.
 
   always_comb begin
     for (int s = 0; s < RUN_SLOTS; s++) begin
@@ -688,7 +689,10 @@ module cbtm_run_slots
           slot_out[s] <= slot_out[s] + OUT_W'(slot_pick[s])
               - OUT_W'(depart_valid && depart_slot == run_slot_t'(s))
               - OUT_W'(handback_valid && handback_slot == run_slot_t'(s));
-          if (slot_pick[s]) begin
+          // A cycle in which the next packet may not compete yet does not
+          // count, or a queue whose packets are just under 16 cycles apart
+          // would end its run whenever one pick waits a cycle or two
+          if (slot_pick[s] || (key_valid[s] && !key_ready[s])) begin
             slot_idle[s] <= '0;
           end else if (slot_idle[s] != '1) begin
             slot_idle[s] <= slot_idle[s] + 1'b1;
