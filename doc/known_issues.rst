@@ -529,15 +529,14 @@ Design
 - The descriptor store's ``head_stall`` flop gates dispatch's pop request
   and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
-  rings in RAM the run slot unit holds 95,041 flops as mapped by
+  rings in RAM the run slot unit holds 95,053 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
   (``doc/synthesis.rst``, "Run slot flops").
-- In that run the descriptor read request (``read_desc``) misses the output
-  delay of ``syn/cbtm.sdc`` by 923.4 ps, from a ring's ``written`` flag
-  through the 16-way read arbiter. The path between registers has +11.3 ps
-  (the group bound into ``op_tau_ceil_group`` of a chain), so the chain's
-  operand stage has almost no room left.
+- In that run the unit meets timing with +16.3 ps at its worst output
+  (``best_due``) and +125.8 ps between registers (the group bound into
+  ``op_tau_ceil_group`` of a chain), so the ranking output and the chain's
+  operand stage have little room left.
 - The ring RAM of the run slots (256 × 185 in the default build) has no
   ASAP7 macro shape, and needs the wrapper change of row H3 of
   ``doc/design_review.rst``.

@@ -729,6 +729,15 @@ run took about 55 minutes on a shared machine, the 4-slot run about six.
      - +11.3
      - +335.6
      - −923.4
+   * - 16, with the read arbiter by prefix ORs
+     - 743,909
+     - 95,053
+     - 2
+     - 96,256
+     - 106,542.5
+     - +125.8
+     - +354.4
+     - +16.3
    * - 4
      - 170,211
      - 22,881
@@ -739,8 +748,13 @@ run took about 55 minutes on a shared machine, the 4-slot run about six.
      - +778.0
      - −321.9
 
-The second 16-slot row is the present unit, with the chain shift of row
-W12 of ``doc/design_review.rst`` and the urgent-read rule of row W13. The
+The third 16-slot row is the present unit. Its read arbiter keeps the
+rotating start as a mask and chooses by prefix ORs, and its idle count is
+that of row W14 of ``doc/design_review.rst``. Every group meets timing, and
+the worst output is now ``best_due`` from the ranking's pick register
+(+16.3 ps), so the descriptor read request has at least that much. The
+second 16-slot row is the unit with the chain shift of row W12 and the
+urgent-read rule of row W13, before the arbiter change. The
 run took about 20 minutes on a shared machine. Its
 worst path between registers is the group bound into ``op_tau_ceil_group``
 in a chain's operand stage, its worst input path the exact write's
