@@ -153,7 +153,9 @@ Not built yet
   ``top_run_line_rate``, ``top_r1_rate``, ``top_rate_fast_short``,
   ``top_park_classes``, ``top_reset_near_pick`` and ``top_s4_group_rate``
   are from the chain shift and the urgent-read rule of rows W12 and W13, or
-  from ``0f81286``. Every other row was measured on ``550003b`` with the
+  from ``0f81286``. The row of ``top_run_slots`` is from the idle count of
+  row W14, and ``top_r8_one_class`` and ``top_park_r2`` read the same with
+  and without it. Every other row was measured on ``550003b`` with the
   10,000-packet windows of ``doc/test_plan.rst``. The run tests of that run
   show no model error, policer violation or checker stop, and their only
   bench errors are the packet counts of windows cut at their cycle limit
@@ -213,8 +215,8 @@ Not built yet
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
-       - −25.05 % to −25.92 %, −15.52 % to −15.99 %, −2.02 % to −2.49 %,
-         every queue of the paused phase met
+       - passes with the idle count of row W14 (before it −25.05 % to
+         −25.92 %, −15.52 % to −15.99 %, −2.02 % to −2.49 %)
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
@@ -529,24 +531,25 @@ Design
   ungrouped slot whose chain step of that packet restarted the bucket. A
   queue held at its sustained rate with a burst of one frame or more keeps a
   point in its bucket at every step, so each of its late departures still
-  restarts the chain with the gap of row W12. The class-3 15 Gb/s queues of
-  ``top_run_slots`` (seed 347) reach −17.90 % before the pause and −19.15 %
-  after it with the slots in use, against −0.54 % and −2.75 % on the tree
-  before the shift.
-- Fourteen 14 Gb/s queues of class 0 reach −25.05 % to −25.92 % with the
-  slots in use (``top_run_slots``, seed 347), against −51.52 % before the
-  shift and −4.00 % with the slots at zero. With the shift alone (no floor
-  at ``now`` in any step, and every short ring's read urgent) they reached
-  −0.26 % to −0.41 %. Which of the two later changes, the floor around a
-  restart or the urgent-read rule of row W13, costs the difference is not
-  traced.
+  restarts the chain. In ``top_run_slots`` these restarts were not what cost
+  the rate (row W14).
+- The idle count of row W14 lets a slot stay up to about 31 cycles after
+  its last pick, so more than 15 runs started within 31 cycles by queues
+  whose next packet is not yet within *R* can hold every slot, and a fast
+  queue beside them then takes the normal path. No test covers it, and
+  ``top_r8_one_class`` and ``top_park_r2`` were not run on the rule.
 - ``top_r1_rate`` and ``top_rate_fast_short`` keep at most six and eight
   descriptors of their fast queue in the block. With the slots in use the
   100 Gb/s queue of ``top_r1_rate`` reaches −46.23 %, and the 200 and
   100 Gb/s queues of 64-byte frames of ``top_rate_fast_short`` −62.93 % and
-  −34.24 %. A trace of the latter shows its run picked every two to five
-  cycles with every stamp at ``now``. Whether the read-ahead latency with so
-  few descriptors is the whole cause is not traced.
+  −34.24 %. In ``top_rate_fast_short`` the run never ends. At 200 Gb/s it
+  makes one pick per three cycles and its slot has no head key in a third of
+  the cycles, and eight descriptors cover only 8.6 cycles from enqueue to
+  departure, against five from pick to TVALID alone, so the queue is empty
+  in the block much of the time. At 100 Gb/s most departures are late and
+  restart the chain (counted by a debug bind that is not in the project).
+  Whether the bench's depth is a fair backlog under the
+  specification is not decided.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
@@ -570,15 +573,14 @@ Design
 - The descriptor store's ``head_stall`` flop gates dispatch's pop request
   and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
-  rings in RAM the run slot unit holds 95,041 flops as mapped by
+  rings in RAM the run slot unit holds 95,053 flops as mapped by
   ``make synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f``,
   where row R12 of ``doc/design_review.rst`` counted about 57,000
   (``doc/synthesis.rst``, "Run slot flops").
-- In that run the descriptor read request (``read_desc``) misses the output
-  delay of ``syn/cbtm.sdc`` by 923.4 ps, from a ring's ``written`` flag
-  through the 16-way read arbiter. The path between registers has +11.3 ps
-  (the group bound into ``op_tau_ceil_group`` of a chain), so the chain's
-  operand stage has almost no room left.
+- In that run the unit meets timing with +16.3 ps at its worst output
+  (``best_due``) and +125.8 ps between registers (the group bound into
+  ``op_tau_ceil_group`` of a chain), so the ranking output and the chain's
+  operand stage have little room left.
 - The ring RAM of the run slots (256 × 185 in the default build) has no
   ASAP7 macro shape, and needs the wrapper change of row H3 of
   ``doc/design_review.rst``.
