@@ -64,7 +64,7 @@ and how the tests are scheduled are described in `doc/test_plan.rst`.
 | `make elab` | Yosys reads the whole design and fails on latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level test; known failures are listed in `dv/known_failures.txt` |
 | `make test-runs-NAME` | the top-level test NAME on a build with the run slots in use, in `build/runs` (outside `make test` and CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, skid buffer and descriptor store, and bounded checks of the timing wheel and the group limiter (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, descriptor store and group charge banks, and bounded checks of the timing wheel and the group limiter (`doc/formal.rst`) |
 | `make mutants` | the drawn RTL mutants (33 rows, deliberate test faults), each on a copy, against the unit test named in its row (`doc/mutants.rst`) |
 | `make synth` | Yosys synthesis on ASAP7, one process per unit and per layout sub-block, OpenSTA timing at 320 MHz and the cells and slack of every layout block (outside CI) |
 | `make synth-unit UNIT=name` | one unit of `rtl/cbtm_units.f` synthesized and timed alone, with flop-driven inputs (outside CI) |
