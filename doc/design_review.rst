@@ -1254,12 +1254,13 @@ later rows.
        the pick, so a run ends at most about 31 cycles after its last pick,
        and one slot is no longer always free (``doc/architecture.rst``,
        "Throughput").
-     - runs-on ``top_run_slots`` (passes, every queue within 0.0062 %),
+     - runs-on ``top_run_slots`` (every queue within 0.0013 % over
+       10,000 packets, except the paused phase's 1 Gb/s queue at
+       +0.010001 %, the reading of a conforming queue after a lag),
        ``top_run_line_rate`` and ``top_park_classes`` (pass), and
        ``top_run_idle``, ``top_run_pause``, ``top_run_group``,
-       ``top_run_burst`` and ``top_run_due_date`` (within half a point of
-       their figures before). The slot-count cost is not measured
-       (``top_r8_one_class`` was not run)
+       ``top_run_burst``, ``top_run_due_date``, ``top_r8_one_class`` and
+       ``top_park_r2`` (within half a point of their figures before)
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

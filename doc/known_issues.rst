@@ -215,8 +215,10 @@ Not built yet
      * - ``top_run_slots``
        - fourteen 14 Gb/s queues, 15 Gb/s of class 3 before and after the pause (0.01 %)
        - −51.52 %, −1.06 %, −3.80 %
-       - passes with the idle count of row W14 (before it −25.05 % to
-         −25.92 %, −15.52 % to −15.99 %, −2.02 % to −2.49 %)
+       - 0.0000 %, −0.0013 % to 0.0000 %, −0.0005 % to 0.0000 % with the
+         idle count of row W14 (before it −25.05 % to −25.92 %, −15.52 % to
+         −15.99 %, −2.02 % to −2.49 %). The 1 Gb/s queue of the paused phase
+         reads +0.010001 %, a conforming queue after a lag (below)
      * - ``top_run_limits``
        - 30 Gb/s, limit 4 (0.01 %)
        - −3.52 % to −5.96 %
@@ -536,8 +538,9 @@ Design
 - The idle count of row W14 lets a slot stay up to about 31 cycles after
   its last pick, so more than 15 runs started within 31 cycles by queues
   whose next packet is not yet within *R* can hold every slot, and a fast
-  queue beside them then takes the normal path. No test covers it, and
-  ``top_r8_one_class`` and ``top_park_r2`` were not run on the rule.
+  queue beside them then takes the normal path. No test covers it.
+  ``top_r8_one_class`` (202.32 Mpps) and ``top_park_r2`` (87.85 %, 38
+  model errors) read the same with and without the rule.
 - ``top_r1_rate`` and ``top_rate_fast_short`` keep at most six and eight
   descriptors of their fast queue in the block. With the slots in use the
   100 Gb/s queue of ``top_r1_rate`` reaches −46.23 %, and the 200 and
