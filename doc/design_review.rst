@@ -849,8 +849,9 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        apart. The return send is broadcast from a flop of its own beside
        ``send_6``. The decisions are unchanged.
      - ``group``, ``group_seeds`` (logs equal to those before the change),
-       ``make formal-group formal-group_return``. Timing not yet measured
-       (``make synth``)
+       ``make formal-group formal-group_return``. ``make synth`` on
+       ``74b6de2`` (before the return send's own flop): −593.0 ps at 711
+       endpoints against −1,113.7 ps at 1,370, so the fix is not complete
    * - L33
      - 64 over-rate groups of 64-byte frames (``top_park_s3_burst64_small``,
        98.39 %). A group charge exceeds *R*, so no walk takes a second head

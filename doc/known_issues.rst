@@ -121,9 +121,9 @@ Missed targets
      - ``make test-top_group_util_4x50g_peak50``
    * - Worst setup slack at 320 MHz, slow corner, full size
      - 0 ps or more
-     - −1,113.7 ps at 1,370 endpoints of the group limiter on
-       ``4b5b9b8`` (``0f81286`` met it by +38.4 ps). The fix of row L32 of
-       ``doc/design_review.rst`` is not timed yet
+     - −593.0 ps at 711 endpoints of the group limiter on ``74b6de2``
+       (−1,113.7 ps on ``4b5b9b8``, and ``0f81286`` met it by +38.4 ps).
+       The landed tree is not timed
      - ``make synth``
    * - Line and branch coverage
      - 90 %
@@ -875,9 +875,10 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
-- The full-size design misses timing by 1,113.7 ps in the group limiter
-  (``make synth`` on ``4b5b9b8``). The fix (design review row L32) is not
-  timed yet.
+- The full-size design misses timing by 593.0 ps in the group limiter
+  (``make synth`` on ``74b6de2``). The charge of admission's send of the
+  cycle still reaches the return pass's stage 4 adders late
+  (``doc/synthesis.rst``, "Full size").
 - The run slot unit of the reduced build with four slots (``make
   synth-unit UNIT=cbtm_run_slots UNIT_FILELIST=rtl/cbtm_runs.f
   UNIT_PARAMS=SLOTS=4``) meets timing between registers (+440.1 ps), but

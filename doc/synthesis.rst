@@ -238,17 +238,10 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth SYNTH_JOBS=3`` on commit ``4b5b9b8`` took about 65 minutes on
-a shared machine. The group limiter misses timing by 1,113.7 ps at 1,370
-endpoints, and every other unit meets it. The worst path starts at the
-return side's stage 6 send flag, goes through admission's parking decision
-and its send of the cycle into the charges of admission sends that a return
-pass now counts in its stage 4, and ends at the pass slack of stage 5
-(``pass_slack_5``). That subtraction is a ripple adder after a late send,
-where the earlier design only tested that charge for zero. The same
-netlist shows the parked lists at -774.2 ps and the group remainder at
--391.1 ps. The commit before the admission rule, the walk refresh and the
-held take (``0f81286``) met timing by +38.4 ps.
+``make synth SYNTH_JOBS=3`` on commit ``74b6de2`` took about 110 minutes on
+a heavily shared machine. The group limiter misses timing by 593.0 ps at 711
+endpoints, and every other unit meets it. Commit ``4b5b9b8`` missed by
+1,113.7 ps at 1,370 endpoints, and ``0f81286`` met timing by +38.4 ps.
 
 =============  =========  =======  ============  ==========  =======
 Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
@@ -257,27 +250,26 @@ calc           28,466     5,808    0             521.5       0
 calc_activate  28,466     5,808    0             521.5       0
 desc_store     7,051      1,218    8,724,480     1,128.5     0
 dispatch       43,375     7,517    4,576         473.2       0
-group          475,055    53,561   6,730,064     -1,113.7    1,370
+group          475,727    53,561   6,730,064     -593.0      711
 qstate         235,473    30,651   7,841,078     405.9       0
 regs           9,672      1,840    3,355,648     1,008.6     0
-sched          1,035,944  99,619   11,243,008    285.4       0
+sched          1,035,944  99,619   11,243,008    324.8       0
 wheel          93,767     13,905   3,510,272     1,256.5     0
-wire           2,022      198      0             425.2       0
-total          1,959,294  220,126  41,409,126    -1,113.7    1,370
+wire           2,022      198      0             464.7       0
+total          1,959,966  220,126  41,409,126    -593.0      711
 =============  =========  =======  ============  ==========  =======
 
-Every failing endpoint of that run lies behind two late signals. We timed
-the group limiter part of its netlist alone with OpenSTA by hand, with the
-SDC of ``make synth-unit``, and found the same -1,113.7 ps. The parked
-list endpoints and the nine of the remainder (the read address of the
-return copy of *I_s*) are reached through the walk step, which tested the
-sum of both sends of the cycle for zero. With the paths through admission's
-send cut, the part still missed by 351.3 ps, on the return send of stage 6
-behind the buffer tree of ``send_6``. The return pass now forms its stage 4
-results with and without the charge of admission's send, and the step
-tests the two sends apart, and the return send comes from a flop of its
-own (row L32 of ``doc/design_review.rst``). Neither ``make synth`` nor ``make synth-unit
-UNIT=cbtm_group UNIT_FILELIST=rtl/cbtm.f`` has timed that tree yet.
+By layout block the group return misses by 593.0 ps (79 endpoints), the
+group remainder by 153.1 ps (619) and the parked lists by 79.1 ps (13).
+The worst path starts at admission's decision register (``decide_group``),
+goes through about 1,050 ps of admission's send outputs into the return
+pass's choice of the charge of that send, and then through two ripple
+adders of stage 4 into ``pass_slack_5``. Commit ``74b6de2`` forms the pass
+results with and without that charge, so the send only selects, but the
+charge itself still comes late through admission's output logic. The
+landed tree adds a flop of its own for the charged return send (row L32 of
+``doc/design_review.rst``), the drain of row L28 and the FIFO reservation
+of row L33, and has not been through ``make synth``.
 
 The return walk makes its take twice, with the group of admission's send of
 the cycle left in the ready set and with it masked, and reads the class row,

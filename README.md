@@ -175,7 +175,7 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -1,113.7 ps at 1,370 endpoints of the group limiter (missed), worst from admission's send into a return pass's stage 4 charges, on commit 4b5b9b8 | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -593.0 ps at 711 endpoints of the group limiter (missed), worst from admission's send into a return pass's stage 4 charges, on commit 74b6de2 | `make synth` |
 | Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | +298.8 ps on commit f94c490, from `rst_n` to `s_axil_arready`; worst register endpoint +325.4 ps in group admission, wire unit +360.3 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,558, group timer wheel 52,384, queue state table 42,688, dispatch 39,941, group admission 27,964, group return 27,808, group remainder 20,879, group commit 6,937, group park 5,113, the rest below 30,000, on commit f94c490 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
