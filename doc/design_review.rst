@@ -864,6 +864,19 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - Not built. Reserving the second place only while a walk step could
        fill an empty stage 3 slot reached 100.00 % and 298.13 Mpps there,
        but ``top_park_s3`` fell from 98.39 % to 98.05 %, so it is not kept.
+       It also takes ``top_park_s3_burst64`` from 99.95 % to 99.54 %
+       (296.14 Mpps). No walk step or refresh is made in the window of any
+       of the three tests, with or without it, so the loss does not come
+       from walks. In ``top_park_s3`` it adds 867 takes, but passes without
+       room rise from 4,545 to 5,842 and returned sends fall from 11,541 to
+       11,115, because a pass that will not send still holds its FIFO place
+       through stage 5. With the change, counting neither a stage 5 pass
+       without room nor a pass that found no list gives 99.13 % (295.02 Mpps)
+       there and 100.00 % in ``top_park_s3_burst64_small``, but only
+       99.60 % in ``top_park_s3_burst64``. There the fuller FIFO waits at
+       the scheduler insert, which it shares with admission, in 3,957
+       cycles of the window against 781 without the change. Figures are
+       from the ``make test-`` targets of these tests on trial builds.
      - ``top_park_s3_burst64_small`` (in ``dv/known_failures.txt``)
 
 Group limiter faults found by the directed cases
