@@ -877,7 +877,11 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        99.60 % in ``top_park_s3_burst64``. There the fuller FIFO waits at
        the scheduler insert, which it shares with admission, in 3,957
        cycles of the window against 781 without the change. Figures are
-       from the ``make test-`` targets of these tests on trial builds.
+       from the ``make test-`` targets of these tests on trial builds. A
+       full ``.ci/run`` of that form on a copy of the present tree passed with 99.13 % and 295.02 Mpps in
+       ``top_park_s3``, 100.00 % in ``top_park_s3_burst64_small`` and
+       99.37 % (295.53 Mpps) in ``top_park_s3_burst64``. It is not kept,
+       because the 512-group burst form would fall below 99.5 %.
      - ``top_park_s3_burst64_small`` (in ``dv/known_failures.txt``)
 
 Group limiter faults found by the directed cases
