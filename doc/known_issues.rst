@@ -134,8 +134,9 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 2,005 s on 8 cores on commit ``4b5b9b8``, passed, with a full-size
-       ``make synth`` beside it (over the half hour, within 35 minutes), and
+     - 3,235 s on 8 cores on commit ``e67f0ed``, passed, beside a second
+       ``.ci/run`` and two syntheses (over 35 minutes, not measured alone),
+       2,005 s on ``4b5b9b8`` beside one synthesis, and
        on 2 cores inside 120 minutes but short
        of the one-hour aim on an earlier tree, not measured on the present
        one (``doc/test_plan.rst``, "Measured CI runs")

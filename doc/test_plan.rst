@@ -2316,6 +2316,13 @@ log.
    * - Machine and commit
      - Total
      - Notes
+   * - 8 cores, ``e67f0ed``
+     - 3,235 s, passed
+     - simulator builds 1,158 s after lint and elaboration, 104 passed and
+       21 listed failures, 20 proofs PASS, mutants 31 killed and 2 waived.
+       A second ``.ci/run``, the end of a full-size ``make synth`` and a
+       ``make synth-unit`` ran beside it (load average up to about 25), so
+       the figure says nothing of an idle machine.
    * - 8 cores, ``4b5b9b8``
      - 2,005 s, passed
      - simulator builds 707 s after lint and elaboration, ``make test``

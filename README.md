@@ -180,7 +180,7 @@ are the requirements' figures.
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,558, group timer wheel 52,384, queue state table 42,688, dispatch 39,941, group admission 27,964, group return 27,808, group remainder 20,879, group commit 6,937, group park 5,113, the rest below 30,000, on commit f94c490 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 2,005 s (33.4 minutes), passed, on commit 4b5b9b8 with a full-size synthesis beside it (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 3,235 s (53.9 minutes), passed, on commit e67f0ed beside a second `.ci/run` and two syntheses; 2,005 s on commit 4b5b9b8 beside one synthesis; not measured alone (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes on an earlier tree, short of the one-hour aim, not measured on the present one (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 100.0 %, above) | `make test-dispatch` |
