@@ -862,26 +862,28 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        refused this way with a group ready, 12,686 were made (98 % sent), no
        pass lost its slot to a walk step, and about 48 groups waited.
      - high
-     - Not built. Reserving the second place only while a walk step could
-       fill an empty stage 3 slot reached 100.00 % and 298.13 Mpps there,
-       but ``top_park_s3`` fell from 98.39 % to 98.05 %, so it is not kept.
-       It also takes ``top_park_s3_burst64`` from 99.95 % to 99.54 %
-       (296.14 Mpps). No walk step or refresh is made in the window of any
-       of the three tests, with or without it, so the loss does not come
-       from walks. In ``top_park_s3`` it adds 867 takes, but passes without
-       room rise from 4,545 to 5,842 and returned sends fall from 11,541 to
-       11,115, because a pass that will not send still holds its FIFO place
-       through stage 5. With the change, counting neither a stage 5 pass
-       without room nor a pass that found no list gives 99.13 % (295.02 Mpps)
-       there and 100.00 % in ``top_park_s3_burst64_small``, but only
-       99.60 % in ``top_park_s3_burst64``. There the fuller FIFO waits at
-       the scheduler insert, which it shares with admission, in 3,957
-       cycles of the window against 781 without the change. Figures are
-       from the ``make test-`` targets of these tests on trial builds. A
-       full ``.ci/run`` of that form on a copy of the present tree passed with 99.13 % and 295.02 Mpps in
-       ``top_park_s3``, 100.00 % in ``top_park_s3_burst64_small`` and
-       99.37 % (295.53 Mpps) in ``top_park_s3_burst64``. It is not kept,
-       because the 512-group burst form would fall below 99.5 %.
+     - Not built. The take keeps a place for every element of the six-stage
+       pipeline, so beside the 8-entry return FIFO one or two heads that
+       lose the scheduler insert stop it. Forms tried on trial builds, with the
+       seeds of the tests' make targets, as
+       ``top_park_s3``, ``top_park_s3_burst64`` and
+       ``top_park_s3_burst64_small`` (98.39 %, 99.95 % at 297.38 Mpps and
+       98.39 % on the RTL):
+
+       - a second place only while a step could fill stage 3: 98.05 %,
+         99.54 %, 100.00 %
+       - that, and no place for a stage 5 pass without room: 99.13 %,
+         99.37 % (295.53 Mpps), 100.00 %. In the 512-group form the take is
+         refused in 7,381 cycles of the window with about 280 groups ready,
+         in 7 of them with four or more heads waiting.
+       - that, with a 16-entry return FIFO: 97.66 %, 100.00 %
+         (297.62 Mpps), 100.00 % (297.60 Mpps). In ``top_park_s3`` both
+         sides wait at the insert in about 60 % of the cycles, so the heads
+         only wait longer (7.1 on average).
+       - that, with the returned heads, or the side whose take or merge was
+         held, first at the insert: 87.69 % or 96.61 % in ``top_park_s3``
+
+       No form meets all three or keeps every figure, so none is kept.
      - ``top_park_s3_burst64_small`` (in ``dv/known_failures.txt``)
 
 Group limiter faults found by the directed cases

@@ -401,10 +401,10 @@ Design
   with burst room cannot catch up.
 - A return pass that loses its stage 3 slot to a walk step of another
   group goes back to the request set and is taken again later.
-- The return take reserves a place in the return FIFO for a walk step in
-  every cycle, so a return side whose passes all send starts about six
-  passes in seven (row L33 of ``doc/design_review.rst``). This is the limit
-  of ``top_park_s3_burst64_small``.
+- The return take keeps a place for every element of its six-stage
+  pipeline beside an 8-entry return FIFO, so one or two heads that lose the
+  scheduler insert to admission stop it. This and the shared insert limit
+  all three S3 tests (row L33 of ``doc/design_review.rst``).
 - Picks follow due dates whatever the time at which each entry's group can
   send, and dispatch presents in pick order, so four 50 Gb/s groups with
   *I_s* = *I_p* and 64-byte frames keep the wire 39.88 % busy
