@@ -2776,7 +2776,11 @@ about 31 cycles after its last pick, and the argument above no longer shows
 that a slot is always free. When more than 15 runs whose next packet is
 not yet within *R* start within 31 cycles and lose their picks, a queue can
 find every slot held and take the normal path, which caps it at one packet
-per turnaround. No test covers that case.
+per turnaround. No test covers that case. In ``top_r8_one_class`` the
+slots are not what holds the picks back. Every run started there loses its
+picks and ends with a run-end op, and these ops fill the queue state
+table's write path, so picks wait for feedback credit
+(``doc/known_issues.rst``).
 
 Three cases still miss the rate target. In the first two, slots are held by
 packets that cannot be given back to the descriptor store:

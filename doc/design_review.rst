@@ -1020,7 +1020,7 @@ by hand from the cycle numbers of the plan, and nothing was simulated. The
 plan includes the fixes. W1 to W3 are built with the ring RAM of row W5,
 W3 in another form, and W4 is not. W6 and W7 were found with the slots in
 use in the top-level tests, and their fixes are built, as are those of the
-later rows.
+later rows up to W14. Row W15 has no fix yet.
 
 .. list-table::
    :header-rows: 1
@@ -1281,6 +1281,26 @@ later rows.
        ``top_run_idle``, ``top_run_pause``, ``top_run_group``,
        ``top_run_burst``, ``top_run_due_date``, ``top_r8_one_class`` and
        ``top_park_r2`` (within half a point of their figures before)
+   * - W15
+     - Runs-on ``top_rate_s2`` (seed 199, cycles 84,800 to 129,400). The
+       slot of the 100 Gb/s queue is active in 41,894 cycles, offers in
+       23,013 and is picked 9,838 times (−51.77 %). It has no head key in
+       15,343 of its cycles and a key without its descriptor in 3,538,
+       although two or more of the queue's descriptors wait in the store in
+       all but seven cycles (6.47 on average). With one key the next key is
+       offered from the cycle after the pick and ranked a cycle later, so
+       the slot is picked at most every second cycle. Of the other lost
+       cycles, 10,798 have neither a root nor an offer, and 2,838 hold a
+       heap pick for ``head_stall``.
+     - high
+     - None yet. Keeping the urgent mark of a slot's last key while it has
+       no key was tried. Urgent reads rose from 10,661 to 15,127 cycles,
+       but the slot still took 12,836 reads (12,942 before), ``head_stall``
+       held 3,575 heap picks and the queue fell to −53.17 %, so it was not
+       kept. The reads follow the picks, about 1.3 per pick, which points
+       at what the ring knows to be behind its last read rather than at the
+       read port. That is not traced yet.
+     - runs-on ``top_rate_s2`` (``doc/known_issues.rst``)
 
 Review of the plan for groups at the link rate
 ----------------------------------------------

@@ -165,8 +165,12 @@ Not built yet
   ``top_random_reduced``, ``top_pause``, ``top_reset``, ``top_timely``,
   ``top_rejects``, ``top_commit_waiting``, ``top_paused_pick`` and
   ``top_latency_group`` pass on ``8a05bb8``, and ``top_smoke`` and
-  ``top_park_classes`` on the chain shift. The other top-level tests were
-  not run with the slots in use.
+  ``top_park_classes`` on the chain shift. On ``e8b46f8`` the rows of
+  ``top_run_line_rate``, ``top_r1_rate``, ``top_rate_fast_short``,
+  ``top_rate_s2``, ``top_park_classes``, ``top_park_r2``,
+  ``top_r8_one_class`` and ``top_run_slots`` read as in the present column,
+  and ``top_smoke`` passes. The other top-level tests were not run with the
+  slots in use.
 
   .. list-table::
      :header-rows: 1
@@ -304,7 +308,10 @@ Not built yet
   - The 100 Gb/s queue of ``top_rate_s2`` (seed 199) is passed by slow
     queues with later due dates, and about 30 % of the cycles present
     nothing while its next packet is eligible (for example cycles
-    100,134 to 100,142).
+    100,134 to 100,142). Its slot has no head key or no descriptor in
+    most of those cycles while the queue holds descriptors in the store,
+    and with one key it is picked at most every second cycle (row W15 of
+    ``doc/design_review.rst``).
   - In ``top_park_r2`` (seed 181) the entry of queue 144 passes the earlier
     entry of queue 160 in the parked list of group 3, class 0, in cycle
     26,934, one of 35 such errors of the model's parked-list rule.
@@ -542,6 +549,14 @@ Design
   queue beside them then takes the normal path. No test covers it.
   ``top_r8_one_class`` (202.32 Mpps) and ``top_park_r2`` (87.85 %, 38
   model errors) read the same with and without the rule.
+- In runs-on ``top_r8_one_class`` (seed 37, cycles 597,360 to 619,850)
+  picks wait for feedback credit, not for a slot. A root is offered in
+  every one of the 22,490 cycles, and 14,217 heap picks and two run picks
+  are made. 8,260 cycles lack credit and 11 are held for ``head_stall``.
+  8,253 runs start and end with a run-end op, and 1,432 picks that could
+  start a run find all 16 slots held and take the normal path. The queue
+  state table's write path, one op per cycle, then carries 14,217
+  departure feedbacks and 8,249 run-end ops in the window.
 - ``top_r1_rate`` and ``top_rate_fast_short`` keep at most six and eight
   descriptors of their fast queue in the block. With the slots in use the
   100 Gb/s queue of ``top_r1_rate`` reaches −46.23 %, and the 200 and
@@ -552,8 +567,13 @@ Design
   departure, against five from pick to TVALID alone, so the queue is empty
   in the block much of the time. At 100 Gb/s most departures are late and
   restart the chain (counted by a debug bind that is not in the project).
-  Whether the bench's depth is a fair backlog under the
-  specification is not decided.
+  By the specification these depths are not a backlog. A descriptor
+  enqueued at the departure of the one six or eight places ahead of it
+  must depart within 12.9 cycles (100 Gb/s, six) or 8.6 cycles (200 Gb/s,
+  eight), and the specification gives no enqueue-to-TVALID time under 20
+  cycles, so the benches are to keep at least 32. Part of the loss may
+  still be the read-ahead of row W15 of ``doc/design_review.rst``, which
+  was not counted in these two tests.
 - A run packet loaded in the cycle of its predecessor's departure takes
   *E* and *S* from the exact lane of that departure, and the stamp maximum
   has a fifth candidate for it. ``top_run_line_rate`` with the slots in use
@@ -570,10 +590,9 @@ Design
   holds eight (row W6), so heap picks can lose up to eight cycles to each
   run that starts and then loses its picks. A run-end op that meets a
   departure delays the departure feedbacks behind it by one cycle each,
-  up to four, until a cycle without a departure (row W7). Neither cost has
-  been measured, and the ``top_rate_s2`` case of W6 has not been run on the
-  fix, because its default build with the slots in use did not complete on
-  the shared machine.
+  up to four, until a cycle without a departure (row W7). In runs-on
+  ``top_rate_s2`` ``head_stall`` held 2,838 heap picks in 44,600 cycles,
+  and the run-end ops of ``top_r8_one_class`` are counted above.
 - The descriptor store's ``head_stall`` flop gates dispatch's pop request
   and ``picked.ready`` through one gate. The path has not been synthesized.
 - The run chain holds 1,851 flops, against about 520 in the plan. With the
