@@ -121,9 +121,9 @@ Missed targets
      - ``make test-top_group_util_4x50g_peak50``
    * - Worst setup slack at 320 MHz, slow corner, full size
      - 0 ps or more
-     - −593.0 ps at 711 endpoints of the group limiter on ``74b6de2``
-       (−1,113.7 ps on ``4b5b9b8``, and ``0f81286`` met it by +38.4 ps).
-       The landed tree is not timed
+     - −499.0 ps at 668 endpoints of the group limiter on ``e8b46f8``
+       (return −499.0 ps, remainder −78.2 ps, park −58.8 ps), −593.0 ps
+       on ``74b6de2``, and ``0f81286`` met it by +38.4 ps
      - ``make synth``
    * - Line and branch coverage
      - 90 %
@@ -134,12 +134,10 @@ Missed targets
    * - Run time of ``.ci/run``
      - half an hour (aim), 35 minutes on 8 cores and well inside 120 minutes
        on 2 cores
-     - 3,235 s on 8 cores on commit ``e67f0ed``, passed, beside a second
-       ``.ci/run`` and two syntheses (over 35 minutes, not measured alone),
-       2,005 s on ``4b5b9b8`` beside one synthesis, and
-       on 2 cores inside 120 minutes but short
-       of the one-hour aim on an earlier tree, not measured on the present
-       one (``doc/test_plan.rst``, "Measured CI runs")
+     - 1,885 s on 8 cores in the CI run of ``e8b46f8``, passed (over
+       the half-hour aim, within 35 minutes), on 2 cores inside 120
+       minutes on an earlier tree, not measured on the present one
+       (``doc/test_plan.rst``, "Measured CI runs")
      - ``.ci/run``
 
 Not built yet
@@ -895,8 +893,8 @@ Timing
 - The shipped builds keep the run slots at zero, so the run lane of
   dispatch's stamp (the queue terms of a run packet) is constant in
   ``make synth`` and its timing has not been measured.
-- The full-size design misses timing by 593.0 ps in the group limiter
-  (``make synth`` on ``74b6de2``). The charge of admission's send of the
+- The full-size design misses timing by 499.0 ps in the group limiter
+  (``make synth`` on ``e8b46f8``). The charge of admission's send of the
   cycle still reaches the return pass's stage 4 adders late
   (``doc/synthesis.rst``, "Full size").
 - The run slot unit of the reduced build with four slots (``make

@@ -238,10 +238,11 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth SYNTH_JOBS=3`` on commit ``74b6de2`` took about 110 minutes on
-a heavily shared machine. The group limiter misses timing by 593.0 ps at 711
-endpoints, and every other unit meets it. Commit ``4b5b9b8`` missed by
-1,113.7 ps at 1,370 endpoints, and ``0f81286`` met timing by +38.4 ps.
+``make synth`` on commit ``e8b46f8`` took about 60 minutes beside seven
+test builds. The group limiter misses timing by 499.0 ps at 668 endpoints,
+and every other unit meets it. Commit ``74b6de2`` missed by 593.0 ps at 711
+endpoints, ``4b5b9b8`` by 1,113.7 ps at 1,370, and ``0f81286`` met timing by
++38.4 ps.
 
 =============  =========  =======  ============  ==========  =======
 Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
@@ -249,27 +250,23 @@ Unit           Cells      Flops    RAM bits      Slack (ps)  Failing
 calc           28,466     5,808    0             521.5       0
 calc_activate  28,466     5,808    0             521.5       0
 desc_store     7,051      1,218    8,724,480     1,128.5     0
-dispatch       43,375     7,517    4,576         473.2       0
-group          475,727    53,561   6,730,064     -593.0      711
-qstate         235,473    30,651   7,841,078     405.9       0
+dispatch       43,505     7,517    4,576         496.9       0
+group          495,259    53,564   6,730,064     -499.0      668
+qstate         235,473    30,651   7,841,078     403.5       0
 regs           9,672      1,840    3,355,648     1,008.6     0
-sched          1,035,944  99,619   11,243,008    324.8       0
+sched          1,035,944  99,619   11,243,008    67.9        0
 wheel          93,767     13,905   3,510,272     1,256.5     0
-wire           2,022      198      0             464.7       0
-total          1,959,966  220,126  41,409,126    -593.0      711
+wire           2,022      198      0             196.7       0
+total          1,979,628  220,129  41,409,126    -499.0      668
 =============  =========  =======  ============  ==========  =======
 
-By layout block the group return misses by 593.0 ps (79 endpoints), the
-group remainder by 153.1 ps (619) and the parked lists by 79.1 ps (13).
+By layout block the group return misses by 499.0 ps (36 endpoints), the
+group remainder by 78.2 ps (619) and the parked lists by 58.8 ps (13).
 The worst path starts at admission's decision register (``decide_group``),
-goes through about 1,050 ps of admission's send outputs into the return
-pass's choice of the charge of that send, and then through two ripple
-adders of stage 4 into ``pass_slack_5``. Commit ``74b6de2`` forms the pass
-results with and without that charge, so the send only selects, but the
-charge itself still comes late through admission's output logic. The
-landed tree adds a flop of its own for the charged return send (row L32 of
-``doc/design_review.rst``), the drain of row L28 and the FIFO reservation
-of row L33, and has not been through ``make synth``.
+takes about 970 ps through admission's send outputs, and then a ripple
+carry chain of 36 cells (about 1.7 ns) in stage 4 of the return pass into
+``pass_slack_5``. The charge of admission's send has to reach that adder
+from a flop, or enter it in stage 5.
 
 The return walk makes its take twice, with the group of admission's send of
 the cycle left in the ready set and with it masked, and reads the class row,

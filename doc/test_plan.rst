@@ -2316,6 +2316,9 @@ log.
    * - Machine and commit
      - Total
      - Notes
+   * - 8 cores, CI run of ``e8b46f8``
+     - 1,885 s, passed
+     - the CI run on a clean clone of main, no other load known.
    * - 8 cores, ``e67f0ed``
      - 3,235 s, passed
      - simulator builds 1,158 s after lint and elaboration, 104 passed and

@@ -175,12 +175,12 @@ are the requirements' figures.
 | 1 Mb/s queue of 9,216-byte frames over the coarsest wheel level and the wrap | departure at *E* | both frames at *E* | `make test-top_rate_slow_jumbo` |
 | Line and branch coverage of the RTL | 90 % | lines 91.1 %, branches 99.2 % of Verilator's points (register block 67.6 %) | `make coverage` |
 | Worst slack at 320 MHz, slow corner, full size, before group parking | 0 ps or more | +405.7 ps | `make synth` |
-| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -593.0 ps at 711 endpoints of the group limiter (missed), worst from admission's send into a return pass's stage 4 charges, on commit 74b6de2 | `make synth` |
+| Worst slack at 320 MHz, slow corner, full size, with group parking | 0 ps or more | -499.0 ps at 668 endpoints of the group limiter (missed), worst from admission's send into a return pass's stage 4 charges, on commit e8b46f8 | `make synth` |
 | Worst slack at 320 MHz, slow corner, reduced build, with group parking | 0 ps or more | +298.8 ps on commit f94c490, from `rst_n` to `s_axil_arready`; worst register endpoint +325.4 ps in group admission, wire unit +360.3 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Cells per layout block of the reduced build | under 60,000 | every block under: class heaps 53,814 to 53,925, wheel 52,558, group timer wheel 52,384, queue state table 42,688, dispatch 39,941, group admission 27,964, group return 27,808, group remainder 20,879, group commit 6,937, group park 5,113, the rest below 30,000, on commit f94c490 | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
 | Run chain step alone, one step per cycle, slow corner | 0 ps or more | +458.2 ps | `make synth-unit UNIT=cbtm_run_chain` |
 | Worst slack at 320 MHz, slow corner, reduced build, before group parking | 0 ps or more | +502.9 ps | `make synth SYNTH_FILELIST=rtl/cbtm_reduced.f` |
-| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 3,235 s (53.9 minutes), passed, on commit e67f0ed beside a second `.ci/run` and two syntheses; 2,005 s on commit 4b5b9b8 beside one synthesis; not measured alone (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | half an hour (aim), 35 minutes | 1,885 s (31.4 minutes), passed, in the CI run of commit e8b46f8 (over the half-hour aim); 3,235 s on commit e67f0ed beside a second `.ci/run` and two syntheses (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | `.ci/run` on a clean clone, 2 cores | well inside 120 minutes | passed inside 120 minutes on an earlier tree, short of the one-hour aim, not measured on the present one (`doc/test_plan.rst`, "Measured CI runs") | `.ci/run` |
 | One class drained back to back | 1 extract per cycle | 256 in 258 cycles | `make test-sched_rate` |
 | One group limited to the link rate, 64-byte frames, dispatch unit bench with a stand-in scheduler | line rate | 0.934 commands per cycle, wire 100 % busy (the top level reaches 100.0 %, above) | `make test-dispatch` |
