@@ -879,7 +879,9 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        - that, with a 16-entry return FIFO: 97.66 %, 100.00 %
          (297.62 Mpps), 100.00 % (297.60 Mpps). In ``top_park_s3`` both
          sides wait at the insert in about 60 % of the cycles, so the heads
-         only wait longer (7.1 on average).
+         only wait longer (7.1 on average). With 10 or 12 entries
+         ``top_park_s3`` reads 98.62 % or 98.27 % and the 512-group burst form
+         100.00 % (297.62 Mpps). The 64-group form was not run with them.
        - that, with the returned heads, or the side whose take or merge was
          held, first at the insert: 87.69 % or 96.61 % in ``top_park_s3``
 
