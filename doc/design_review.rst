@@ -864,11 +864,11 @@ must show it fixed. A row whose fix is not built keeps its failing test in
      - high
      - Not built. The take keeps a place for every element of the six-stage
        pipeline, so beside the 8-entry return FIFO one or two heads that
-       lose the scheduler insert stop it. Forms tried on trial builds, with the
-       seeds of the tests' make targets, as
+       lose the scheduler insert stop it. The forms below were tried on
+       trial builds with the seeds of the make targets. Each gives
        ``top_park_s3``, ``top_park_s3_burst64`` and
-       ``top_park_s3_burst64_small`` (98.39 %, 99.95 % at 297.38 Mpps and
-       98.39 % on the RTL):
+       ``top_park_s3_burst64_small`` in that order, against 98.39 %, 99.95 %
+       (297.38 Mpps) and 98.39 % on the RTL:
 
        - a second place only while a step could fill stage 3: 98.05 %,
          99.54 %, 100.00 %
@@ -879,9 +879,9 @@ must show it fixed. A row whose fix is not built keeps its failing test in
        - that, with a 16-entry return FIFO: 97.66 %, 100.00 %
          (297.62 Mpps), 100.00 % (297.60 Mpps). In ``top_park_s3`` both
          sides wait at the insert in about 60 % of the cycles, so the heads
-         only wait longer (7.1 on average). With 10 or 12 entries
-         ``top_park_s3`` reads 98.62 % or 98.27 % and the 512-group burst form
-         100.00 % (297.62 Mpps). The 64-group form was not run with them.
+         only wait longer (7.1 on average).
+       - that, with a 10 or 12-entry return FIFO: 98.62 % or 98.27 %,
+         100.00 % (297.62 Mpps), not run
        - that, with the returned heads, or the side whose take or merge was
          held, first at the insert: 87.69 % or 96.61 % in ``top_park_s3``
 

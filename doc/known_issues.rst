@@ -167,8 +167,14 @@ Not built yet
   ``top_run_line_rate``, ``top_r1_rate``, ``top_rate_fast_short``,
   ``top_rate_s2``, ``top_park_classes``, ``top_park_r2``,
   ``top_r8_one_class`` and ``top_run_slots`` read as in the present column,
-  and ``top_smoke`` passes. The other top-level tests were not run with the
-  slots in use.
+  and ``top_smoke`` passes. Every other top-level test was run with the
+  slots in use on ``e8b46f8`` as well. Of the tests that pass with the
+  slots at zero, ``top_group_util_4x50g_peak200`` (74.85 %),
+  ``top_group_util_1x200g`` (70.27 %), ``top_group_util_1x150g_classes``
+  (three group-list errors) and ``top_group_commit_traffic`` (four order
+  errors) fail with them, and ``top_group_util_4x50g_peak50`` stops on the
+  location checker near cycle 20,003. In each group case the packet linked
+  behind a run start waits 200 to 650 cycles at the ports.
 
   .. list-table::
      :header-rows: 1

@@ -238,7 +238,7 @@ Every figure below was measured on a shared machine at the slow corner with a
 Full size
 ~~~~~~~~~
 
-``make synth`` on commit ``e8b46f8`` took about 60 minutes beside seven
+``make synth`` on commit ``e8b46f8`` took about 50 minutes beside seven
 test builds. The group limiter misses timing by 499.0 ps at 668 endpoints,
 and every other unit meets it. Commit ``74b6de2`` missed by 593.0 ps at 711
 endpoints, ``4b5b9b8`` by 1,113.7 ps at 1,370, and ``0f81286`` met timing by
